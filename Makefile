@@ -1,0 +1,50 @@
+# Newhaven-SMT build and check targets
+SHELL := /bin/bash
+BUILD ?= build
+RTL_F := rtl/nh_smt.f
+PROOF_TOP := rtl/nh_smt_proof.sv
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+.PHONY: all ci lint lint-verilator lint-slang elab test formal model coverage mutants synth pnr clean
+
+all: ci
+
+# The CI set, in the order the README gives
+ci: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt -f $(RTL_F) --top-module nh_smt
+	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt -f $(RTL_F) $(PROOF_TOP) --top-module nh_smt_proof
+
+lint-slang:
+	$(SLANG) -q -Weverything -f $(RTL_F) --top nh_smt
+	$(SLANG) -q -Weverything -f $(RTL_F) $(PROOF_TOP) --top nh_smt_proof
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl -- nh_smt $(RTL_F)
+	$(YOSYS) -q -l $(BUILD)/elab/proof.log -c syn/elab.tcl -- nh_smt_proof $(RTL_F) $(PROOF_TOP)
+
+-include dv/sim.mk
+-include formal/formal.mk
+-include syn/syn.mk
+
+ifeq ($(wildcard dv/sim.mk),)
+test:
+	@echo "test: dv/sim.mk is missing" && exit 1
+endif
+
+ifeq ($(wildcard formal/formal.mk),)
+formal:
+	@echo "formal: formal/formal.mk is missing" && exit 1
+endif
+
+model:
+	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+
+clean:
+	rm -rf $(BUILD)
