@@ -1,4 +1,12 @@
 // Region-relaxed committed store buffer
+//
+// Committed stores enter any free slot of one shared pool and leave in program
+// order per thread, which a slot-by-slot age matrix tracks. At entry a store
+// copies its thread's committed region flag into a mode bit, and we also record
+// which older entries of its thread must perform first: all of them for a sync
+// store, only the sync and byte-overlapping ones for a region store. Under
+// REGION_RETAIN a performed region entry stays as a forwarding source until a
+// committing store needs its slot, the region ends or the thread is released.
 module nh_sb
   import nh_pkg::*;
 #(
@@ -7,9 +15,15 @@ module nh_sb
     parameter type st_rsp_t = nh_st_rsp_t
 ) (
     input logic clk_i,
+    // Only the assertions sample rst_ni synchronously, for disable iff
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
+    // Only the SB caps and drain policies of live_i are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input nh_live_t                   live_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     [Cfg.threads-1:0] restart_i,
     input logic     [Cfg.threads-1:0] release_i,
 
@@ -30,5 +44,512 @@ module nh_sb
     input  nh_st_done_t    st_done_i,
     output nh_sb_perform_t perform_o
 );
+
+  localparam int unsigned Slots = Cfg.sb_entries;
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned DwordW = PaddrW - 3;
+  localparam int unsigned CountW = SbIdxW + 1;
+
+  localparam int unsigned ThreadSelW = Threads > 1 ? $clog2(Threads) : 1;
+  localparam int unsigned SlotSelW = $clog2(Slots);
+
+  typedef logic [Slots-1:0] slot_vec_t;
+  typedef logic [DwordW-1:0] dword_t;
+  typedef logic [CountW-1:0] count_t;
+
+  // Slot state
+  slot_vec_t slot_valid_q;
+  slot_vec_t slot_region_q;
+  slot_vec_t slot_retain_q;
+  slot_vec_t slot_performed_q;
+  slot_vec_t slot_miss_q;
+  slot_vec_t slot_done_held_q;
+  thread_t [Slots-1:0] slot_thread_q;
+  dword_t [Slots-1:0] slot_dword_q;
+  byte_mask_t [Slots-1:0] slot_mask_q;
+  xdata_t [Slots-1:0] slot_data_q;
+
+  // Row i holds the older entries of the same thread (older_q) and the older
+  // entries that must perform before slot i may be sent (block_q).
+  slot_vec_t [Slots-1:0] older_q;
+  slot_vec_t [Slots-1:0] block_q;
+
+  // Thread state
+  logic [Threads-1:0] region_flag_q;
+  drain_e [Threads-1:0] drain_q;
+  count_t [Threads-1:0] count_q;
+  thread_t rr_q;
+  nh_sb_perform_t perform_q;
+  nh_fwd_rsp_t [NumLoadPipes-1:0] fwd_rsp_q;
+
+  function automatic logic drain_is_region(drain_e policy);
+    return policy == DRAIN_REGION || policy == DRAIN_REGION_RETAIN;
+  endfunction
+
+  // Index the thread and slot arrays, which may be narrower than the fields.
+  // At reduced sizes the upper bits are always zero (see the range checks).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ThreadSelW-1:0] tsel(thread_t thread);
+    return thread[ThreadSelW-1:0];
+  endfunction
+
+  function automatic logic [SlotSelW-1:0] ssel(sb_idx_t slot);
+    return slot[SlotSelW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic sb_idx_t slot_index(slot_vec_t onehot);
+    sb_idx_t index;
+    index = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      if (onehot[i]) index = index | sb_idx_t'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic slot_vec_t lowest_set(slot_vec_t vector);
+    return vector & (~vector + slot_vec_t'(1));
+  endfunction
+
+  // Per-slot views
+  slot_vec_t [Threads-1:0] thread_slots;
+  slot_vec_t head;
+  slot_vec_t unperformed;
+  slot_vec_t ready;
+  slot_vec_t oldest_ready;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned i = 0; i < Slots; i++) begin
+        thread_slots[t][i] = slot_valid_q[i] && slot_thread_q[i] == thread_t'(t);
+      end
+    end
+
+    unperformed = slot_valid_q & ~slot_performed_q;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      head[i]  = slot_valid_q[i] && !(|(older_q[i] & slot_valid_q));
+      ready[i] = unperformed[i] && !slot_miss_q[i] && !(|(block_q[i] & unperformed));
+    end
+    for (int unsigned i = 0; i < Slots; i++) begin
+      oldest_ready[i] = ready[i] && !(|(older_q[i] & ready));
+    end
+  end
+
+  // Region flag and drain policy
+  logic   [Threads-1:0] begin_now;
+  logic   [Threads-1:0] end_marker_now;
+  logic   [Threads-1:0] serial_now;
+  logic   [Threads-1:0] trap_now;
+  logic   [Threads-1:0] region_end;
+  logic   [Threads-1:0] retain_clear;
+  logic   [Threads-1:0] region_flag_d;
+  drain_e [Threads-1:0] drain_d;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      begin_now[t] = 1'b0;
+      end_marker_now[t] = 1'b0;
+      serial_now[t] = 1'b0;
+      trap_now[t] = 1'b0;
+      for (int unsigned c = 0; c < CommitWidth; c++) begin
+        if (commit_i[c].valid && commit_i[c].thread == thread_t'(t)) begin
+          if (commit_i[c].op == OP_MARKER) begin
+            begin_now[t] = begin_now[t] | commit_i[c].marker_begin;
+            end_marker_now[t] = end_marker_now[t] | !commit_i[c].marker_begin;
+          end
+          if (commit_i[c].op inside {OP_FENCE, OP_AMO, OP_LR, OP_SC}) serial_now[t] = 1'b1;
+        end
+      end
+      for (int unsigned f = 0; f < NumFlushes; f++) begin
+        if (flush_i[f].valid && flush_i[f].thread == thread_t'(t) &&
+            flush_i[f].kind == FLUSH_THREAD && flush_i[f].reason == REASON_EXCEPTION) begin
+          trap_now[t] = 1'b1;
+        end
+      end
+
+      region_end[t]   = end_marker_now[t] || serial_now[t] || trap_now[t] || restart_i[t];
+      retain_clear[t] = region_end[t] || release_i[t];
+
+      if (trap_now[t] || restart_i[t]) region_flag_d[t] = 1'b0;
+      else if (begin_now[t]) region_flag_d[t] = 1'b1;
+      else if (end_marker_now[t] || serial_now[t]) region_flag_d[t] = 1'b0;
+      else region_flag_d[t] = region_flag_q[t];
+
+      // The pending policy is taken only outside a region or as one ends
+      if (!region_flag_q[t] || region_end[t]) drain_d[t] = live_i.drain[t];
+      else drain_d[t] = drain_q[t];
+    end
+  end
+
+  // Entry and eviction
+  thread_t enq_thread;
+  logic enq_under_cap;
+  slot_vec_t free_slots;
+  slot_vec_t evictable;
+  slot_vec_t enq_own_evict;
+  slot_vec_t alloc_vec;
+  slot_vec_t evict_vec;
+  slot_vec_t natural_leave;
+  slot_vec_t leave_vec;
+  logic enq_take;
+  logic enq_region;
+  logic enq_retain;
+  slot_vec_t enq_older;
+  slot_vec_t enq_block;
+
+  assign enq_thread = sb_enq_i.thread;
+  assign free_slots = ~slot_valid_q;
+  assign evictable = head & slot_performed_q & slot_retain_q;
+  assign natural_leave = head & slot_performed_q & ~slot_retain_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic under_cap;
+      under_cap = cap_t'(count_q[t]) < live_i.cap_sb[t];
+      can_accept_o[t] = (under_cap && (|free_slots || |evictable)) || |(evictable & thread_slots[t]);
+      drained_o[t] = !(|(thread_slots[t] & ~slot_performed_q));
+      empty_o[t] = !(|thread_slots[t]);
+    end
+  end
+
+  always_comb begin
+    enq_under_cap = cap_t'(count_q[tsel(enq_thread)]) < live_i.cap_sb[enq_thread];
+    enq_own_evict = evictable & thread_slots[tsel(enq_thread)];
+    enq_take = sb_enq_i.valid && can_accept_o[tsel(enq_thread)];
+    alloc_vec = '0;
+    evict_vec = '0;
+    if (enq_take) begin
+      if (enq_under_cap && |free_slots) begin
+        alloc_vec = lowest_set(free_slots);
+      end else if (|enq_own_evict) begin
+        alloc_vec = enq_own_evict;
+        evict_vec = enq_own_evict;
+      end else begin
+        alloc_vec = lowest_set(evictable);
+        evict_vec = alloc_vec;
+      end
+    end
+    leave_vec = natural_leave | evict_vec;
+
+    // A store committed behind a fence or atomic of the same cycle has left
+    // the region, so we enter it as sync.
+    enq_region = region_flag_q[tsel(enq_thread)] && !serial_now[tsel(enq_thread)] &&
+        drain_is_region(drain_q[tsel(enq_thread)]);
+    enq_retain = enq_region && drain_q[tsel(enq_thread)] == DRAIN_REGION_RETAIN &&
+        !retain_clear[tsel(enq_thread)];
+
+    enq_older = slot_valid_q & ~leave_vec & thread_slots[tsel(enq_thread)];
+    for (int unsigned j = 0; j < Slots; j++) begin
+      logic overlap;
+      overlap = slot_dword_q[j] == sb_enq_i.paddr[PaddrW-1:3] && |(slot_mask_q[j] & sb_enq_i.mask);
+      enq_block[j] = enq_older[j] && (!enq_region || !slot_region_q[j] || overlap);
+    end
+  end
+
+  // Store port
+  logic [Threads-1:0] thread_ready;
+  logic send_valid;
+  thread_t send_thread;
+  slot_vec_t send_vec;
+  sb_idx_t send_slot;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      thread_ready[t] = |(oldest_ready & thread_slots[t]);
+    end
+
+    // Round robin from rr_q. A held done report takes this cycle's perform
+    // slot, so we send nothing until it has gone out.
+    send_valid  = 1'b0;
+    send_thread = rr_q;
+    for (int unsigned k = Threads; k > 0; k--) begin
+      thread_t candidate;
+      candidate = (rr_q + thread_t'(k - 1)) & thread_t'(Threads - 1);
+      if (thread_ready[tsel(candidate)]) begin
+        send_valid  = 1'b1;
+        send_thread = candidate;
+      end
+    end
+    send_valid = send_valid && !(|slot_done_held_q);
+    send_vec = send_valid ? (oldest_ready & thread_slots[tsel(send_thread)]) : '0;
+    send_slot = slot_index(send_vec);
+
+    st_req_o = '0;
+    st_req_o.valid = send_valid;
+    st_req_o.thread = send_thread;
+    st_req_o.slot = send_slot;
+    st_req_o.paddr = {slot_dword_q[ssel(send_slot)], 3'b000};
+    st_req_o.mask = slot_mask_q[ssel(send_slot)];
+    st_req_o.data = slot_data_q[ssel(send_slot)];
+  end
+
+  // Perform reports, one per cycle
+  slot_vec_t hit_vec;
+  slot_vec_t miss_vec;
+  slot_vec_t done_vec;
+  slot_vec_t report_vec;
+  slot_vec_t done_held_d;
+  sb_idx_t   report_slot;
+
+  always_comb begin
+    hit_vec  = '0;
+    miss_vec = '0;
+    if (send_valid) begin
+      if (st_rsp_i.status == CACHE_HIT) hit_vec = send_vec;
+      if (st_rsp_i.status == CACHE_MISS) miss_vec = send_vec;
+    end
+
+    done_vec = '0;
+    if (st_done_i.valid) done_vec[ssel(st_done_i.slot)] = 1'b1;
+
+    if (|hit_vec) begin
+      report_vec  = hit_vec;
+      done_held_d = slot_done_held_q | done_vec;
+    end else begin
+      report_vec  = lowest_set(slot_done_held_q | done_vec);
+      done_held_d = (slot_done_held_q | done_vec) & ~report_vec;
+    end
+    report_slot = slot_index(report_vec);
+  end
+
+  // Forwarding search, pipe cycle 3
+  nh_fwd_rsp_t [NumLoadPipes-1:0] fwd_rsp_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      slot_vec_t match;
+      slot_vec_t youngest;
+      slot_vec_t covers;
+      for (int unsigned i = 0; i < Slots; i++) begin
+        match[i] = fwd_req_i[p].valid && slot_valid_q[i] &&
+            slot_thread_q[i] == fwd_req_i[p].thread &&
+            slot_dword_q[i] == fwd_req_i[p].paddr[PaddrW-1:3] &&
+            |(slot_mask_q[i] & fwd_req_i[p].mask);
+        covers[i] = (slot_mask_q[i] & fwd_req_i[p].mask) == fwd_req_i[p].mask;
+      end
+      for (int unsigned i = 0; i < Slots; i++) begin
+        logic younger_match;
+        younger_match = 1'b0;
+        for (int unsigned j = 0; j < Slots; j++) begin
+          younger_match = younger_match | (match[j] & older_q[j][i]);
+        end
+        youngest[i] = match[i] && !younger_match;
+      end
+
+      fwd_rsp_d[p].overlap = |match;
+      fwd_rsp_d[p].full = |(youngest & covers);
+      fwd_rsp_d[p].performed = !(|(match & ~slot_performed_q));
+      fwd_rsp_d[p].data = '0;
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (youngest[i]) fwd_rsp_d[p].data = fwd_rsp_d[p].data | slot_data_q[i];
+      end
+    end
+  end
+
+  assign fwd_rsp_o = fwd_rsp_q;
+  assign perform_o = perform_q;
+
+  // Slot control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_region_q <= '0;
+      slot_retain_q <= '0;
+      slot_performed_q <= '0;
+      slot_miss_q <= '0;
+      slot_done_held_q <= '0;
+      slot_thread_q <= '0;
+      older_q <= '0;
+      block_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (leave_vec[i]) slot_valid_q[i] <= 1'b0;
+        if (retain_clear[tsel(slot_thread_q[i])]) slot_retain_q[i] <= 1'b0;
+        if (miss_vec[i]) slot_miss_q[i] <= 1'b1;
+        if (report_vec[i]) begin
+          slot_performed_q[i] <= 1'b1;
+          slot_miss_q[i] <= 1'b0;
+        end
+
+        if (alloc_vec[i]) begin
+          slot_valid_q[i] <= 1'b1;
+          slot_thread_q[i] <= enq_thread;
+          slot_region_q[i] <= enq_region;
+          slot_retain_q[i] <= enq_retain;
+          slot_performed_q[i] <= 1'b0;
+          slot_miss_q[i] <= 1'b0;
+          older_q[i] <= enq_older;
+          block_q[i] <= enq_block;
+        end
+
+        // A new entry is younger than every other
+        for (int unsigned j = 0; j < Slots; j++) begin
+          if (alloc_vec[j] && i != j) begin
+            older_q[i][j] <= 1'b0;
+            block_q[i][j] <= 1'b0;
+          end
+        end
+      end
+      slot_done_held_q <= done_held_d;
+    end
+  end
+
+  // Slot payload, qualified by slot_valid_q
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Slots; i++) begin
+      if (alloc_vec[i]) begin
+        slot_dword_q[i] <= sb_enq_i.paddr[PaddrW-1:3];
+        slot_mask_q[i]  <= sb_enq_i.mask;
+        slot_data_q[i]  <= sb_enq_i.data;
+      end
+    end
+  end
+
+  // Thread control, port pointer and registered outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_flag_q <= '0;
+      for (int unsigned t = 0; t < Threads; t++) drain_q[t] <= DRAIN_STRICT;
+      count_q <= '0;
+      rr_q <= '0;
+      perform_q <= '0;
+      fwd_rsp_q <= '0;
+    end else begin
+      region_flag_q <= region_flag_d;
+      drain_q <= drain_d;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        count_q[t] <= count_q[t] + count_t'(enq_take && enq_thread == thread_t'(t)) -
+            count_t'(|(leave_vec & thread_slots[t]));
+      end
+      if (send_valid) rr_q <= (send_thread + thread_t'(1)) & thread_t'(Threads - 1);
+
+      perform_q.valid <= |report_vec;
+      perform_q.thread <= slot_thread_q[ssel(report_slot)];
+      perform_q.slot <= report_slot;
+      perform_q.line <= slot_dword_q[ssel(report_slot)][DwordW-1-:LineW];
+      fwd_rsp_q <= fwd_rsp_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Independent age per thread: entry and leave sequence numbers
+  localparam int unsigned SeqW = CountW + 1;
+  typedef logic [SeqW-1:0] seq_t;
+  seq_t [Threads-1:0] enter_seq_q;
+  seq_t [Threads-1:0] leave_seq_q;
+  seq_t [  Slots-1:0] slot_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enter_seq_q <= '0;
+      leave_seq_q <= '0;
+      slot_seq_q  <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (enq_take && enq_thread == thread_t'(t)) enter_seq_q[t] <= enter_seq_q[t] + seq_t'(1);
+        if (|(leave_vec & thread_slots[t])) leave_seq_q[t] <= leave_seq_q[t] + seq_t'(1);
+      end
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (alloc_vec[i]) slot_seq_q[i] <= enter_seq_q[tsel(enq_thread)];
+      end
+    end
+  end
+
+  function automatic seq_t slot_age(int unsigned i);
+    return slot_seq_q[i] - leave_seq_q[tsel(slot_thread_q[i])];
+  endfunction
+
+  // Older unperformed entries of the slot being sent, by sequence number
+  logic send_sync_violation;
+  logic send_overlap_violation;
+  always_comb begin
+    send_sync_violation = 1'b0;
+    send_overlap_violation = 1'b0;
+    for (int unsigned j = 0; j < Slots; j++) begin
+      if (send_valid && unperformed[j] && slot_thread_q[j] == send_thread && slot_age(
+              j
+          ) < slot_age(
+              32'(send_slot)
+          )) begin
+        if (!slot_region_q[ssel(send_slot)]) send_sync_violation = 1'b1;
+        if (slot_dword_q[j] == slot_dword_q[ssel(
+                send_slot
+            )] && |(slot_mask_q[j] & slot_mask_q[ssel(
+                send_slot
+            )])) begin
+          send_overlap_violation = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_enq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_enq_i.valid |-> can_accept_o[tsel(
+      enq_thread
+  )]);
+
+  a_enq_thread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_enq_i.valid |-> live_i.active[enq_thread]);
+
+  a_sync_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !send_sync_violation);
+
+  a_overlap_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !send_overlap_violation);
+
+  a_done_for_miss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_done_i.valid |-> slot_valid_q[ssel(
+      st_done_i.slot
+  )] && slot_miss_q[ssel(
+      st_done_i.slot
+  )] && !slot_done_held_q[ssel(
+      st_done_i.slot
+  )]);
+
+  a_one_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_vec));
+
+  for (genvar i = 0; i < Slots; i++) begin : gen_slot_checks
+    a_no_double_alloc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_vec[i] |-> !slot_valid_q[i] || leave_vec[i]);
+
+    a_leave_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leave_vec[i] |-> slot_seq_q[i] == leave_seq_q[tsel(
+        slot_thread_q[i]
+    )]);
+
+    a_leave_performed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) leave_vec[i] |-> slot_performed_q[i]);
+
+    a_retain_under_policy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_q[i] && slot_retain_q[i] |->
+          drain_q[tsel(
+        slot_thread_q[i]
+    )] == DRAIN_REGION_RETAIN && region_flag_q[tsel(
+        slot_thread_q[i]
+    )] && slot_region_q[i]);
+
+    a_thread_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_q[i] |-> int'(slot_thread_q[i]) < int'(Threads));
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_thread_checks
+    a_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_q[t]) == $countones(
+        thread_slots[t]
+    ));
+
+    a_policy_at_boundary :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      region_flag_q[t] && !region_end[t] |=> drain_q[t] == $past(
+        drain_q[t]
+    ));
+  end
+`endif
 
 endmodule
