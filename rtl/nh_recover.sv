@@ -1,4 +1,11 @@
 // Flush arbitration: pending flush per thread, two serviced per cycle
+//
+// Every thread has one pending-flush register that holds its oldest known
+// request: a mispredict from the branch ports or a thread flush asked for by
+// the ROB head. Each cycle we send the pending requests of up to two threads,
+// chosen by a rotating priority, to the registered flush outputs. A branch
+// result that the flushes now going out, or about to go out, would kill is
+// dropped, because its checkpoint may be reused before a late flush lands.
 module nh_recover
   import nh_pkg::*;
 #(
@@ -6,10 +13,17 @@ module nh_recover
     parameter type fe_tag_t = logic [31:0]
 ) (
     input logic clk_i,
+    // The reset also disables the assertions, which lint counts as a
+    // synchronous use of an asynchronous reset
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
+    // Only the mode, the active mask and the two branch ports are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input nh_live_t                           live_i,
     input nh_exec_result_t [NumExecPorts-1:0] exec_result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input rob_idx_t        [ Cfg.threads-1:0] rob_head_i,
     input nh_flush_req_t   [ Cfg.threads-1:0] flush_req_i,
     input fe_tag_t                            flush_req_tag_i[Cfg.threads],
@@ -18,5 +32,353 @@ module nh_recover
     output fe_tag_t                       flush_tag_o[NumFlushes],
     output nh_resolve_t [NumResolves-1:0] resolve_o
 );
+
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned MaxShift = (Threads >= 4) ? 2 : (Threads >= 2) ? 1 : 0;
+  localparam int unsigned BranchPorts = 2;
+  localparam int unsigned DistW = RobIdxW + 1;
+  localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
+
+  typedef logic [DistW-1:0] dist_t;
+
+  // Partition size and age within a thread
+  int unsigned mode_shift;
+  dist_t part_size;
+
+  always_comb begin
+    mode_shift = nh_mode_shift(live_i.smt_mode);
+    if (mode_shift > MaxShift) begin
+      mode_shift = MaxShift;
+    end
+    part_size = dist_t'(Cfg.rob_entries >> mode_shift);
+  end
+
+  function automatic dist_t age_of(rob_idx_t idx, rob_idx_t head, dist_t size);
+    dist_t diff;
+    diff = {1'b0, idx} - {1'b0, head};
+    if (idx < head) begin
+      diff = diff + size;
+    end
+    return diff;
+  endfunction
+
+  // Outgoing and pending state
+  nh_flush_t [NumFlushes-1:0] flush_q;
+  fe_tag_t flush_tag_q[NumFlushes];
+  nh_resolve_t [NumResolves-1:0] resolve_q;
+  nh_flush_t [Threads-1:0] pend_q;
+  fe_tag_t pend_tag_q[Threads];
+  thread_t rr_q;
+
+  logic [Threads-1:0] thread_active;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      thread_active[t] = live_i.active[t];
+    end
+  end
+
+  // Pick up to two pending threads from the rotating pointer
+  logic [NumFlushes-1:0] sel_valid;
+  thread_t [NumFlushes-1:0] sel_thread;
+  logic [Threads-1:0] selected;
+
+  always_comb begin
+    sel_valid  = '0;
+    sel_thread = '0;
+    selected   = '0;
+    for (int step = 0; step < Threads; step++) begin
+      automatic int t = (int'(rr_q) + step) % Threads;
+      if (pend_q[t].valid && thread_active[t]) begin
+        if (!sel_valid[0]) begin
+          sel_valid[0]  = 1'b1;
+          sel_thread[0] = thread_t'(t);
+          selected[t]   = 1'b1;
+        end else if (!sel_valid[1]) begin
+          sel_valid[1]  = 1'b1;
+          sel_thread[1] = thread_t'(t);
+          selected[t]   = 1'b1;
+        end
+      end
+    end
+  end
+
+  nh_flush_t [NumFlushes-1:0] flush_next;
+  fe_tag_t flush_tag_next[NumFlushes];
+
+  always_comb begin
+    for (int s = 0; s < NumFlushes; s++) begin
+      flush_next[s] = '0;
+      flush_tag_next[s] = pend_tag_q[sel_thread[s][ThreadIdxW-1:0]];
+      if (sel_valid[s]) begin
+        flush_next[s] = pend_q[sel_thread[s][ThreadIdxW-1:0]];
+      end
+    end
+  end
+
+  // Kill test against the flushes out now and the ones going out next
+  function automatic logic flush_kills(logic valid, thread_t flush_thread, flush_kind_e kind,
+                                       rob_idx_t flush_idx, thread_t thread, rob_idx_t idx,
+                                       rob_idx_t head, dist_t size);
+    logic kill;
+    kill = 1'b0;
+    if (valid && flush_thread == thread) begin
+      if (kind == FLUSH_THREAD) begin
+        kill = 1'b1;
+      end else if (age_of(idx, head, size) > age_of(flush_idx, head, size)) begin
+        kill = 1'b1;
+      end
+    end
+    return kill;
+  endfunction
+
+  logic [BranchPorts-1:0] br_killed;
+  logic [BranchPorts-1:0] br_mispredict;
+  logic [BranchPorts-1:0] br_correct;
+
+  always_comb begin
+    for (int p = 0; p < BranchPorts; p++) begin
+      automatic thread_t thread = exec_result_i[p].thread;
+      automatic logic known = 32'(thread) < Threads;
+      automatic rob_idx_t head = known ? rob_head_i[thread[ThreadIdxW-1:0]] : '0;
+      br_killed[p] = 1'b0;
+      for (int s = 0; s < NumFlushes; s++) begin
+        if (flush_kills(
+                flush_q[s].valid,
+                flush_q[s].thread,
+                flush_q[s].kind,
+                flush_q[s].rob_idx,
+                thread,
+                exec_result_i[p].rob_idx,
+                head,
+                part_size
+            ) || flush_kills(
+                flush_next[s].valid,
+                flush_next[s].thread,
+                flush_next[s].kind,
+                flush_next[s].rob_idx,
+                thread,
+                exec_result_i[p].rob_idx,
+                head,
+                part_size
+            )) begin
+          br_killed[p] = 1'b1;
+        end
+      end
+      br_mispredict[p] = exec_result_i[p].valid && exec_result_i[p].br_valid &&
+          exec_result_i[p].br_mispredict && known && live_i.active[thread] && !br_killed[p];
+      br_correct[p] = exec_result_i[p].valid && exec_result_i[p].br_valid &&
+          !exec_result_i[p].br_mispredict && known && live_i.active[thread] && !br_killed[p];
+    end
+  end
+
+  // Pending update per thread
+  nh_flush_t [Threads-1:0] pend_next;
+  fe_tag_t pend_tag_next[Threads];
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      automatic nh_flush_t base = pend_q[t];
+      automatic logic thread_out = 1'b0;
+      automatic logic req_take;
+
+      if (selected[t]) begin
+        base.valid = 1'b0;
+      end
+
+      // The ROB holds its request until the thread flush is seen, so we ignore
+      // it while that flush is selected or on the outputs.
+      for (int s = 0; s < NumFlushes; s++) begin
+        if (flush_q[s].valid && flush_q[s].thread == thread_t'(t) &&
+            flush_q[s].kind == FLUSH_THREAD) begin
+          thread_out = 1'b1;
+        end
+        if (flush_next[s].valid && flush_next[s].thread == thread_t'(t) &&
+            flush_next[s].kind == FLUSH_THREAD) begin
+          thread_out = 1'b1;
+        end
+      end
+
+      req_take = flush_req_i[t].valid && thread_active[t] && !thread_out &&
+          !(base.valid && base.kind == FLUSH_THREAD);
+
+      pend_next[t] = base;
+      pend_tag_next[t] = pend_tag_q[t];
+
+      if (req_take) begin
+        pend_next[t] = '0;
+        pend_next[t].valid = 1'b1;
+        pend_next[t].thread = thread_t'(t);
+        pend_next[t].kind = FLUSH_THREAD;
+        pend_next[t].reason = flush_req_i[t].reason;
+        pend_next[t].cause = flush_req_i[t].cause;
+        pend_next[t].rob_idx = rob_head_i[t];
+        pend_tag_next[t] = flush_req_tag_i[t];
+      end else if (!(base.valid && base.kind == FLUSH_THREAD)) begin
+        // Keep the oldest of the pending branch and the new mispredicts
+        for (int p = 0; p < BranchPorts; p++) begin
+          if (br_mispredict[p] && exec_result_i[p].thread == thread_t'(t)) begin
+            if (!pend_next[t].valid || age_of(
+                    exec_result_i[p].rob_idx, rob_head_i[t], part_size
+                ) < age_of(
+                    pend_next[t].rob_idx, rob_head_i[t], part_size
+                )) begin
+              pend_next[t] = '0;
+              pend_next[t].valid = 1'b1;
+              pend_next[t].thread = thread_t'(t);
+              pend_next[t].kind = FLUSH_BRANCH;
+              pend_next[t].reason = REASON_MISPREDICT;
+              pend_next[t].ckpt = exec_result_i[p].ckpt;
+              pend_next[t].rob_idx = exec_result_i[p].rob_idx;
+              pend_next[t].target = exec_result_i[p].br_target;
+            end
+          end
+        end
+      end
+
+      if (!thread_active[t]) begin
+        pend_next[t].valid = 1'b0;
+      end
+    end
+  end
+
+  // Resolves
+  nh_resolve_t [NumResolves-1:0] resolve_next;
+
+  always_comb begin
+    for (int p = 0; p < NumResolves; p++) begin
+      resolve_next[p].valid  = br_correct[p];
+      resolve_next[p].thread = exec_result_i[p].thread;
+      resolve_next[p].ckpt   = exec_result_i[p].ckpt;
+    end
+  end
+
+  // Rotate past the last thread served
+  thread_t rr_next;
+
+  always_comb begin
+    rr_next = rr_q;
+    if (sel_valid[1]) begin
+      rr_next = thread_t'((int'(sel_thread[1]) + 1) % Threads);
+    end else if (sel_valid[0]) begin
+      rr_next = thread_t'((int'(sel_thread[0]) + 1) % Threads);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q   <= '0;
+      resolve_q <= '0;
+      pend_q    <= '0;
+      rr_q      <= '0;
+    end else begin
+      flush_q   <= flush_next;
+      resolve_q <= resolve_next;
+      pend_q    <= pend_next;
+      rr_q      <= rr_next;
+    end
+  end
+
+  // Tags travel beside the valid bits and need no reset
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumFlushes; s++) begin
+      flush_tag_q[s] <= flush_tag_next[s];
+    end
+    for (int t = 0; t < Threads; t++) begin
+      pend_tag_q[t] <= pend_tag_next[t];
+    end
+  end
+
+  assign flush_o   = flush_q;
+  assign resolve_o = resolve_q;
+
+  always_comb begin
+    for (int s = 0; s < NumFlushes; s++) begin
+      flush_tag_o[s] = flush_tag_q[s];
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [Threads-1:0][1:0] wait_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cycles_q <= '0;
+    end else begin
+      for (int t = 0; t < Threads; t++) begin
+        if (pend_q[t].valid && !selected[t]) begin
+          wait_cycles_q[t] <= (wait_cycles_q[t] == 2'd3) ? 2'd3 : wait_cycles_q[t] + 2'd1;
+        end else begin
+          wait_cycles_q[t] <= '0;
+        end
+      end
+    end
+  end
+
+  a_two_flushes_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (flush_o[0].valid && flush_o[1].valid) |-> flush_o[0].thread != flush_o[1].thread);
+
+  for (genvar s = 0; s < NumFlushes; s++) begin : g_flush_checks
+    a_flush_thread_active :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flush_o[s].valid |-> (32'(flush_o[s].thread) < Threads));
+
+    a_branch_reason :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (flush_o[s].valid && flush_o[s].kind == FLUSH_BRANCH) |->
+        flush_o[s].reason == REASON_MISPREDICT);
+
+    a_thread_reason :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (flush_o[s].valid && flush_o[s].kind == FLUSH_THREAD) |->
+        flush_o[s].reason != REASON_MISPREDICT);
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : g_thread_checks
+    // With two flushes a cycle no pending request waits more than one cycle
+    a_pending_served :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_cycles_q[t] <= 2'd1);
+
+    a_pending_thread_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pend_q[t].valid |-> pend_q[t].thread == thread_t'(t));
+
+    // A thread flush request is never dropped once it is taken
+    a_thread_flush_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (pend_q[t].valid && pend_q[t].kind == FLUSH_THREAD && !selected[t] &&
+         live_i.active[t]) |=> (pend_q[t].valid && pend_q[t].kind == FLUSH_THREAD));
+
+    a_request_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (flush_req_i[t].valid && live_i.active[t] && !thread_out_any(
+        thread_t'(t)
+    )) |=> ((pend_q[t].valid && pend_q[t].kind == FLUSH_THREAD) || thread_out_any(
+        thread_t'(t)
+    )));
+  end
+
+  function automatic logic thread_out_any(thread_t t);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 0; s < NumFlushes; s++) begin
+      if (flush_q[s].valid && flush_q[s].thread == t && flush_q[s].kind == FLUSH_THREAD) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  for (genvar p = 0; p < NumResolves; p++) begin : g_resolve_checks
+    a_resolve_not_flushed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        resolve_o[p].valid |-> !(flush_o[0].valid && flush_o[0].thread == resolve_o[p].thread &&
+                                 flush_o[0].kind == FLUSH_THREAD) &&
+        !(flush_o[1].valid && flush_o[1].thread == resolve_o[p].thread &&
+          flush_o[1].kind == FLUSH_THREAD));
+  end
+`endif
 
 endmodule
