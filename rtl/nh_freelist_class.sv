@@ -1,0 +1,568 @@
+// One register class of the free list
+//
+// The class keeps one array cut into a circular list per thread partition.
+// Rename pops from the head of one thread, commit pushes superseded mappings
+// to the tail of each committing thread, and a committed head follows the
+// pops that have committed so a thread flush can give back the rest. A branch
+// checkpoint saves the head, and the rebuild refills the lists from the
+// registers that no continuing thread keeps mapped.
+module nh_freelist_class
+  import nh_pkg::*;
+#(
+    parameter nh_cfg_t Cfg = NhCfgFull,
+    parameter rclass_e Class = RC_INT,
+    parameter int unsigned NumRegs = Cfg.int_pregs,
+    parameter int unsigned NumAregs = Cfg.int_aregs
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic built_i,
+
+    input  logic                                   rd_valid_i,
+    input  thread_t                                rd_thread_i,
+    output preg_t     [ GroupWidth-1:0]            free_o,
+    output logic      [Cfg.threads-1:0][PregW-1:0] avail_o,
+    input  logic                                   pop_valid_i,
+    input  thread_t                                pop_thread_i,
+    input  logic      [ GroupWidth-1:0]            pop_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the checkpoint fields of the allocation are needed here
+    input  nh_alloc_t                              alloc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input nh_commit_t [CommitWidth-1:0] commit_i,
+    input nh_flush_t  [ NumFlushes-1:0] flush_i,
+
+    input  logic                         clear_i,
+    input  logic  [                 1:0] shift_i,
+    input  logic                         mark_valid_i,
+    input  thread_t                      mark_thread_i,
+    input  logic  [      GroupWidth-1:0] mark_areg_valid_i,
+    input  preg_t [      GroupWidth-1:0] mark_preg_i,
+    input  logic                         walk_start_i,
+    output logic                         walk_busy_o
+);
+
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned Slots = NumRegs - 1;
+  localparam int unsigned SlotIdxW = $clog2(Slots);
+  localparam int unsigned Ckpts = Cfg.ckpts;
+  localparam int unsigned CkptIdxW = (Ckpts > 1) ? $clog2(Ckpts) : 1;
+  localparam int unsigned MaxShift = (Threads > 1) ? $clog2(Threads) : 0;
+  localparam int unsigned MinQuota = Slots >> MaxShift;
+  localparam int unsigned WindowSize = 2 * GroupWidth;
+  // Integer x0 is never mapped, so it never takes a register from the quota
+  localparam int unsigned MaxOwned = (Class == RC_INT) ? NumAregs - 1 : NumAregs;
+
+  // Pop and commit counters wrap at twice the largest list, so their
+  // difference is always the number of registers in flight.
+  typedef logic [PregW:0] seq_t;
+  typedef logic [ThreadIdxW-1:0] tidx_t;
+
+  // Sizes must leave every thread at least one group of free registers
+  // after its mapped ones, and the read window must fit in one list.
+  if (MinQuota < WindowSize || MinQuota < MaxOwned + GroupWidth) begin : g_size_check
+    $error("free-list partition too small for this configuration");
+  end
+
+  function automatic preg_t wrap_add(preg_t ptr, logic [PregW-1:0] step, preg_t limit,
+                                     preg_t quota);
+    logic [PregW:0] sum;
+    sum = {1'b0, ptr} + {1'b0, step};
+    if (sum >= {1'b0, limit}) sum = sum - {1'b0, quota};
+    return sum[PregW-1:0];
+  endfunction
+
+  function automatic logic [GroupCntW-1:0] count_ones(logic [GroupWidth-1:0] bits);
+    logic [GroupCntW-1:0] total;
+    total = '0;
+    for (int unsigned i = 0; i < GroupWidth; i++) total = total + GroupCntW'(bits[i]);
+    return total;
+  endfunction
+
+  // Partition geometry, fixed at each rebuild
+  preg_t quota_q;
+  preg_t [Threads-1:0] base_q;
+  preg_t [Threads-1:0] limit_q;
+  logic [Threads-1:0] part_q;
+
+  // List state per thread
+  preg_t [Threads-1:0] head_q;
+  preg_t [Threads-1:0] commit_head_q;
+  preg_t [Threads-1:0] tail_q;
+  logic [Threads-1:0][PregW-1:0] count_q;
+  seq_t [Threads-1:0] pop_seq_q;
+  seq_t [Threads-1:0] commit_seq_q;
+
+  preg_t [Threads-1:0] head_d;
+  preg_t [Threads-1:0] commit_head_d;
+  preg_t [Threads-1:0] tail_d;
+  logic [Threads-1:0][PregW-1:0] count_d;
+  seq_t [Threads-1:0] pop_seq_d;
+  seq_t [Threads-1:0] commit_seq_d;
+
+  // Checkpointed heads
+  preg_t [Ckpts-1:0] snap_head_q;
+  seq_t [Ckpts-1:0] snap_seq_q;
+
+  preg_t list_q[Slots];
+
+  // Rebuild state
+  logic [NumRegs-1:0] owned_q;
+  logic [Threads-1:0][PregW-1:0] owned_count_q;
+  logic walking_q;
+  logic [PregW:0] walk_reg_q;
+  logic filling_q;
+  logic [ThreadW:0] fill_thread_q;
+  preg_t fill_pos_q;
+  preg_t fill_end_q;
+
+  // Pops of this cycle
+  tidx_t pop_idx;
+  logic [GroupCntW-1:0] pop_total;
+  logic [GroupCntW-1:0] pop_to_ckpt;
+
+  assign pop_idx = pop_thread_i[ThreadIdxW-1:0];
+  assign pop_total = pop_valid_i ? count_ones(pop_i) : '0;
+
+  always_comb begin
+    logic [GroupWidth-1:0] upto;
+    for (int unsigned j = 0; j < GroupWidth; j++) upto[j] = (j <= 32'(alloc_i.ckpt_slot));
+    pop_to_ckpt = (pop_valid_i && pop_thread_i == alloc_i.thread) ? count_ones(pop_i & upto) : '0;
+  end
+
+  // Commit pushes and committed pops
+  logic [CommitWidth-1:0] push_slot;
+  logic [CommitWidth-1:0] adv_slot;
+  preg_t [CommitWidth-1:0] push_addr;
+  logic [Threads-1:0][GroupCntW-1:0] push_count;
+  logic [Threads-1:0][GroupCntW-1:0] adv_count;
+
+  always_comb begin
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      adv_slot[s] = commit_i[s].valid && commit_i[s].dst.valid && commit_i[s].dst.rclass == Class;
+      push_slot[s] = adv_slot[s] && commit_i[s].old_dst != '0;
+    end
+
+    push_count = '0;
+    adv_count  = '0;
+    push_addr  = '0;
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (commit_i[s].thread == thread_t'(t)) begin
+          if (push_slot[s]) begin
+            push_addr[s]  = wrap_add(tail_q[t], PregW'(push_count[t]), limit_q[t], quota_q);
+            push_count[t] = push_count[t] + 1'b1;
+          end
+          if (adv_slot[s]) adv_count[t] = adv_count[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Next list pointers
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic thread_flush;
+      logic branch_flush;
+      ckpt_t branch_ckpt;
+      preg_t snap_head;
+      seq_t snap_seq;
+      logic [GroupCntW-1:0] pops;
+      logic [PregW-1:0] killed;
+
+      thread_flush = 1'b0;
+      branch_flush = 1'b0;
+      branch_ckpt  = '0;
+      for (int unsigned f = 0; f < NumFlushes; f++) begin
+        if (flush_i[f].valid && flush_i[f].thread == thread_t'(t)) begin
+          if (flush_i[f].kind == FLUSH_THREAD) thread_flush = 1'b1;
+          else begin
+            branch_flush = 1'b1;
+            branch_ckpt  = flush_i[f].ckpt;
+          end
+        end
+      end
+      pops = (pop_idx == tidx_t'(t)) ? pop_total : '0;
+
+      snap_head = '0;
+      snap_seq  = '0;
+      for (int unsigned c = 0; c < Ckpts; c++) begin
+        if (branch_ckpt == ckpt_t'(c)) begin
+          snap_head = snap_head_q[c];
+          snap_seq  = snap_seq_q[c];
+        end
+      end
+
+      tail_d[t] = wrap_add(tail_q[t], PregW'(push_count[t]), limit_q[t], quota_q);
+      commit_head_d[t] = wrap_add(commit_head_q[t], PregW'(adv_count[t]), limit_q[t], quota_q);
+      commit_seq_d[t] = commit_seq_q[t] + seq_t'(adv_count[t]);
+
+      if (thread_flush) begin
+        head_d[t] = commit_head_d[t];
+        pop_seq_d[t] = commit_seq_d[t];
+        killed = PregW'(pop_seq_q[t] - commit_seq_d[t]);
+        count_d[t] = count_q[t] + PregW'(push_count[t]) + killed;
+      end else if (branch_flush) begin
+        head_d[t] = snap_head;
+        pop_seq_d[t] = snap_seq;
+        killed = PregW'(pop_seq_q[t] - snap_seq);
+        count_d[t] = count_q[t] + PregW'(push_count[t]) + killed;
+      end else begin
+        head_d[t] = wrap_add(head_q[t], PregW'(pops), limit_q[t], quota_q);
+        pop_seq_d[t] = pop_seq_q[t] + seq_t'(pops);
+        killed = '0;
+        count_d[t] = count_q[t] + PregW'(push_count[t]) - PregW'(pops);
+      end
+    end
+  end
+
+  // Rebuild walk, four registers per cycle
+  logic [GroupWidth-1:0] walk_free;
+  logic [GroupWidth-1:0] walk_write;
+  preg_t [GroupWidth-1:0] walk_addr;
+  preg_t [GroupWidth-1:0] walk_data;
+  logic next_part;
+  preg_t next_owned;
+  logic [GroupCntW-1:0] walk_total;
+  logic [PregW:0] fill_pos_sum;
+
+  always_comb begin
+    logic [GroupCntW-1:0] rank;
+    logic [PregW:0] pos;
+
+    next_part  = 1'b0;
+    next_owned = '0;
+    for (int unsigned t = 1; t < Threads; t++) begin
+      if (fill_thread_q == (ThreadW + 1)'(t - 1)) begin
+        next_part  = part_q[t];
+        next_owned = owned_count_q[t];
+      end
+    end
+
+    rank = '0;
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      walk_free[k] = walking_q && (walk_reg_q + (PregW + 1)'(k) < (PregW + 1)'(NumRegs))
+          && !owned_q[k+1];
+      walk_data[k] = PregW'(walk_reg_q + (PregW + 1)'(k));
+      pos = {1'b0, fill_pos_q} + (PregW + 1)'(rank);
+      if (pos < {1'b0, fill_end_q}) begin
+        walk_addr[k]  = pos[PregW-1:0];
+        walk_write[k] = walk_free[k] && filling_q;
+      end else begin
+        walk_addr[k]  = pos[PregW-1:0] + next_owned;
+        walk_write[k] = walk_free[k] && filling_q && next_part;
+      end
+      rank = rank + GroupCntW'(walk_free[k]);
+    end
+    walk_total   = rank;
+    fill_pos_sum = {1'b0, fill_pos_q} + (PregW + 1)'(walk_total);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walking_q     <= 1'b0;
+      walk_reg_q    <= '0;
+      filling_q     <= 1'b0;
+      fill_thread_q <= '0;
+      fill_pos_q    <= '0;
+      fill_end_q    <= '0;
+    end else if (walk_start_i) begin
+      walking_q     <= 1'b1;
+      walk_reg_q    <= (PregW + 1)'(1);
+      filling_q     <= 1'b1;
+      fill_thread_q <= '0;
+      fill_pos_q    <= owned_count_q[0];
+      fill_end_q    <= limit_q[0];
+    end else if (walking_q) begin
+      walk_reg_q <= walk_reg_q + (PregW + 1)'(GroupWidth);
+      if (walk_reg_q + (PregW + 1)'(GroupWidth) >= (PregW + 1)'(NumRegs)) walking_q <= 1'b0;
+
+      if (filling_q && fill_pos_sum >= {1'b0, fill_end_q}) begin
+        if (next_part) begin
+          fill_thread_q <= fill_thread_q + 1'b1;
+          fill_pos_q    <= fill_pos_sum[PregW-1:0] + next_owned;
+          fill_end_q    <= fill_end_q + quota_q;
+        end else begin
+          filling_q <= 1'b0;
+        end
+      end else begin
+        fill_pos_q <= fill_pos_sum[PregW-1:0];
+      end
+    end
+  end
+
+  assign walk_busy_o = walking_q;
+
+  // Registers kept mapped by continuing threads
+  logic [GroupWidth-1:0] mark_mapped;
+
+  always_comb begin
+    for (int unsigned k = 0; k < GroupWidth; k++)
+      mark_mapped[k] = mark_areg_valid_i[k] && mark_preg_i[k] != '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q       <= '0;
+      owned_count_q <= '0;
+    end else if (clear_i) begin
+      owned_q       <= '0;
+      owned_count_q <= '0;
+    end else if (mark_valid_i) begin
+      for (int unsigned r = 1; r < NumRegs; r++) begin
+        for (int unsigned k = 0; k < GroupWidth; k++) begin
+          if (mark_areg_valid_i[k] && mark_preg_i[k] == preg_t'(r)) owned_q[r] <= 1'b1;
+        end
+      end
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (mark_thread_i == thread_t'(t))
+          owned_count_q[t] <= owned_count_q[t] + PregW'(count_ones(mark_mapped));
+      end
+    end else if (walking_q) begin
+      owned_q <= owned_q >> GroupWidth;
+    end
+  end
+
+  // Partition geometry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_q <= '0;
+      base_q  <= '0;
+      limit_q <= '0;
+      part_q  <= '0;
+    end else if (clear_i) begin
+      quota_q <= PregW'(Slots >> shift_i);
+      for (int unsigned t = 0; t < Threads; t++) begin
+        base_q[t]  <= PregW'(t * (Slots >> shift_i));
+        limit_q[t] <= PregW'((t + 1) * (Slots >> shift_i));
+        part_q[t]  <= t < (32'd1 << shift_i);
+      end
+    end
+  end
+
+  // List pointers and counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q        <= '0;
+      commit_head_q <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
+      pop_seq_q     <= '0;
+      commit_seq_q  <= '0;
+    end else if (walk_start_i) begin
+      // A full list runs from just past the kept registers to the end of
+      // the partition, so the tail has wrapped back to the base.
+      for (int unsigned t = 0; t < Threads; t++) begin
+        head_q[t]        <= base_q[t] + owned_count_q[t];
+        commit_head_q[t] <= base_q[t] + owned_count_q[t];
+        tail_q[t]        <= base_q[t];
+        count_q[t]       <= part_q[t] ? quota_q - owned_count_q[t] : '0;
+        pop_seq_q[t]     <= '0;
+        commit_seq_q[t]  <= '0;
+      end
+    end else begin
+      head_q        <= head_d;
+      commit_head_q <= commit_head_d;
+      tail_q        <= tail_d;
+      count_q       <= count_d;
+      pop_seq_q     <= pop_seq_d;
+      commit_seq_q  <= commit_seq_d;
+    end
+  end
+
+  // Checkpoint snapshots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_head_q <= '0;
+      snap_seq_q  <= '0;
+    end else if (alloc_i.valid && alloc_i.ckpt_valid) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (alloc_i.thread == thread_t'(t)) begin
+          snap_head_q[alloc_i.ckpt[CkptIdxW-1:0]] <=
+              wrap_add(head_q[t], PregW'(pop_to_ckpt), limit_q[t], quota_q);
+          snap_seq_q[alloc_i.ckpt[CkptIdxW-1:0]] <= pop_seq_q[t] + seq_t'(pop_to_ckpt);
+        end
+      end
+    end
+  end
+
+  // List array write ports, shared by the walk and commit
+  logic [GroupWidth-1:0] write_en;
+  preg_t [GroupWidth-1:0] write_addr;
+  preg_t [GroupWidth-1:0] write_data;
+
+  always_comb begin
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      if (walking_q) begin
+        write_en[k]   = walk_write[k];
+        write_addr[k] = walk_addr[k];
+        write_data[k] = walk_data[k];
+      end else begin
+        write_en[k]   = push_slot[k];
+        write_addr[k] = push_addr[k];
+        write_data[k] = commit_i[k].old_dst;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < Slots; e++) begin
+      for (int unsigned k = 0; k < GroupWidth; k++) begin
+        if (write_en[k] && write_addr[k] == preg_t'(e)) list_q[e] <= write_data[k];
+      end
+    end
+  end
+
+  // Read window: eight entries from the head, shifted past this cycle's pops
+  preg_t [WindowSize-1:0] window;
+  preg_t [GroupWidth-1:0] free_q;
+  logic [GroupCntW-1:0] rd_skip;
+  tidx_t rd_idx;
+
+  assign rd_idx  = rd_thread_i[ThreadIdxW-1:0];
+  assign rd_skip = (pop_idx == rd_idx) ? pop_total : '0;
+
+  always_comb begin
+    for (int unsigned j = 0; j < WindowSize; j++) begin
+      logic [SlotIdxW-1:0] position;
+      position  = SlotIdxW'(wrap_add(head_q[rd_idx], PregW'(j), limit_q[rd_idx], quota_q));
+      window[j] = list_q[position];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+    end else if (rd_valid_i) begin
+      for (int unsigned k = 0; k < GroupWidth; k++) free_q[k] <= window[32'(rd_skip)+k];
+    end
+  end
+
+  assign free_o = free_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      avail_o[t] = '0;
+      if (built_i) avail_o[t] = count_q[t] - ((pop_idx == tidx_t'(t)) ? PregW'(pop_total) : '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Every register from the committed head to the tail, in flight or free,
+  // is held by exactly one list position.
+  logic span_unique;
+  logic span_legal;
+  logic [Threads-1:0] span_fits;
+  logic [CommitWidth-1:0] commit_in_order;
+
+  always_comb begin
+    logic [NumRegs-1:0] seen;
+    seq_t in_flight;
+    preg_t position;
+    preg_t value;
+
+    seen = '0;
+    position = '0;
+    value = '0;
+    in_flight = '0;
+    span_unique = 1'b1;
+    span_legal = 1'b1;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      in_flight = pop_seq_q[t] - commit_seq_q[t];
+      span_fits[t] = 32'(count_q[t]) + 32'(in_flight) <= 32'(quota_q);
+      position = commit_head_q[t];
+      if (built_i && part_q[t] && span_fits[t]) begin
+        for (int unsigned i = 0; i < 32'(count_q[t]) + 32'(in_flight); i++) begin
+          value = list_q[SlotIdxW'(position)];
+          if (value == '0 || 32'(value) >= NumRegs) span_legal = 1'b0;
+          else if (seen[value[$clog2(NumRegs)-1:0]]) span_unique = 1'b0;
+          else seen[value[$clog2(NumRegs)-1:0]] = 1'b1;
+          position = wrap_add(position, PregW'(1), limit_q[t], quota_q);
+        end
+      end
+    end
+  end
+
+  // Commits return the registers in the order rename popped them
+  always_comb begin
+    logic [Threads-1:0][GroupCntW-1:0] rank;
+    logic [SlotIdxW-1:0] position;
+    rank = '0;
+    position = '0;
+    commit_in_order = '1;
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (adv_slot[s] && commit_i[s].thread == thread_t'(t)) begin
+          position = SlotIdxW'(wrap_add(commit_head_q[t], PregW'(rank[t]), limit_q[t], quota_q));
+          commit_in_order[s] = list_q[position] == commit_i[s].dst.idx;
+          rank[t] = rank[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_span_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_unique)
+  else $error("register held twice in the free list");
+
+  a_span_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_legal)
+  else $error("register 0 or out of range in the free list");
+
+  a_span_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !built_i || &(span_fits | ~part_q))
+  else $error("free list holds more than its quota");
+
+  a_commit_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) built_i |-> &commit_in_order)
+  else $error("committed destination is not at the committed head");
+
+  a_pop_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_valid_i |-> built_i && 32'(pop_total) <= 32'(count_q[pop_idx]))
+  else $error("pop from an empty free list");
+
+  a_thread_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!rd_valid_i || 32'(rd_thread_i) < Threads) && (!pop_valid_i || 32'(pop_thread_i) < Threads));
+
+  a_pop_own_partition :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_valid_i && pop_total != '0 |-> 32'(pop_thread_i) < Threads && part_q[pop_idx]);
+
+  a_no_zero_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (write_en[0] -> write_data[0] != '0) && (write_en[1] -> write_data[1] != '0) &&
+      (write_en[2] -> write_data[2] != '0) && (write_en[3] -> write_data[3] != '0))
+  else $error("register 0 written into the free list");
+
+  a_no_commit_while_walking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q |-> adv_slot == '0 && !pop_valid_i);
+
+  a_walk_fills_every_list :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(walking_q) |-> !filling_q);
+
+  a_mark_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_valid_i |-> (mark_areg_valid_i & {
+    mark_preg_i[3] != '0 && owned_q[mark_preg_i[3][$clog2(NumRegs)-1:0]],
+    mark_preg_i[2] != '0 && owned_q[mark_preg_i[2][$clog2(NumRegs)-1:0]],
+    mark_preg_i[1] != '0 && owned_q[mark_preg_i[1][$clog2(NumRegs)-1:0]],
+    mark_preg_i[0] != '0 && owned_q[mark_preg_i[0][$clog2(NumRegs)-1:0]]
+  }) == '0)
+  else $error("register mapped twice by the kept committed maps");
+
+  a_write_ports_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(write_en[0] && write_en[1] && write_addr[0] == write_addr[1]) &&
+      !(write_en[0] && write_en[2] && write_addr[0] == write_addr[2]) &&
+      !(write_en[0] && write_en[3] && write_addr[0] == write_addr[3]) &&
+      !(write_en[1] && write_en[2] && write_addr[1] == write_addr[2]) &&
+      !(write_en[1] && write_en[3] && write_addr[1] == write_addr[3]) &&
+      !(write_en[2] && write_en[3] && write_addr[2] == write_addr[3]));
+`endif
+
+endmodule
