@@ -272,15 +272,19 @@ module nh_reconfig
           end
         end
         ST_QUIESCE: begin
-          if (all_ready) state_q <= mode_change_q ? ST_REBUILD : ST_APPLY;
+          // The free lists read the new partitions while start is high
+          if (all_ready && mode_change_q) begin
+            live_q  <= target_q;
+            state_q <= ST_REBUILD;
+          end else if (all_ready) begin
+            state_q <= ST_APPLY;
+          end
         end
         ST_APPLY: begin
           live_q  <= target_q;
           state_q <= ST_FINISH;
         end
         ST_REBUILD: begin
-          // The free lists rebuild from the new live configuration
-          live_q <= target_q;
           rebuild_seen_low_q <= 1'b0;
           state_q <= ST_REBUILD_WAIT;
         end
