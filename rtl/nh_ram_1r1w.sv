@@ -26,10 +26,11 @@ module nh_ram_1r1w #(
   localparam int unsigned MacroMinBits = 4096;
 
 `ifdef NH_ASAP7_MACROS
-  localparam bit UseMacro = (Depth * Width) > MacroMinBits;
+  localparam bit MacrosMapped = 1'b1;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit MacrosMapped = 1'b0;
 `endif
+  localparam bit UseMacro = MacrosMapped && (Depth * Width > MacroMinBits);
 
   if (UseMacro) begin : g_macro
     // Macro mapping point for ASAP7. The flow refuses flop arrays of this

@@ -73,7 +73,7 @@ module nh_recover
   logic [Threads-1:0] thread_active;
 
   always_comb begin
-    for (int t = 0; t < Threads; t++) begin
+    for (int unsigned t = 0; t < Threads; t++) begin
       thread_active[t] = live_i.active[t];
     end
   end
@@ -87,8 +87,8 @@ module nh_recover
     sel_valid  = '0;
     sel_thread = '0;
     selected   = '0;
-    for (int step = 0; step < Threads; step++) begin
-      automatic int t = (int'(rr_q) + step) % Threads;
+    for (int unsigned step = 0; step < Threads; step++) begin
+      automatic int unsigned t = (32'(rr_q) + step) % Threads;
       if (pend_q[t].valid && thread_active[t]) begin
         if (!sel_valid[0]) begin
           sel_valid[0]  = 1'b1;
@@ -107,7 +107,7 @@ module nh_recover
   fe_tag_t flush_tag_next[NumFlushes];
 
   always_comb begin
-    for (int s = 0; s < NumFlushes; s++) begin
+    for (int unsigned s = 0; s < NumFlushes; s++) begin
       flush_next[s] = '0;
       flush_tag_next[s] = pend_tag_q[sel_thread[s][ThreadIdxW-1:0]];
       if (sel_valid[s]) begin
@@ -137,12 +137,12 @@ module nh_recover
   logic [BranchPorts-1:0] br_correct;
 
   always_comb begin
-    for (int p = 0; p < BranchPorts; p++) begin
+    for (int unsigned p = 0; p < BranchPorts; p++) begin
       automatic thread_t thread = exec_result_i[p].thread;
       automatic logic known = 32'(thread) < Threads;
       automatic rob_idx_t head = known ? rob_head_i[thread[ThreadIdxW-1:0]] : '0;
       br_killed[p] = 1'b0;
-      for (int s = 0; s < NumFlushes; s++) begin
+      for (int unsigned s = 0; s < NumFlushes; s++) begin
         if (flush_kills(
                 flush_q[s].valid,
                 flush_q[s].thread,
@@ -177,7 +177,7 @@ module nh_recover
   fe_tag_t pend_tag_next[Threads];
 
   always_comb begin
-    for (int t = 0; t < Threads; t++) begin
+    for (int unsigned t = 0; t < Threads; t++) begin
       automatic nh_flush_t base = pend_q[t];
       automatic logic thread_out = 1'b0;
       automatic logic req_take;
@@ -188,7 +188,7 @@ module nh_recover
 
       // The ROB holds its request until the thread flush is seen, so we ignore
       // it while that flush is selected or on the outputs.
-      for (int s = 0; s < NumFlushes; s++) begin
+      for (int unsigned s = 0; s < NumFlushes; s++) begin
         if (flush_q[s].valid && flush_q[s].thread == thread_t'(t) &&
             flush_q[s].kind == FLUSH_THREAD) begin
           thread_out = 1'b1;
@@ -216,7 +216,7 @@ module nh_recover
         pend_tag_next[t] = flush_req_tag_i[t];
       end else if (!(base.valid && base.kind == FLUSH_THREAD)) begin
         // Keep the oldest of the pending branch and the new mispredicts
-        for (int p = 0; p < BranchPorts; p++) begin
+        for (int unsigned p = 0; p < BranchPorts; p++) begin
           if (br_mispredict[p] && exec_result_i[p].thread == thread_t'(t)) begin
             if (!pend_next[t].valid || age_of(
                     exec_result_i[p].rob_idx, rob_head_i[t], part_size
@@ -246,7 +246,7 @@ module nh_recover
   nh_resolve_t [NumResolves-1:0] resolve_next;
 
   always_comb begin
-    for (int p = 0; p < NumResolves; p++) begin
+    for (int unsigned p = 0; p < NumResolves; p++) begin
       resolve_next[p].valid  = br_correct[p];
       resolve_next[p].thread = exec_result_i[p].thread;
       resolve_next[p].ckpt   = exec_result_i[p].ckpt;
@@ -259,9 +259,9 @@ module nh_recover
   always_comb begin
     rr_next = rr_q;
     if (sel_valid[1]) begin
-      rr_next = thread_t'((int'(sel_thread[1]) + 1) % Threads);
+      rr_next = thread_t'((32'(sel_thread[1]) + 1) % Threads);
     end else if (sel_valid[0]) begin
-      rr_next = thread_t'((int'(sel_thread[0]) + 1) % Threads);
+      rr_next = thread_t'((32'(sel_thread[0]) + 1) % Threads);
     end
   end
 
@@ -281,10 +281,10 @@ module nh_recover
 
   // Tags travel beside the valid bits and need no reset
   always_ff @(posedge clk_i) begin
-    for (int s = 0; s < NumFlushes; s++) begin
+    for (int unsigned s = 0; s < NumFlushes; s++) begin
       flush_tag_q[s] <= flush_tag_next[s];
     end
-    for (int t = 0; t < Threads; t++) begin
+    for (int unsigned t = 0; t < Threads; t++) begin
       pend_tag_q[t] <= pend_tag_next[t];
     end
   end
@@ -293,7 +293,7 @@ module nh_recover
   assign resolve_o = resolve_q;
 
   always_comb begin
-    for (int s = 0; s < NumFlushes; s++) begin
+    for (int unsigned s = 0; s < NumFlushes; s++) begin
       flush_tag_o[s] = flush_tag_q[s];
     end
   end
@@ -306,7 +306,7 @@ module nh_recover
     if (!rst_ni) begin
       wait_cycles_q <= '0;
     end else begin
-      for (int t = 0; t < Threads; t++) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
         if (pend_q[t].valid && !selected[t]) begin
           wait_cycles_q[t] <= (wait_cycles_q[t] == 2'd3) ? 2'd3 : wait_cycles_q[t] + 2'd1;
         end else begin
@@ -363,7 +363,7 @@ module nh_recover
   function automatic logic thread_out_any(thread_t t);
     logic hit;
     hit = 1'b0;
-    for (int s = 0; s < NumFlushes; s++) begin
+    for (int unsigned s = 0; s < NumFlushes; s++) begin
       if (flush_q[s].valid && flush_q[s].thread == t && flush_q[s].kind == FLUSH_THREAD) begin
         hit = 1'b1;
       end

@@ -1,4 +1,11 @@
 // Partitioned reorder buffer with 4-wide commit across threads
+//
+// Each thread owns one partition of the global index space, kept as a circular
+// buffer of head and tail offsets. The payload sits in four RAM banks by index,
+// so a group writes one entry per bank, and completion, exception and
+// mispredict state sits in flops. Commit reads the payload through a window of
+// one register per thread and bank, refilled a cycle ahead from the RAMs, and
+// nh_rob_commit picks up to four entries across threads from those windows.
 module nh_rob
   import nh_pkg::*;
 #(
@@ -6,11 +13,19 @@ module nh_rob
     parameter type fe_tag_t = logic [31:0]
 ) (
     input logic clk_i,
+    // Only the assertions sample rst_ni synchronously, for disable iff
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
+    // Only the mode, the active mask and the ROB caps are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input nh_live_t live_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     repartition_i,
 
+    // The scheduler fields of the alloc and dispatch structs are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  nh_alloc_t                     alloc_i,
     output rob_idx_t    [ GroupWidth-1:0] alloc_rob_idx_o,
     output cap_t        [Cfg.threads-1:0] rob_avail_o,
@@ -24,6 +39,7 @@ module nh_rob
     input logic            [Cfg.lq_entries-1:0] lq_redo_i,
     input logic            [   Cfg.threads-1:0] sb_can_accept_i,
     input logic            [   Cfg.threads-1:0] sb_drained_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Commit
     output nh_commit_t [CommitWidth-1:0]                commit_o,
@@ -34,7 +50,10 @@ module nh_rob
     // Recovery
     output nh_flush_req_t [Cfg.threads-1:0] flush_req_o,
     output fe_tag_t                         flush_req_tag_o[Cfg.threads],
+    // Target and cause of incoming flushes are for other units
+    /* verilator lint_off UNUSEDSIGNAL */
     input  nh_flush_t     [ NumFlushes-1:0] flush_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [Cfg.threads-1:0] quiesce_flush_i,
 
     // Status
@@ -44,5 +63,862 @@ module nh_rob
     output logic     [Cfg.threads-1:0] rob_empty_o,
     output logic     [Cfg.threads-1:0] rob_store_pending_o
 );
+
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned Entries = Cfg.rob_entries;
+  localparam int unsigned Banks = GroupWidth;
+  localparam int unsigned Rows = Entries / Banks;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned LqSelW = $clog2(Cfg.lq_entries);
+  localparam int unsigned MaxShift = (Threads >= 4) ? 2 : (Threads >= 2) ? 1 : 0;
+  localparam int unsigned DistW = RobIdxW + 1;
+  localparam int unsigned NumCompletions = NumExecPorts + NumLoadResults + 1;
+
+  typedef logic [DistW-1:0] dist_t;
+  typedef logic [RowW-1:0] row_t;
+  typedef logic [ThreadIdxW-1:0] thread_sel_t;
+
+  typedef struct packed {
+    fe_tag_t tag;
+    op_e op;
+    areg_ref_t dst_areg;
+    preg_ref_t dst;
+    preg_t old_dst;
+    lq_idx_t lq_idx;
+    sq_idx_t sq_idx;
+    logic marker_begin;
+  } payload_t;
+
+  // Partition geometry
+  int unsigned mode_shift;
+  dist_t part_size;
+  rob_idx_t [Threads-1:0] part_base;
+  logic [Threads-1:0] thread_active;
+
+  always_comb begin
+    mode_shift = nh_mode_shift(live_i.smt_mode);
+    if (mode_shift > MaxShift) begin
+      mode_shift = MaxShift;
+    end
+    part_size = dist_t'(Entries >> mode_shift);
+    for (int unsigned t = 0; t < Threads; t++) begin
+      part_base[t] = rob_idx_t'(t * (Entries >> mode_shift));
+      thread_active[t] = live_i.active[t] && (t < (32'd1 << mode_shift));
+    end
+  end
+
+  // Offset plus a step below one partition, wrapped into the partition
+  function automatic rob_idx_t wrap_add(rob_idx_t offset, dist_t step, dist_t size);
+    dist_t sum;
+    sum = {1'b0, offset} + step;
+    if (sum >= size) begin
+      sum = sum - size;
+    end
+    return rob_idx_t'(sum);
+  endfunction
+
+  function automatic dist_t age_of(rob_idx_t offset, rob_idx_t head, dist_t size);
+    dist_t diff;
+    diff = {1'b0, offset} - {1'b0, head};
+    if (offset < head) begin
+      diff = diff + size;
+    end
+    return diff;
+  endfunction
+
+  function automatic logic is_serial(op_e op);
+    return op == OP_FENCE || op == OP_AMO || op == OP_LR || op == OP_SC;
+  endfunction
+
+  function automatic logic is_atomic(op_e op);
+    return op == OP_AMO || op == OP_LR || op == OP_SC;
+  endfunction
+
+  // Thread pointers, as offsets within the partition
+  rob_idx_t [Threads-1:0] head_q;
+  rob_idx_t [Threads-1:0] tail_q;
+  dist_t [Threads-1:0] count_q;
+  dist_t [Threads-1:0] written_q;
+  thread_t first_q;
+
+  // Entry state
+  logic [Entries-1:0] done_q;
+  logic [Entries-1:0] exc_q;
+  logic [Entries-1:0] mispredict_q;
+  logic [Entries-1:0] ordered_q;
+  logic [Entries-1:0] store_like_q;
+  cause_t [Entries-1:0] cause_q;
+
+  // Flushes seen this cycle, per thread
+  logic [Threads-1:0] flush_thread;
+  logic [Threads-1:0] flush_branch;
+  rob_idx_t [Threads-1:0] flush_branch_idx;
+
+  always_comb begin
+    flush_thread = '0;
+    flush_branch = '0;
+    flush_branch_idx = '0;
+    for (int unsigned s = 0; s < NumFlushes; s++) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (flush_i[s].valid && 32'(flush_i[s].thread) == t) begin
+          if (flush_i[s].kind == FLUSH_THREAD) begin
+            flush_thread[t] = 1'b1;
+          end else begin
+            flush_branch[t] = 1'b1;
+            flush_branch_idx[t] = flush_i[s].rob_idx;
+          end
+        end
+      end
+    end
+  end
+
+  logic [Threads-1:0] flush_any;
+  assign flush_any = flush_thread | flush_branch;
+
+  // Allocation at R2
+  thread_sel_t alloc_thread;
+  dist_t alloc_count;
+  logic [Threads-1:0] alloc_here;
+
+  assign alloc_thread = alloc_i.thread[ThreadIdxW-1:0];
+
+  always_comb begin
+    alloc_count = '0;
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      alloc_rob_idx_o[k] = part_base[alloc_thread] +
+          wrap_add(tail_q[alloc_thread], alloc_count, part_size);
+      if (alloc_i.uop_valid[k]) begin
+        alloc_count = alloc_count + dist_t'(1);
+      end
+    end
+    for (int unsigned t = 0; t < Threads; t++) begin
+      alloc_here[t] = alloc_i.valid && 32'(alloc_thread) == t && !flush_any[t];
+    end
+  end
+
+  // Room for the next group, net of this cycle's allocation
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      automatic dist_t used = count_q[t] + (alloc_here[t] ? alloc_count : '0);
+      automatic dist_t cap = {1'b0, live_i.cap_rob[t]};
+      rob_avail_o[t] = (thread_active[t] && cap > used) ? cap_t'(cap - used) : '0;
+    end
+  end
+
+  // Payload banks
+  payload_t [Banks-1:0] bank_wdata;
+  logic [Banks-1:0] bank_we;
+  row_t [Banks-1:0] bank_waddr;
+  logic [Banks-1:0] bank_re;
+  row_t [Banks-1:0] bank_raddr;
+  payload_t [Banks-1:0] bank_rdata;
+  logic [Banks-1:0] read_valid_q;
+  thread_t [Banks-1:0] read_thread_q;
+
+  always_comb begin
+    bank_we = '0;
+    bank_waddr = '0;
+    bank_wdata = '0;
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      automatic int unsigned bank = 32'(disp_uop_i[k].rob_idx[1:0]);
+      if (disp_uop_i[k].valid) begin
+        bank_we[bank] = 1'b1;
+        bank_waddr[bank] = row_t'(disp_uop_i[k].rob_idx >> 2);
+        bank_wdata[bank].tag = disp_tag_i[k];
+        bank_wdata[bank].op = disp_uop_i[k].op;
+        bank_wdata[bank].dst_areg = disp_uop_i[k].dst_areg;
+        bank_wdata[bank].dst = disp_uop_i[k].dst;
+        bank_wdata[bank].old_dst = disp_uop_i[k].old_dst;
+        bank_wdata[bank].lq_idx = disp_uop_i[k].lq_idx;
+        bank_wdata[bank].sq_idx = disp_uop_i[k].sq_idx;
+        bank_wdata[bank].marker_begin = disp_uop_i[k].marker_begin;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    nh_ram_1r1w #(
+        .Depth (Rows),
+        .data_t(payload_t)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (bank_we[b]),
+        .waddr_i(bank_waddr[b]),
+        .wdata_i(bank_wdata[b]),
+        .re_i   (bank_re[b]),
+        .raddr_i(bank_raddr[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // Commit window: one payload register per thread and bank. The bank's read
+  // data stands in for an empty register when the read was for that thread.
+  payload_t [Threads-1:0][Banks-1:0] window_q;
+  logic [Threads-1:0][Banks-1:0] window_valid_q;
+  logic [Threads-1:0][Banks-1:0] in_flight;
+  logic [Threads-1:0][Banks-1:0] bank_avail;
+  payload_t [Threads-1:0][Banks-1:0] bank_payload;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        in_flight[t][b] = read_valid_q[b] && 32'(read_thread_q[b]) == t;
+        bank_avail[t][b] = window_valid_q[t][b] || in_flight[t][b];
+        bank_payload[t][b] = window_valid_q[t][b] ? window_q[t][b] : bank_rdata[b];
+      end
+    end
+  end
+
+  // Window slots in age order
+  rob_idx_t [Threads-1:0][GroupWidth-1:0] slot_idx;
+  payload_t [Threads-1:0][GroupWidth-1:0] slot_payload;
+  logic [Threads-1:0][GroupWidth-1:0] slot_present;
+  logic [Threads-1:0][GroupWidth-1:0] slot_ready;
+  logic [Threads-1:0][GroupWidth-1:0] slot_store;
+  logic [Threads-1:0][GroupWidth-1:0] slot_marker;
+  logic [Threads-1:0] head_present;
+  logic [Threads-1:0] commit_block;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        automatic rob_idx_t idx = part_base[t] + wrap_add(head_q[t], dist_t'(j), part_size);
+        automatic int unsigned bank = 32'(idx[1:0]);
+        slot_idx[t][j] = idx;
+        slot_payload[t][j] = bank_payload[t][bank];
+        slot_present[t][j] = (dist_t'(j) < count_q[t]) && bank_avail[t][bank];
+      end
+      head_present[t] = thread_active[t] && slot_present[t][0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        automatic logic [EntryW-1:0] entry = slot_idx[t][j][EntryW-1:0];
+        automatic op_e op = slot_payload[t][j].op;
+        automatic logic redo = op == OP_LOAD && lq_redo_i[slot_payload[t][j].lq_idx[LqSelW-1:0]];
+        slot_ready[t][j] = thread_active[t] && !commit_block[t] && slot_present[t][j] &&
+            done_q[entry] && !exc_q[entry] && !mispredict_q[entry] && !redo &&
+            (!is_serial(op) || sb_drained_i[t]);
+        slot_store[t][j] = op == OP_STORE;
+        slot_marker[t][j] = op == OP_MARKER;
+      end
+    end
+  end
+
+  // Thread flush requests from the head
+  nh_flush_req_t [Threads-1:0] req_q;
+  fe_tag_t [Threads-1:0] req_tag_q;
+  nh_flush_req_t [Threads-1:0] req_raise;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      automatic op_e head_op = slot_payload[t][0].op;
+      automatic logic [LqSelW-1:0] head_lq = slot_payload[t][0].lq_idx[LqSelW-1:0];
+      automatic logic [EntryW-1:0] entry = slot_idx[t][0][EntryW-1:0];
+      req_raise[t] = '0;
+      if (!req_q[t].valid && head_present[t]) begin
+        if (done_q[entry] && exc_q[entry] && sb_drained_i[t]) begin
+          req_raise[t].valid  = 1'b1;
+          req_raise[t].reason = REASON_EXCEPTION;
+          req_raise[t].cause  = cause_q[entry];
+        end else if (head_op == OP_LOAD && lq_redo_i[head_lq]) begin
+          req_raise[t].valid  = 1'b1;
+          req_raise[t].reason = REASON_ORDER;
+        end else if (quiesce_flush_i[t] && !is_atomic(head_op)) begin
+          req_raise[t].valid  = 1'b1;
+          req_raise[t].reason = REASON_RECONFIG;
+        end
+      end
+      // A quiesce request may find a completed head, which must not commit
+      // under it, so the head tag we send stays the oldest uop flushed.
+      commit_block[t] = req_q[t].valid || req_raise[t].valid;
+    end
+  end
+
+  // Commit selection
+  logic [Threads-1:0][GroupCntW-1:0] take_count;
+  logic [CommitWidth-1:0] out_valid;
+  thread_t [CommitWidth-1:0] out_thread;
+  logic [CommitWidth-1:0][1:0] out_slot;
+
+  nh_rob_commit #(
+      .Threads(Threads)
+  ) u_commit (
+      .slot_ready_i   (slot_ready),
+      .slot_store_i   (slot_store),
+      .slot_marker_i  (slot_marker),
+      .sb_can_accept_i(sb_can_accept_i),
+      .first_i        (first_q),
+      .take_count_o   (take_count),
+      .sb_stall_o     (sb_stall_o),
+      .out_valid_o    (out_valid),
+      .out_thread_o   (out_thread),
+      .out_slot_o     (out_slot)
+  );
+
+  assign commit_count_o = take_count;
+
+  always_comb begin
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      automatic thread_sel_t t = out_thread[s][ThreadIdxW-1:0];
+      automatic payload_t payload = slot_payload[t][out_slot[s]];
+      commit_o[s] = '0;
+      commit_o[s].valid = out_valid[s];
+      commit_o[s].thread = out_thread[s];
+      commit_o[s].op = payload.op;
+      commit_o[s].dst_areg = payload.dst_areg;
+      commit_o[s].dst = payload.dst;
+      commit_o[s].old_dst = payload.old_dst;
+      commit_o[s].is_store = payload.op == OP_STORE;
+      commit_o[s].is_load = payload.op == OP_LOAD;
+      commit_o[s].lq_idx = payload.lq_idx;
+      commit_o[s].sq_idx = payload.sq_idx;
+      commit_o[s].marker_begin = payload.marker_begin;
+      commit_tag_o[s] = payload.tag;
+    end
+  end
+
+  // Window entries consumed by this cycle's commits
+  logic [Threads-1:0][Banks-1:0] consumed;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        automatic logic [1:0] slot = 2'(b) - head_q[t][1:0];
+        consumed[t][b] = {1'b0, slot} < take_count[t];
+      end
+    end
+  end
+
+  thread_sel_t [Banks-1:0] read_pick;
+
+  // Window refill. A bank reads for the thread whose window register is empty
+  // first, then for one whose register is full, so the next entry is ready
+  // when the register is consumed. Threads are tried from the commit pointer.
+  always_comb begin
+    bank_re = '0;
+    bank_raddr = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      automatic logic [Threads-1:0] want_now = '0;
+      automatic logic [Threads-1:0] want_ahead = '0;
+      automatic rob_idx_t [Threads-1:0] target;
+      automatic thread_sel_t pick = '0;
+      automatic logic found = 1'b0;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        automatic logic [1:0] slot = 2'(b) - head_q[t][1:0];
+        automatic dist_t held = dist_t'(window_valid_q[t][b]) + dist_t'(in_flight[t][b]);
+        automatic dist_t rel = dist_t'(slot) + (held << 2);
+        automatic
+        logic
+        readable = thread_active[t] && !flush_any[t] && held < dist_t'(2) && rel < written_q[t];
+        target[t] = part_base[t] + wrap_add(head_q[t], rel, part_size);
+        want_now[t] = readable && held == '0;
+        want_ahead[t] = readable && held != '0;
+      end
+      for (int unsigned step = 0; step < Threads; step++) begin
+        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) % Threads);
+        if (!found && want_now[t]) begin
+          found = 1'b1;
+          pick  = t;
+        end
+      end
+      for (int unsigned step = 0; step < Threads; step++) begin
+        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) % Threads);
+        if (!found && want_ahead[t]) begin
+          found = 1'b1;
+          pick  = t;
+        end
+      end
+      bank_re[b] = found;
+      bank_raddr[b] = row_t'(target[pick] >> 2);
+      read_pick[b] = pick;
+    end
+  end
+
+  // Pointer update
+  rob_idx_t [Threads-1:0] head_next;
+  rob_idx_t [Threads-1:0] tail_next;
+  dist_t [Threads-1:0] count_next;
+  dist_t [Threads-1:0] written_next;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      automatic dist_t taken = dist_t'(take_count[t]);
+      automatic dist_t added = alloc_here[t] ? alloc_count : '0;
+      head_next[t] = wrap_add(head_q[t], taken, part_size);
+      tail_next[t] = wrap_add(tail_q[t], added, part_size);
+      count_next[t] = count_q[t] + added - taken;
+      written_next[t] = count_next[t] - added;
+      if (flush_thread[t]) begin
+        tail_next[t] = head_next[t];
+        count_next[t] = '0;
+        written_next[t] = '0;
+      end else if (flush_branch[t]) begin
+        automatic rob_idx_t branch = flush_branch_idx[t] - part_base[t];
+        tail_next[t] = wrap_add(branch, dist_t'(1), part_size);
+        count_next[t] = age_of(branch, head_q[t], part_size) + dist_t'(1) - taken;
+        written_next[t] = count_next[t];
+      end
+      // A repartition only comes when the changed threads are empty, and a
+      // thread that still holds entries keeps its partition.
+      if (repartition_i && count_q[t] == '0) begin
+        head_next[t] = '0;
+        tail_next[t] = '0;
+        count_next[t] = '0;
+        written_next[t] = '0;
+      end
+    end
+  end
+
+  // Next thread to go first at commit
+  thread_t first_next;
+
+  always_comb begin
+    automatic logic found = 1'b0;
+    first_next = first_q;
+    for (int unsigned step = 1; step <= Threads; step++) begin
+      automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) % Threads);
+      if (!found && thread_active[t]) begin
+        found = 1'b1;
+        first_next = thread_t'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+      written_q <= '0;
+      first_q <= '0;
+      read_valid_q <= '0;
+      read_thread_q <= '0;
+      window_valid_q <= '0;
+    end else begin
+      head_q <= head_next;
+      tail_q <= tail_next;
+      count_q <= count_next;
+      written_q <= written_next;
+      first_q <= first_next;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        read_valid_q[b]  <= bank_re[b] && !repartition_i;
+        read_thread_q[b] <= thread_t'(read_pick[b]);
+      end
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned b = 0; b < Banks; b++) begin
+          if (flush_any[t] || repartition_i) begin
+            window_valid_q[t][b] <= 1'b0;
+          end else if (window_valid_q[t][b]) begin
+            if (consumed[t][b]) begin
+              window_valid_q[t][b] <= in_flight[t][b];
+            end
+          end else begin
+            window_valid_q[t][b] <= in_flight[t][b] && !consumed[t][b];
+          end
+        end
+      end
+    end
+  end
+
+  // The window payload is qualified by its valid bit and needs no reset
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        if (in_flight[t][b] && (!window_valid_q[t][b] || consumed[t][b])) begin
+          window_q[t][b] <= bank_rdata[b];
+        end
+      end
+    end
+  end
+
+  // Completion sources
+  logic [NumCompletions-1:0] comp_valid;
+  rob_idx_t [NumCompletions-1:0] comp_idx;
+  logic [NumCompletions-1:0] comp_exc;
+  cause_t [NumCompletions-1:0] comp_cause;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumExecPorts; p++) begin
+      comp_valid[p] = exec_result_i[p].valid;
+      comp_idx[p]   = exec_result_i[p].rob_idx;
+      comp_exc[p]   = exec_result_i[p].exc;
+      comp_cause[p] = exec_result_i[p].cause;
+    end
+    for (int unsigned p = 0; p < NumLoadResults; p++) begin
+      comp_valid[NumExecPorts+p] = lq_complete_i[p].valid;
+      comp_idx[NumExecPorts+p]   = lq_complete_i[p].rob_idx;
+      comp_exc[NumExecPorts+p]   = lq_complete_i[p].exc;
+      comp_cause[NumExecPorts+p] = lq_complete_i[p].cause;
+    end
+    comp_valid[NumCompletions-1] = sq_complete_i.valid;
+    comp_idx[NumCompletions-1]   = sq_complete_i.rob_idx;
+    comp_exc[NumCompletions-1]   = sq_complete_i.exc;
+    comp_cause[NumCompletions-1] = sq_complete_i.cause;
+  end
+
+  // Entry state update. Allocation clears an entry and wins over any late
+  // completion aimed at its previous occupant.
+  logic   [Entries-1:0] done_next;
+  logic   [Entries-1:0] exc_next;
+  logic   [Entries-1:0] mispredict_next;
+  logic   [Entries-1:0] ordered_next;
+  logic   [Entries-1:0] store_like_next;
+  cause_t [Entries-1:0] cause_next;
+
+  always_comb begin
+    done_next = done_q;
+    exc_next = exc_q;
+    mispredict_next = mispredict_q;
+    ordered_next = ordered_q;
+    store_like_next = store_like_q;
+    cause_next = cause_q;
+
+    for (int unsigned c = 0; c < NumCompletions; c++) begin
+      if (comp_valid[c]) begin
+        done_next[comp_idx[c][EntryW-1:0]] = 1'b1;
+        if (comp_exc[c]) begin
+          exc_next[comp_idx[c][EntryW-1:0]]   = 1'b1;
+          cause_next[comp_idx[c][EntryW-1:0]] = comp_cause[c];
+        end
+      end
+    end
+    for (int unsigned p = 0; p < NumExecPorts; p++) begin
+      if (exec_result_i[p].valid && exec_result_i[p].br_valid &&
+          exec_result_i[p].br_mispredict) begin
+        mispredict_next[exec_result_i[p].rob_idx[EntryW-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned s = 0; s < NumFlushes; s++) begin
+      if (flush_i[s].valid && flush_i[s].kind == FLUSH_BRANCH) begin
+        mispredict_next[flush_i[s].rob_idx[EntryW-1:0]] = 1'b0;
+      end
+    end
+
+    // Dispatch: markers and front-end exceptions complete here
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      automatic op_e op = disp_uop_i[k].op;
+      automatic logic [EntryW-1:0] entry = disp_uop_i[k].rob_idx[EntryW-1:0];
+      automatic logic killed = flush_any[disp_uop_i[k].thread[ThreadIdxW-1:0]];
+      if (disp_uop_i[k].valid && !killed) begin
+        ordered_next[entry] = op == OP_LOAD || is_serial(op);
+        store_like_next[entry] = op == OP_STORE || op == OP_AMO || op == OP_SC;
+        if (op == OP_MARKER || disp_uop_i[k].fe_exc) begin
+          done_next[entry] = 1'b1;
+        end
+        if (disp_uop_i[k].fe_exc) begin
+          exc_next[entry]   = 1'b1;
+          cause_next[entry] = disp_uop_i[k].fe_cause;
+        end
+      end
+    end
+
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      automatic logic [EntryW-1:0] entry = alloc_rob_idx_o[k][EntryW-1:0];
+      if (alloc_here[alloc_thread] && alloc_i.uop_valid[k]) begin
+        done_next[entry] = 1'b0;
+        exc_next[entry] = 1'b0;
+        mispredict_next[entry] = 1'b0;
+        ordered_next[entry] = 1'b0;
+        store_like_next[entry] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+      exc_q <= '0;
+      mispredict_q <= '0;
+      ordered_q <= '0;
+      store_like_q <= '0;
+      cause_q <= '0;
+    end else begin
+      done_q <= done_next;
+      exc_q <= exc_next;
+      mispredict_q <= mispredict_next;
+      ordered_q <= ordered_next;
+      store_like_q <= store_like_next;
+      cause_q <= cause_next;
+    end
+  end
+
+  // Flush requests stay up until the thread flush is seen
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (flush_thread[t] || !thread_active[t]) begin
+          req_q[t] <= '0;
+        end else if (req_raise[t].valid) begin
+          req_q[t] <= req_raise[t];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (req_raise[t].valid) begin
+        req_tag_q[t] <= slot_payload[t][0].tag;
+      end
+    end
+  end
+
+  assign flush_req_o = req_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      flush_req_tag_o[t] = req_tag_q[t];
+    end
+  end
+
+  // Occupancy of every entry by its own thread
+  logic [Threads-1:0][Entries-1:0] occupied;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      automatic dist_t end_offset = {1'b0, head_q[t]} + count_q[t];
+      for (int unsigned i = 0; i < Entries; i++) begin
+        automatic dist_t offset = dist_t'(i) - dist_t'(part_base[t]);
+        automatic
+        logic
+        in_part = i >= 32'(part_base[t]) && dist_t'(i) < dist_t'(part_base[t]) + part_size;
+        automatic logic in_range;
+        if (end_offset <= part_size) begin
+          in_range = offset >= {1'b0, head_q[t]} && offset < end_offset;
+        end else begin
+          in_range = offset >= {1'b0, head_q[t]} || offset < end_offset - part_size;
+        end
+        occupied[t][i] = thread_active[t] && in_part && in_range;
+      end
+    end
+  end
+
+  logic [Entries-1:0] occupied_any;
+
+  always_comb begin
+    occupied_any = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      occupied_any = occupied_any | occupied[t];
+    end
+  end
+
+  // Oldest incomplete load, fence or atomic. Computed from this cycle's state
+  // and registered, so it can only show an entry older than the true one.
+  logic [Threads-1:0] ord_valid_q;
+  rob_idx_t [Threads-1:0] ord_idx_q;
+  logic [Threads-1:0] ord_valid_next;
+  rob_idx_t [Threads-1:0] ord_idx_next;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      automatic logic [Entries-1:0] cand = ordered_q & ~done_q & occupied[t];
+      automatic rob_idx_t head_global = part_base[t] + head_q[t];
+      automatic logic found_upper = 1'b0;
+      automatic logic found_any = 1'b0;
+      automatic rob_idx_t first_upper = '0;
+      automatic rob_idx_t first_any = '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if (cand[i] && !found_any) begin
+          found_any = 1'b1;
+          first_any = rob_idx_t'(i);
+        end
+        if (cand[i] && i >= 32'(head_global) && !found_upper) begin
+          found_upper = 1'b1;
+          first_upper = rob_idx_t'(i);
+        end
+      end
+      ord_valid_next[t] = found_any;
+      ord_idx_next[t]   = found_upper ? first_upper : first_any;
+    end
+  end
+
+  // Store pending counts allocations not yet dispatched, because the op of
+  // an allocated uop is only known at dispatch.
+  logic [Threads-1:0] store_pending_q;
+  logic [Threads-1:0] store_pending_next;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      store_pending_next[t] = |(store_like_q & occupied[t]) ||
+          (alloc_i.valid && 32'(alloc_thread) == t);
+      for (int unsigned k = 0; k < GroupWidth; k++) begin
+        if (disp_uop_i[k].valid && 32'(disp_uop_i[k].thread) == t) begin
+          store_pending_next[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_valid_q <= '0;
+      ord_idx_q <= '0;
+      store_pending_q <= '0;
+    end else begin
+      ord_valid_q <= ord_valid_next;
+      ord_idx_q <= ord_idx_next;
+      store_pending_q <= store_pending_next;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      rob_head_o[t]  = part_base[t] + head_q[t];
+      rob_empty_o[t] = count_q[t] == '0;
+    end
+  end
+
+  assign rob_ord_valid_o = ord_valid_q;
+  assign rob_ord_idx_o = ord_idx_q;
+  assign rob_store_pending_o = store_pending_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  rob_idx_t [GroupWidth-1:0] alloc_idx_q;
+  logic [GroupWidth-1:0] alloc_valid_q;
+  thread_t alloc_thread_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= '0;
+      alloc_idx_q <= '0;
+      alloc_thread_q <= '0;
+    end else begin
+      alloc_valid_q <= alloc_i.valid ? alloc_i.uop_valid : '0;
+      alloc_idx_q <= alloc_rob_idx_o;
+      alloc_thread_q <= alloc_i.thread;
+    end
+  end
+
+  initial begin
+    assert (Entries % (Banks * Threads) == 0)
+    else $fatal(1, "nh_rob: entries must split into partitions of whole bank rows");
+    assert (Entries / Threads >= GroupWidth)
+    else $fatal(1, "nh_rob: a partition must hold one group");
+  end
+
+  a_alloc_not_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i.valid |-> !flush_any[alloc_thread]);
+
+  a_alloc_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i.valid |-> thread_active[alloc_thread]);
+
+  a_alloc_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i.valid |-> count_q[alloc_thread] + alloc_count <= {1'b0, live_i.cap_rob[alloc_thread]});
+
+  for (genvar k = 0; k < GroupWidth; k++) begin : g_disp_checks
+    // Dispatch writes exactly the indices answered at R2 in the cycle before
+    a_disp_matches_alloc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (disp_uop_i[k].valid && !flush_any[disp_uop_i[k].thread[ThreadIdxW-1:0]]) |->
+        (alloc_valid_q[k] && disp_uop_i[k].rob_idx == alloc_idx_q[k] &&
+         disp_uop_i[k].thread == alloc_thread_q));
+  end
+
+  for (genvar c = 0; c < NumCompletions; c++) begin : g_comp_checks
+    a_completion_occupied :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        comp_valid[c] |-> occupied_any[comp_idx[c][EntryW-1:0]]);
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : g_thread_checks
+    a_count_in_part :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[t] <= part_size);
+
+    a_head_in_part :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[t] != '0 |-> ({1'b0, head_q[t]} < part_size && {1'b0, tail_q[t]} < part_size));
+
+    a_tail_from_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wrap_add(
+        head_q[t], count_q[t] == part_size ? '0 : count_q[t], part_size
+    ) == tail_q[t] || count_q[t] == '0);
+
+    a_written_below_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) written_q[t] <= count_q[t]);
+
+    a_occupancy_under_cap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        thread_active[t] |-> count_q[t] <= {1'b0, live_i.cap_rob[t]});
+
+    a_no_commit_under_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_q[t].valid |-> take_count[t] == '0);
+
+    a_request_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (req_q[t].valid && !flush_thread[t] && thread_active[t]) |=>
+        (req_q[t].valid && $stable(
+        req_q[t]
+    ) && $stable(
+        req_tag_q[t]
+    )));
+
+    a_head_committed_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        take_count[t] != '0 |-> (slot_ready[t][0] && done_q[slot_idx[t][0][EntryW-1:0]]));
+
+    a_window_matches_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(take_count[t]) <= 32'(count_q[t]));
+  end
+
+  // Commit slots: one store, one marker and the marker last
+  logic [CommitWidth-1:0] commit_store;
+  logic [CommitWidth-1:0] commit_marker;
+
+  always_comb begin
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      commit_store[s]  = commit_o[s].valid && commit_o[s].is_store;
+      commit_marker[s] = commit_o[s].valid && commit_o[s].op == OP_MARKER;
+    end
+  end
+
+  a_one_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(commit_store));
+
+  a_one_marker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(commit_marker));
+
+  for (genvar s = 0; s < CommitWidth - 1; s++) begin : g_slot_checks
+    a_marker_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_marker[s] |-> !commit_o[s+1].valid);
+
+    a_slots_packed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_o[s+1].valid |-> commit_o[s].valid);
+
+    // Consecutive slots of one thread hold consecutive entries
+    a_commit_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (commit_o[s].valid && commit_o[s+1].valid && commit_o[s].thread == commit_o[s+1].thread)
+        |-> out_slot[s+1] == out_slot[s] + 2'd1);
+  end
+
+  for (genvar s = 0; s < CommitWidth; s++) begin : g_commit_checks
+    a_commit_store_accepted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_store[s] |-> sb_can_accept_i[commit_o[s].thread[ThreadIdxW-1:0]]);
+
+    a_commit_serial_drained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_o[s].valid && is_serial(
+        commit_o[s].op
+    )) |-> sb_drained_i[commit_o[s].thread[ThreadIdxW-1:0]]);
+
+    a_commit_active :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_o[s].valid |-> thread_active[commit_o[s].thread[ThreadIdxW-1:0]]);
+  end
+`endif
 
 endmodule
