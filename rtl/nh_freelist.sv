@@ -135,7 +135,7 @@ module nh_freelist
             built_q <= 1'b1;
           end
         end
-        RB_IDLE: ;
+        RB_IDLE:   ;
       endcase
     end
   end

@@ -34,14 +34,14 @@ module nh_freelist_class
     input nh_commit_t [CommitWidth-1:0] commit_i,
     input nh_flush_t  [ NumFlushes-1:0] flush_i,
 
-    input  logic                         clear_i,
-    input  logic  [                 1:0] shift_i,
-    input  logic                         mark_valid_i,
-    input  thread_t                      mark_thread_i,
-    input  logic  [      GroupWidth-1:0] mark_areg_valid_i,
-    input  preg_t [      GroupWidth-1:0] mark_preg_i,
-    input  logic                         walk_start_i,
-    output logic                         walk_busy_o
+    input  logic                     clear_i,
+    input  logic    [           1:0] shift_i,
+    input  logic                     mark_valid_i,
+    input  thread_t                  mark_thread_i,
+    input  logic    [GroupWidth-1:0] mark_areg_valid_i,
+    input  preg_t   [GroupWidth-1:0] mark_preg_i,
+    input  logic                     walk_start_i,
+    output logic                     walk_busy_o
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -124,7 +124,7 @@ module nh_freelist_class
   logic [GroupCntW-1:0] pop_total;
   logic [GroupCntW-1:0] pop_to_ckpt;
 
-  assign pop_idx = pop_thread_i[ThreadIdxW-1:0];
+  assign pop_idx   = pop_thread_i[ThreadIdxW-1:0];
   assign pop_total = pop_valid_i ? count_ones(pop_i) : '0;
 
   always_comb begin
@@ -142,7 +142,7 @@ module nh_freelist_class
 
   always_comb begin
     for (int unsigned s = 0; s < CommitWidth; s++) begin
-      adv_slot[s] = commit_i[s].valid && commit_i[s].dst.valid && commit_i[s].dst.rclass == Class;
+      adv_slot[s]  = commit_i[s].valid && commit_i[s].dst.valid && commit_i[s].dst.rclass == Class;
       push_slot[s] = adv_slot[s] && commit_i[s].old_dst != '0;
     end
 
@@ -188,7 +188,7 @@ module nh_freelist_class
       pops = (pop_idx == tidx_t'(t)) ? pop_total : '0;
 
       snap_head = '0;
-      snap_seq  = '0;
+      snap_seq = '0;
       for (int unsigned c = 0; c < Ckpts; c++) begin
         if (branch_ckpt == ckpt_t'(c)) begin
           snap_head = snap_head_q[c];
@@ -301,7 +301,7 @@ module nh_freelist_class
 
   always_comb begin
     for (int unsigned k = 0; k < GroupWidth; k++)
-      mark_mapped[k] = mark_areg_valid_i[k] && mark_preg_i[k] != '0;
+    mark_mapped[k] = mark_areg_valid_i[k] && mark_preg_i[k] != '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -381,8 +381,9 @@ module nh_freelist_class
     end else if (alloc_i.valid && alloc_i.ckpt_valid) begin
       for (int unsigned t = 0; t < Threads; t++) begin
         if (alloc_i.thread == thread_t'(t)) begin
-          snap_head_q[alloc_i.ckpt[CkptIdxW-1:0]] <=
-              wrap_add(head_q[t], PregW'(pop_to_ckpt), limit_q[t], quota_q);
+          snap_head_q[alloc_i.ckpt[CkptIdxW-1:0]] <= wrap_add(
+              head_q[t], PregW'(pop_to_ckpt), limit_q[t], quota_q
+          );
           snap_seq_q[alloc_i.ckpt[CkptIdxW-1:0]] <= pop_seq_q[t] + seq_t'(pop_to_ckpt);
         end
       end
@@ -390,7 +391,7 @@ module nh_freelist_class
   end
 
   // List array write ports, shared by the walk and commit
-  logic [GroupWidth-1:0] write_en;
+  logic  [GroupWidth-1:0] write_en;
   preg_t [GroupWidth-1:0] write_addr;
   preg_t [GroupWidth-1:0] write_data;
 
@@ -548,11 +549,15 @@ module nh_freelist_class
   a_mark_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_valid_i |-> (mark_areg_valid_i & {
-    mark_preg_i[3] != '0 && owned_q[mark_preg_i[3][$clog2(NumRegs)-1:0]],
-    mark_preg_i[2] != '0 && owned_q[mark_preg_i[2][$clog2(NumRegs)-1:0]],
-    mark_preg_i[1] != '0 && owned_q[mark_preg_i[1][$clog2(NumRegs)-1:0]],
-    mark_preg_i[0] != '0 && owned_q[mark_preg_i[0][$clog2(NumRegs)-1:0]]
-  }) == '0)
+    mark_preg_i[3] != '0 && owned_q[mark_preg_i[3][$clog2(
+      NumRegs
+  )-1:0]], mark_preg_i[2] != '0 && owned_q[mark_preg_i[2][$clog2(
+      NumRegs
+  )-1:0]], mark_preg_i[1] != '0 && owned_q[mark_preg_i[1][$clog2(
+      NumRegs
+  )-1:0]], mark_preg_i[0] != '0 && owned_q[mark_preg_i[0][$clog2(
+      NumRegs
+  )-1:0]]}) == '0)
   else $error("register mapped twice by the kept committed maps");
 
   a_write_ports_distinct :

@@ -1,4 +1,10 @@
 // Rename: thread select, map tables, intra-group bypass, checkpoints
+//
+// In R1 we pick one thread whose whole group (cut before a second branch)
+// fits in every resource, take it from the front end, read its next free
+// registers and give it a checkpoint. In R2 the group reads and writes the
+// map, allocates its ROB, LQ, SQ and scheduler slots, and pops the free
+// lists. The renamed group is registered into the D stage.
 module nh_rename
   import nh_pkg::*;
 #(
@@ -9,7 +15,10 @@ module nh_rename
     input logic clk_i,
     input logic rst_ni,
 
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Rename uses the mode, policy, active mask and ROB caps only
     input nh_live_t                   live_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     [Cfg.threads-1:0] thread_stop_i,
     input logic     [Cfg.threads-1:0] restart_i,
 
@@ -62,5 +71,571 @@ module nh_rename
     input  areg_t   [GroupWidth-1:0] rmt_rd_areg_i,
     output preg_t   [GroupWidth-1:0] rmt_rd_preg_o
 );
+
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned Ckpts = Cfg.ckpts;
+  localparam int unsigned CkptIdxW = (Ckpts > 1) ? $clog2(Ckpts) : 1;
+  localparam int unsigned CkptCntW = $clog2(Ckpts + 1);
+
+  typedef logic [ThreadIdxW-1:0] tidx_t;
+  typedef logic [CapW:0] occupancy_t;
+
+  function automatic logic uop_is_load(op_e op, logic fe_exc);
+    return op == OP_LOAD && !fe_exc;
+  endfunction
+
+  function automatic logic uop_is_store(op_e op, logic fe_exc);
+    return op == OP_STORE && !fe_exc;
+  endfunction
+
+  // Markers and front-end exceptions complete in the ROB at dispatch
+  function automatic logic uop_to_sched(op_e op, logic fe_exc);
+    return op != OP_MARKER && !fe_exc;
+  endfunction
+
+  function automatic logic uop_half_a(op_e op, logic fe_exc, port_class_e port);
+    return uop_to_sched(op, fe_exc) && (port == PORT_BRANCH || port == PORT_STORE);
+  endfunction
+
+  // Integer x0 gets no destination
+  function automatic logic areg_dst_int(areg_ref_t dst);
+    return dst.valid && dst.rclass == RC_INT && dst.idx != '0;
+  endfunction
+
+  function automatic logic areg_dst_fp(logic valid, rclass_e rclass);
+    return valid && rclass == RC_FP;
+  endfunction
+
+  function automatic logic [GroupCntW-1:0] count_ones(logic [GroupWidth-1:0] bits);
+    logic [GroupCntW-1:0] total;
+    total = '0;
+    for (int unsigned i = 0; i < GroupWidth; i++) total = total + GroupCntW'(bits[i]);
+    return total;
+  endfunction
+
+  function automatic br_mask_t ckpt_bits(nh_resolve_t [NumResolves-1:0] resolve);
+    br_mask_t bits;
+    bits = '0;
+    for (int unsigned r = 0; r < NumResolves; r++) begin
+      if (resolve[r].valid) bits[resolve[r].ckpt] = 1'b1;
+    end
+    return bits;
+  endfunction
+
+  // Kill test for a uop of a given thread and mask
+  function automatic logic flushed(nh_flush_t [NumFlushes-1:0] flush, thread_t thread,
+                                   br_mask_t mask);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned f = 0; f < NumFlushes; f++) begin
+      if (flush[f].valid && flush[f].thread == thread &&
+          (flush[f].kind == FLUSH_THREAD || mask[flush[f].ckpt]))
+        hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  br_mask_t resolved;
+  assign resolved = ckpt_bits(resolve_i);
+
+  // Checkpoint tags
+
+  logic [Ckpts-1:0] ckpt_busy_q;
+  thread_t [Ckpts-1:0] ckpt_owner_q;
+  br_mask_t [Ckpts-1:0] ckpt_mask_q;
+  logic [Threads-1:0][CkptCntW-1:0] ckpt_used_q;
+
+  logic [Ckpts-1:0] ckpt_busy_d;
+  thread_t [Ckpts-1:0] ckpt_owner_d;
+  br_mask_t [Ckpts-1:0] ckpt_mask_d;
+  logic [Threads-1:0][CkptCntW-1:0] ckpt_used_d;
+
+  br_mask_t [Threads-1:0] live_mask;
+  logic ckpt_any_free;
+  ckpt_t ckpt_free_id;
+  logic [CkptCntW-1:0] ckpt_quota;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      live_mask[t] = '0;
+      for (int unsigned c = 0; c < Ckpts; c++)
+      live_mask[t][c] = ckpt_busy_q[c] && ckpt_owner_q[c] == thread_t'(t);
+    end
+  end
+
+  always_comb begin
+    ckpt_free_id = '0;
+    for (int c = Ckpts - 1; c >= 0; c--) begin
+      if (!ckpt_busy_q[c]) ckpt_free_id = ckpt_t'(c);
+    end
+  end
+
+  assign ckpt_any_free = !(&ckpt_busy_q);
+  assign ckpt_quota = CkptCntW'(Ckpts >> nh_mode_shift(live_i.smt_mode));
+
+  // R1: group shape and resource check per thread
+
+  logic [Threads-1:0][GroupWidth-1:0] take;
+  logic [Threads-1:0][GroupCntW-1:0] take_count;
+  logic [Threads-1:0] grp_ckpt;
+  logic [Threads-1:0][1:0] grp_ckpt_slot;
+  logic [Threads-1:0] fits;
+  logic [Threads-1:0] flush_hit;
+  logic [Threads-1:0] eligible;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic open;
+      logic [GroupWidth-1:0] loads;
+      logic [GroupWidth-1:0] stores;
+      logic [GroupWidth-1:0] sched_all;
+      logic [GroupWidth-1:0] sched_a;
+      logic [GroupWidth-1:0] dst_int;
+      logic [GroupWidth-1:0] dst_fp;
+      logic [CapW:0] sched_total;
+      logic room_queues;
+      logic room_sched;
+      logic room_regs;
+      logic room_ckpt;
+
+      // Cut before a second branch or at the first empty slot
+      open = 1'b1;
+      grp_ckpt[t] = 1'b0;
+      grp_ckpt_slot[t] = '0;
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        if (!fe_uop_i[t][j].valid || (fe_uop_i[t][j].needs_ckpt && grp_ckpt[t])) open = 1'b0;
+        take[t][j] = open;
+        if (open && fe_uop_i[t][j].needs_ckpt && !grp_ckpt[t]) begin
+          grp_ckpt[t] = 1'b1;
+          grp_ckpt_slot[t] = 2'(j);
+        end
+      end
+
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        loads[j] = take[t][j] && uop_is_load(fe_uop_i[t][j].op, fe_uop_i[t][j].fe_exc);
+        stores[j] = take[t][j] && uop_is_store(fe_uop_i[t][j].op, fe_uop_i[t][j].fe_exc);
+        sched_all[j] = take[t][j] && uop_to_sched(fe_uop_i[t][j].op, fe_uop_i[t][j].fe_exc);
+        sched_a[j] = take[t][j] &&
+            uop_half_a(fe_uop_i[t][j].op, fe_uop_i[t][j].fe_exc, fe_uop_i[t][j].port);
+        dst_int[j] = take[t][j] && areg_dst_int(fe_uop_i[t][j].dst);
+        dst_fp[j] = take[t][j] && areg_dst_fp(fe_uop_i[t][j].dst.valid, fe_uop_i[t][j].dst.rclass);
+      end
+      take_count[t] = count_ones(take[t]);
+      sched_total = {1'b0, sched_avail_a_i[t]} + {1'b0, sched_avail_b_i[t]};
+
+      room_queues = CapW'(take_count[t]) <= rob_avail_i[t] &&
+          CapW'(count_ones(loads)) <= lq_avail_i[t] && CapW'(count_ones(stores)) <= sq_avail_i[t];
+      room_sched = CapW'(count_ones(sched_a)) <= sched_avail_a_i[t] &&
+          (CapW + 1)'(count_ones(sched_all)) <= sched_total;
+      room_regs = PregW'(count_ones(dst_int)) <= fl_avail_int_i[t] &&
+          PregW'(count_ones(dst_fp)) <= fl_avail_fp_i[t];
+      room_ckpt = !grp_ckpt[t] || (ckpt_any_free && ckpt_used_q[t] < ckpt_quota);
+      fits[t] = room_queues && room_sched && room_regs && room_ckpt;
+
+      flush_hit[t] = 1'b0;
+      for (int unsigned f = 0; f < NumFlushes; f++) begin
+        if (flush_i[f].valid && flush_i[f].thread == thread_t'(t)) flush_hit[t] = 1'b1;
+      end
+
+      eligible[t] = live_i.active[t] && !thread_stop_i[t] && fe_valid_i[t] && take[t][0]
+          && fits[t] && !flush_hit[t];
+    end
+  end
+
+  // R1: thread select
+
+  tidx_t rotate_q;
+  occupancy_t [Threads-1:0] occ_base_q;
+  logic took_q;
+  tidx_t took_thread_q;
+  logic [GroupCntW-1:0] took_count_q;
+
+  occupancy_t [Threads-1:0] occupancy;
+  logic [Threads-1:0] select;
+  logic take_valid;
+  tidx_t take_thread;
+
+  // Occupancy is registered to keep the ROB answer off the select path. The
+  // group taken last cycle is not in it yet, so it is added back here.
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      occupancy[t] = occ_base_q[t];
+      if (took_q && took_thread_q == tidx_t'(t))
+        occupancy[t] = occ_base_q[t] + occupancy_t'(took_count_q);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      select[t] = eligible[t];
+      for (int unsigned u = 0; u < Threads; u++) begin
+        if (u != t) begin
+          logic earlier;
+          logic preferred;
+          earlier = tidx_t'(t) - rotate_q < tidx_t'(u) - rotate_q;
+          if (live_i.sched_policy == POLICY_OCCUPANCY)
+            preferred = occupancy[t] < occupancy[u] || (occupancy[t] == occupancy[u] && earlier);
+          else preferred = earlier;
+          if (eligible[u] && !preferred) select[t] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    take_valid  = |select;
+    take_thread = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (select[t]) take_thread = tidx_t'(t);
+    end
+  end
+
+  assign fe_take_valid_o  = take_valid;
+  assign fe_take_thread_o = thread_t'(take_thread);
+  assign fe_take_count_o  = take_valid ? take_count[take_thread] : '0;
+  assign fl_rd_valid_o    = take_valid;
+  assign fl_rd_thread_o   = thread_t'(take_thread);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q      <= '0;
+      occ_base_q    <= '0;
+      took_q        <= 1'b0;
+      took_thread_q <= '0;
+      took_count_q  <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++)
+      occ_base_q[t] <= {1'b0, live_i.cap_rob[t]} - {1'b0, rob_avail_i[t]};
+      took_q        <= take_valid;
+      took_thread_q <= take_thread;
+      took_count_q  <= take_count[take_thread];
+      if (take_valid) begin
+        if (32'(take_thread) == Threads - 1) rotate_q <= '0;
+        else rotate_q <= take_thread + 1'b1;
+      end
+    end
+  end
+
+  // Checkpoint allocation and release
+
+  logic ckpt_alloc;
+  br_mask_t r1_mask;
+
+  assign ckpt_alloc = take_valid && grp_ckpt[take_thread];
+  assign r1_mask = live_mask[take_thread] & ~resolved;
+
+  always_comb begin
+    ckpt_busy_d  = ckpt_busy_q;
+    ckpt_owner_d = ckpt_owner_q;
+    ckpt_mask_d  = ckpt_mask_q;
+
+    for (int unsigned c = 0; c < Ckpts; c++) begin
+      ckpt_mask_d[c] = ckpt_mask_q[c] & ~resolved;
+      if (resolved[c]) ckpt_busy_d[c] = 1'b0;
+
+      for (int unsigned f = 0; f < NumFlushes; f++) begin
+        if (flush_i[f].valid && ckpt_owner_q[c] == flush_i[f].thread) begin
+          if (flush_i[f].kind == FLUSH_THREAD) ckpt_busy_d[c] = 1'b0;
+          else if (flush_i[f].ckpt == ckpt_t'(c) || ckpt_mask_q[c][flush_i[f].ckpt])
+            ckpt_busy_d[c] = 1'b0;
+        end
+      end
+
+      if (ckpt_alloc && ckpt_free_id == ckpt_t'(c)) begin
+        ckpt_busy_d[c]  = 1'b1;
+        ckpt_owner_d[c] = thread_t'(take_thread);
+        ckpt_mask_d[c]  = r1_mask;
+      end
+    end
+
+    for (int unsigned t = 0; t < Threads; t++) begin
+      ckpt_used_d[t] = '0;
+      for (int unsigned c = 0; c < Ckpts; c++) begin
+        if (ckpt_busy_d[c] && ckpt_owner_d[c] == thread_t'(t))
+          ckpt_used_d[t] = ckpt_used_d[t] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_busy_q  <= '0;
+      ckpt_owner_q <= '0;
+      ckpt_mask_q  <= '0;
+      ckpt_used_q  <= '0;
+    end else begin
+      ckpt_busy_q  <= ckpt_busy_d;
+      ckpt_owner_q <= ckpt_owner_d;
+      ckpt_mask_q  <= ckpt_mask_d;
+      ckpt_used_q  <= ckpt_used_d;
+    end
+  end
+
+  // R1 to R2
+
+  logic r2_valid_q;
+  thread_t r2_thread_q;
+  nh_uop_t [GroupWidth-1:0] r2_uop_q;
+  payload_t r2_payload_q[GroupWidth];
+  fe_tag_t r2_tag_q[GroupWidth];
+  br_mask_t r2_mask_q;
+  logic r2_ckpt_valid_q;
+  ckpt_t r2_ckpt_q;
+  logic [1:0] r2_ckpt_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r2_valid_q      <= 1'b0;
+      r2_thread_q     <= '0;
+      r2_uop_q        <= '0;
+      r2_mask_q       <= '0;
+      r2_ckpt_valid_q <= 1'b0;
+      r2_ckpt_q       <= '0;
+      r2_ckpt_slot_q  <= '0;
+    end else begin
+      r2_valid_q <= take_valid;
+      if (take_valid) begin
+        r2_thread_q <= thread_t'(take_thread);
+        for (int unsigned j = 0; j < GroupWidth; j++) begin
+          r2_uop_q[j]       <= fe_uop_i[take_thread][j];
+          r2_uop_q[j].valid <= take[take_thread][j];
+        end
+        r2_mask_q       <= r1_mask;
+        r2_ckpt_valid_q <= grp_ckpt[take_thread];
+        r2_ckpt_q       <= ckpt_free_id;
+        r2_ckpt_slot_q  <= grp_ckpt_slot[take_thread];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_valid) begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        r2_payload_q[j] <= fe_payload_i[take_thread][j];
+        r2_tag_q[j]     <= fe_tag_i[take_thread][j];
+      end
+    end
+  end
+
+  // R2: destinations, allocation and map
+
+  logic r2_live;
+  logic [GroupWidth-1:0] r2_take;
+  logic [GroupWidth-1:0] pop_int;
+  logic [GroupWidth-1:0] pop_fp;
+  logic [GroupWidth-1:0] dst_valid;
+  preg_t [GroupWidth-1:0] dst_preg;
+  br_mask_t [GroupWidth-1:0] uop_mask;
+  areg_ref_t [GroupWidth-1:0] src1_areg;
+  areg_ref_t [GroupWidth-1:0] src2_areg;
+  areg_ref_t [GroupWidth-1:0] dst_areg;
+  preg_t [GroupWidth-1:0] src1_preg;
+  preg_t [GroupWidth-1:0] src2_preg;
+  preg_t [GroupWidth-1:0] old_dst;
+
+  assign r2_live = r2_valid_q && !flushed(flush_i, r2_thread_q, r2_mask_q);
+
+  always_comb begin
+    logic [GroupCntW-1:0] int_rank;
+    logic [GroupCntW-1:0] fp_rank;
+    int_rank = '0;
+    fp_rank  = '0;
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      r2_take[j] = r2_valid_q && r2_uop_q[j].valid;
+      pop_int[j] = r2_take[j] && areg_dst_int(r2_uop_q[j].dst);
+      pop_fp[j] = r2_take[j] && areg_dst_fp(r2_uop_q[j].dst.valid, r2_uop_q[j].dst.rclass);
+      dst_valid[j] = pop_int[j] || pop_fp[j];
+      dst_preg[j] = '0;
+      if (pop_int[j]) dst_preg[j] = fl_free_int_i[int_rank[1:0]];
+      if (pop_fp[j]) dst_preg[j] = fl_free_fp_i[fp_rank[1:0]];
+      int_rank = int_rank + GroupCntW'(pop_int[j]);
+      fp_rank = fp_rank + GroupCntW'(pop_fp[j]);
+
+      uop_mask[j] = r2_mask_q & ~resolved;
+      if (r2_ckpt_valid_q && j > 32'(r2_ckpt_slot_q)) uop_mask[j][r2_ckpt_q] = 1'b1;
+
+      src1_areg[j] = r2_uop_q[j].src1;
+      src2_areg[j] = r2_uop_q[j].src2;
+      dst_areg[j]  = r2_uop_q[j].dst;
+    end
+  end
+
+  assign fl_pop_valid_o  = r2_live;
+  assign fl_pop_thread_o = r2_thread_q;
+  assign fl_pop_int_o    = r2_live ? pop_int : '0;
+  assign fl_pop_fp_o     = r2_live ? pop_fp : '0;
+
+  always_comb begin
+    alloc_o            = '0;
+    alloc_o.valid      = r2_live;
+    alloc_o.thread     = r2_thread_q;
+    alloc_o.ckpt_valid = r2_live && r2_ckpt_valid_q;
+    alloc_o.ckpt       = r2_ckpt_q;
+    alloc_o.ckpt_slot  = r2_ckpt_slot_q;
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      alloc_o.uop_valid[j] = r2_live && r2_take[j];
+      alloc_o.is_load[j] = alloc_o.uop_valid[j] && uop_is_load(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
+      alloc_o.is_store[j] = alloc_o.uop_valid[j] &&
+          uop_is_store(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
+      alloc_o.to_sched[j] = alloc_o.uop_valid[j] &&
+          uop_to_sched(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
+      alloc_o.half_a_only[j] = alloc_o.uop_valid[j] &&
+          uop_half_a(r2_uop_q[j].op, r2_uop_q[j].fe_exc, r2_uop_q[j].port);
+    end
+  end
+
+  nh_rename_map #(
+      .Cfg(Cfg)
+  ) u_map (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .restart_i       (restart_i),
+      .grp_write_i     (r2_live),
+      .grp_thread_i    (r2_thread_q),
+      .grp_src1_i      (src1_areg),
+      .grp_src2_i      (src2_areg),
+      .grp_dst_i       (dst_areg),
+      .grp_dst_valid_i (dst_valid),
+      .grp_dst_preg_i  (dst_preg),
+      .grp_ckpt_valid_i(r2_ckpt_valid_q),
+      .grp_ckpt_i      (r2_ckpt_q),
+      .grp_ckpt_slot_i (r2_ckpt_slot_q),
+      .src1_preg_o     (src1_preg),
+      .src2_preg_o     (src2_preg),
+      .old_dst_o       (old_dst),
+      .commit_i        (commit_i),
+      .flush_i         (flush_i),
+      .rmt_rd_thread_i (rmt_rd_thread_i),
+      .rmt_rd_class_i  (rmt_rd_class_i),
+      .rmt_rd_areg_i   (rmt_rd_areg_i),
+      .rmt_rd_preg_o   (rmt_rd_preg_o)
+  );
+
+  // D stage
+
+  nh_ren_uop_t [GroupWidth-1:0] disp_q;
+  payload_t disp_payload_q[GroupWidth];
+  fe_tag_t disp_tag_q[GroupWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        disp_q[j].valid <= r2_live && r2_take[j];
+        if (r2_valid_q) begin
+          disp_q[j].thread       <= r2_thread_q;
+          disp_q[j].op           <= r2_uop_q[j].op;
+          disp_q[j].lat          <= r2_uop_q[j].lat;
+          disp_q[j].port         <= r2_uop_q[j].port;
+          disp_q[j].src1.valid   <= r2_uop_q[j].src1.valid;
+          disp_q[j].src1.rclass  <= r2_uop_q[j].src1.rclass;
+          disp_q[j].src1.idx     <= src1_preg[j];
+          disp_q[j].src2.valid   <= r2_uop_q[j].src2.valid;
+          disp_q[j].src2.rclass  <= r2_uop_q[j].src2.rclass;
+          disp_q[j].src2.idx     <= src2_preg[j];
+          disp_q[j].dst_areg     <= r2_uop_q[j].dst;
+          disp_q[j].dst.valid    <= dst_valid[j];
+          disp_q[j].dst.rclass   <= r2_uop_q[j].dst.rclass;
+          disp_q[j].dst.idx      <= dst_preg[j];
+          disp_q[j].old_dst      <= old_dst[j];
+          disp_q[j].size         <= r2_uop_q[j].size;
+          disp_q[j].mem_unsigned <= r2_uop_q[j].mem_unsigned;
+          disp_q[j].marker_begin <= r2_uop_q[j].marker_begin;
+          disp_q[j].fe_exc       <= r2_uop_q[j].fe_exc;
+          disp_q[j].fe_cause     <= r2_uop_q[j].fe_cause;
+          disp_q[j].rob_idx      <= alloc_rob_idx_i[j];
+          disp_q[j].lq_idx       <= alloc_lq_idx_i[j];
+          disp_q[j].sq_idx       <= alloc_sq_idx_i[j];
+          disp_q[j].br_mask      <= uop_mask[j];
+          disp_q[j].ckpt_valid   <= r2_ckpt_valid_q && 32'(r2_ckpt_slot_q) == j;
+          disp_q[j].ckpt         <= r2_ckpt_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r2_valid_q) begin
+      disp_payload_q <= r2_payload_q;
+      disp_tag_q     <= r2_tag_q;
+    end
+  end
+
+  // A flush or resolve in the D cycle is applied on the way out, so the
+  // units never see a killed uop or a freed checkpoint bit.
+  always_comb begin
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      disp_uop_o[j] = disp_q[j];
+      disp_uop_o[j].valid = disp_q[j].valid &&
+          !flushed(flush_i, disp_q[j].thread, disp_q[j].br_mask);
+      disp_uop_o[j].br_mask = disp_q[j].br_mask & ~resolved;
+    end
+  end
+
+  assign disp_payload_o = disp_payload_q;
+  assign disp_tag_o     = disp_tag_q;
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  logic [Threads-1:0] fe_contiguous;
+  logic [GroupWidth-1:0] disp_mask_live;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      fe_contiguous[t] = 1'b1;
+      for (int unsigned j = 1; j < GroupWidth; j++) begin
+        if (fe_uop_i[t][j].valid && !fe_uop_i[t][j-1].valid) fe_contiguous[t] = 1'b0;
+      end
+    end
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      disp_mask_live[j] = 1'b1;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (disp_q[j].thread == thread_t'(t) && (disp_uop_o[j].br_mask & ~live_mask[t]) != '0)
+          disp_mask_live[j] = 1'b0;
+      end
+    end
+  end
+
+  a_fe_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &(fe_contiguous | ~fe_valid_i))
+  else $error("front-end group has a hole");
+
+  a_take_one_thread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select));
+
+  a_take_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_valid |-> live_i.active[thread_t'(take_thread)] && !thread_stop_i[take_thread]
+                     && fe_valid_i[take_thread] && take_count[take_thread] != '0);
+
+  a_ckpt_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ckpt_alloc |-> !ckpt_busy_q[CkptIdxW'(ckpt_free_id)] && 32'(ckpt_free_id) < Ckpts
+                     && ckpt_used_q[take_thread] < ckpt_quota);
+
+  a_ckpt_quota :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_used_q[take_thread] <= ckpt_quota);
+
+  a_disp_mask_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &(disp_mask_live | ~{
+    disp_uop_o[3].valid, disp_uop_o[2].valid, disp_uop_o[1].valid, disp_uop_o[0].valid
+  }))
+  else $error("dispatched uop carries a checkpoint that is not live");
+
+  a_dst_not_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dst_valid & {dst_preg[3] == '0, dst_preg[2] == '0, dst_preg[1] == '0, dst_preg[0] == '0})
+      == '0 || !r2_live)
+  else $error("register 0 handed out as a destination");
+
+  a_restart_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(take_valid && restart_i[take_thread]) && !(r2_live && restart_i[r2_thread_q[ThreadIdxW-1:0]]))
+  else $error("restarted thread is renaming");
+`endif
 
 endmodule
