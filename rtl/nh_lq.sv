@@ -1,4 +1,12 @@
 // Load queue: load pipes, forwarding merge, miss return, ordering checks
+//
+// Loads take consecutive entries of their thread's partition at rename and
+// run through one of two fixed load pipes. A load that misses waits here for
+// its miss data, and one that fails to forward or is told to retry waits and
+// is sent again through a slot we reserve three cycles ahead on its pipe. The
+// entries keep what the ordering checks need: whether a load has searched the
+// store queues and whether it has read memory, so that snoops and late store
+// addresses can mark it for a flush at commit.
 module nh_lq
   import nh_pkg::*;
 #(
@@ -7,16 +15,25 @@ module nh_lq
     parameter type ld_rsp_t = nh_ld_rsp_t
 ) (
     input logic clk_i,
+    // Only the assertions sample rst_ni synchronously, for disable iff
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     input nh_live_t live_i,
     input logic     repartition_i,
 
+    // Scheduler and store fields of the allocation are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  nh_alloc_t                     alloc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output lq_idx_t     [ GroupWidth-1:0] alloc_lq_idx_o,
     output cap_t        [Cfg.threads-1:0] lq_avail_o,
     output logic        [Cfg.threads-1:0] lq_empty_o,
+    // Only the load fields of a dispatched uop are kept here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  nh_ren_uop_t [ GroupWidth-1:0] disp_uop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input nh_addr_result_t [NumAddrPorts-1:0] addr_result_i,
 
@@ -46,8 +63,545 @@ module nh_lq
     output nh_complete_t   [NumLoadResults-1:0] complete_o,
     output logic           [Cfg.lq_entries-1:0] redo_o,
 
+    // Only the load fields of a commit slot are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input nh_commit_t [CommitWidth-1:0] commit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input nh_flush_t  [ NumFlushes-1:0] flush_i
 );
+
+  localparam int unsigned Entries = Cfg.lq_entries;
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned ThreadSelW = Threads > 1 ? $clog2(Threads) : 1;
+  localparam int unsigned EntrySelW = $clog2(Entries);
+  localparam int unsigned MissPort = NumLoadResults - 1;
+
+  typedef logic [Entries-1:0] entry_vec_t;
+
+  typedef enum logic [2:0] {
+    LD_IDLE,
+    LD_WAIT,
+    LD_PIPE,
+    LD_MISS,
+    LD_WAIT_STORE,
+    LD_RESEND,
+    LD_WAKE,
+    LD_DONE
+  } ld_state_e;
+
+  typedef struct packed {
+    logic valid;
+    lq_idx_t idx;
+  } resend_slot_t;
+
+  typedef struct packed {
+    logic valid;
+    lq_idx_t idx;
+    xdata_t data;
+  } fill_slot_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ThreadSelW-1:0] tsel(thread_t thread);
+    return thread[ThreadSelW-1:0];
+  endfunction
+
+  function automatic logic [EntrySelW-1:0] esel(lq_idx_t index);
+    return index[EntrySelW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic entry_vec_t onehot_of(logic enable, lq_idx_t index);
+    entry_vec_t vector;
+    vector = '0;
+    if (enable) vector[esel(index)] = 1'b1;
+    return vector;
+  endfunction
+
+  function automatic entry_vec_t lowest_set(entry_vec_t vector);
+    return vector & (~vector + entry_vec_t'(1));
+  endfunction
+
+  function automatic entry_vec_t reversed(entry_vec_t vector);
+    entry_vec_t result;
+    for (int unsigned i = 0; i < Entries; i++) result[i] = vector[Entries-1-i];
+    return result;
+  endfunction
+
+  function automatic lq_idx_t index_of(entry_vec_t onehot);
+    lq_idx_t index;
+    index = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (onehot[i]) index = index | lq_idx_t'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic xdata_t align_load(xdata_t dword, logic [2:0] offset, size_e size,
+                                        logic is_unsigned);
+    xdata_t shifted;
+    shifted = dword >> {offset, 3'b000};
+    case (size)
+      SIZE_B:  return is_unsigned ? {56'd0, shifted[7:0]} : {{56{shifted[7]}}, shifted[7:0]};
+      SIZE_H:  return is_unsigned ? {48'd0, shifted[15:0]} : {{48{shifted[15]}}, shifted[15:0]};
+      SIZE_W:  return is_unsigned ? {32'd0, shifted[31:0]} : {{32{shifted[31]}}, shifted[31:0]};
+      SIZE_D:  return shifted;
+      default: return shifted;
+    endcase
+  endfunction
+
+  // Entries
+  ld_state_e [Entries-1:0] state_q;
+  thread_t [Entries-1:0] thread_q;
+  entry_vec_t searched_q;
+  entry_vec_t read_q;
+  entry_vec_t redo_q;
+  entry_vec_t stale_q;
+  rob_idx_t [Entries-1:0] rob_idx_q;
+  preg_ref_t [Entries-1:0] dst_q;
+  size_e [Entries-1:0] size_q;
+  entry_vec_t unsigned_q;
+  sq_idx_t [Entries-1:0] sq_idx_q;
+  paddr_t [Entries-1:0] paddr_q;
+  byte_mask_t [Entries-1:0] mask_q;
+
+  entry_vec_t valid;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) valid[e] = state_q[e] != LD_IDLE;
+  end
+
+  // Pointers
+  logic [GroupWidth-1:0] alloc_take;
+  logic [Threads-1:0][GroupCntW-1:0] release_count;
+  entry_vec_t commit_free;
+
+  lq_idx_t [Threads-1:0] ring_head;
+  lq_idx_t [Threads-1:0] ring_base;
+  logic [LqIdxW:0] ring_part;
+  logic [Threads-1:0] kill_valid;
+  lq_idx_t [Threads-1:0] kill_from;
+  logic [Threads-1:0][LqIdxW:0] kill_count;
+
+  assign alloc_take = alloc_i.uop_valid & alloc_i.is_load;
+
+  nh_lq_ring #(
+      .Cfg    (Cfg),
+      .Entries(Entries),
+      .IdxW   (LqIdxW),
+      .Reserve(0)
+  ) u_ring (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .live_i            (live_i),
+      .repartition_i     (repartition_i),
+      .cap_i             (live_i.cap_lq[Threads-1:0]),
+      .alloc_valid_i     (alloc_i.valid),
+      .alloc_thread_i    (alloc_i.thread),
+      .alloc_take_i      (alloc_take),
+      .alloc_ckpt_valid_i(alloc_i.ckpt_valid),
+      .alloc_ckpt_i      (alloc_i.ckpt),
+      .alloc_ckpt_slot_i (alloc_i.ckpt_slot),
+      .release_i         (release_count),
+      .flush_i           (flush_i),
+      .alloc_idx_o       (alloc_lq_idx_o),
+      .avail_o           (lq_avail_o),
+      .empty_o           (lq_empty_o),
+      .head_o            (ring_head),
+      .base_o            (ring_base),
+      .part_o            (ring_part),
+      .kill_valid_o      (kill_valid),
+      .kill_from_o       (kill_from),
+      .kill_count_o      (kill_count)
+  );
+
+  always_comb begin
+    release_count = '0;
+    commit_free   = '0;
+    for (int unsigned c = 0; c < CommitWidth; c++) begin
+      if (commit_i[c].valid && commit_i[c].is_load) begin
+        release_count[tsel(commit_i[c].thread)] = release_count[tsel(commit_i[c].thread)] + 1'b1;
+        commit_free[esel(commit_i[c].lq_idx)]   = 1'b1;
+      end
+    end
+  end
+
+  // Flush kills, by position behind the restored tail
+  entry_vec_t kill;
+  logic [GroupWidth-1:0] disp_write;
+
+  function automatic logic in_kill_range(lq_idx_t index, thread_t thread);
+    logic [LqIdxW:0] offset;
+    if (!kill_valid[tsel(thread)]) return 1'b0;
+    if (index >= kill_from[tsel(thread)]) offset = {1'b0, index - kill_from[tsel(thread)]};
+    else offset = {1'b0, index} + ring_part - {1'b0, kill_from[tsel(thread)]};
+    return offset < kill_count[tsel(thread)];
+  endfunction
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      kill[e] = valid[e] && in_kill_range(lq_idx_t'(e), thread_q[e]);
+    end
+    for (int unsigned i = 0; i < GroupWidth; i++) begin
+      disp_write[i] = disp_uop_i[i].valid && disp_uop_i[i].op == OP_LOAD &&
+          !in_kill_range(disp_uop_i[i].lq_idx, disp_uop_i[i].thread);
+    end
+  end
+
+  // Re-send slots. A pick in cycle S reserves the pipe's cache request slot
+  // of cycle S+3, which the entry then enters through cycle 2 of the pipe.
+  entry_vec_t resend_ready;
+  entry_vec_t [NumLoadPipes-1:0] resend_pick;
+  resend_slot_t [NumLoadPipes-1:0] resend1_q;
+  resend_slot_t [NumLoadPipes-1:0] resend2_q;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      resend_ready[e] = state_q[e] == LD_RESEND && !stale_q[e];
+    end
+    resend_pick[0] = lowest_set(resend_ready);
+    resend_pick[1] = reversed(lowest_set(reversed(resend_ready))) & ~resend_pick[0];
+    for (int unsigned p = 0; p < NumLoadPipes; p++) ld_reserve_o[p] = |resend_pick[p];
+  end
+
+  // Load pipes
+  lq_idx_t [NumLoadPipes-1:0] stage2_idx;
+  logic [NumLoadPipes-1:0] search;
+  logic [NumLoadPipes-1:0] read_now;
+  lq_idx_t [NumLoadPipes-1:0] s3_idx;
+  logic [NumLoadPipes-1:0] s4_event;
+  lq_idx_t [NumLoadPipes-1:0] s4_idx;
+  logic [NumLoadPipes-1:0] s4_done;
+  logic [NumLoadPipes-1:0] s4_wake;
+  logic [NumLoadPipes-1:0] s4_miss;
+  logic [NumLoadPipes-1:0] s4_wait_store;
+  logic [NumLoadPipes-1:0] s4_resend;
+  logic [NumLoadPipes-1:0] s4_read;
+  logic [NumLoadPipes-1:0] stale_set;
+  logic [NumLoadPipes-1:0] resend_bounce;
+
+  for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_pipe
+    assign stage2_idx[p] = addr_result_i[p].valid ? addr_result_i[p].lq_idx : resend2_q[p].idx;
+
+    // An address result owns cycle 2, so a re-send that meets one goes back
+    assign resend_bounce[p] = addr_result_i[p].valid && resend2_q[p].valid;
+
+    nh_lq_pipe #(
+        .Cfg     (Cfg),
+        .ld_req_t(ld_req_t),
+        .ld_rsp_t(ld_rsp_t)
+    ) u_pipe (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .addr_i          (addr_result_i[p]),
+        .resend_valid_i  (resend2_q[p].valid && !addr_result_i[p].valid),
+        .resend_idx_i    (resend2_q[p].idx),
+        .entry_thread_i  (thread_q[esel(stage2_idx[p])]),
+        .entry_rob_idx_i (rob_idx_q[esel(stage2_idx[p])]),
+        .entry_dst_i     (dst_q[esel(stage2_idx[p])]),
+        .entry_size_i    (size_q[esel(stage2_idx[p])]),
+        .entry_unsigned_i(unsigned_q[esel(stage2_idx[p])]),
+        .entry_sq_idx_i  (sq_idx_q[esel(stage2_idx[p])]),
+        .entry_paddr_i   (paddr_q[esel(stage2_idx[p])]),
+        .kill_i          (kill),
+        .stale_i         (stale_q),
+        .sb_perform_i    (sb_perform_i),
+        .ld_req_o        (ld_req_o[p]),
+        .fwd_req_o       (fwd_req_o[p]),
+        .search_o        (search[p]),
+        .read_o          (read_now[p]),
+        .s3_idx_o        (s3_idx[p]),
+        .ld_rsp_i        (ld_rsp_i[p]),
+        .sq_fwd_rsp_i    (sq_fwd_rsp_i[p]),
+        .sb_fwd_rsp_i    (sb_fwd_rsp_i[p]),
+        .load_result_o   (load_result_o[p]),
+        .s4_event_o      (s4_event[p]),
+        .s4_idx_o        (s4_idx[p]),
+        .s4_done_o       (s4_done[p]),
+        .s4_wake_o       (s4_wake[p]),
+        .s4_miss_o       (s4_miss[p]),
+        .s4_wait_store_o (s4_wait_store[p]),
+        .s4_resend_o     (s4_resend[p]),
+        .s4_read_o       (s4_read[p]),
+        .stale_set_o     (stale_set[p]),
+        .outcome_o       (ld_outcome_o[p]),
+        .complete_o      (complete_o[p])
+    );
+  end
+
+  // Miss return. Data for an index with its stale bit set belongs to a load
+  // that no longer waits for it and is dropped.
+  fill_slot_t fill_q;
+  logic fill_drop;
+  logic fill_take;
+  logic fill_out;
+  lq_idx_t fill_idx;
+
+  assign fill_drop = ld_fill_i.valid && stale_q[esel(ld_fill_i.lq_idx)];
+  assign fill_take = ld_fill_i.valid && !stale_q[esel(
+      ld_fill_i.lq_idx
+  )] && state_q[esel(
+      ld_fill_i.lq_idx
+  )] == LD_MISS && !kill[esel(
+      ld_fill_i.lq_idx
+  )];
+  assign fill_idx = fill_q.idx;
+  assign fill_out = fill_q.valid && !kill[esel(fill_idx)];
+
+  // Non-speculative wakeup: miss data first, then re-sent loads that hit
+  entry_vec_t wake_ready;
+  entry_vec_t wake_pick;
+  lq_idx_t wake_idx;
+  logic wake_out;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) wake_ready[e] = state_q[e] == LD_WAKE;
+    wake_pick = fill_q.valid ? '0 : lowest_set(wake_ready);
+    wake_idx  = index_of(wake_pick);
+    wake_out  = |wake_pick;
+  end
+
+  always_comb begin
+    load_result_o[MissPort].valid = fill_out && dst_q[esel(fill_idx)].valid;
+    load_result_o[MissPort].dst = dst_q[esel(fill_idx)];
+    load_result_o[MissPort].data = align_load(fill_q.data, paddr_q[esel(fill_idx)][2:0],
+                                              size_q[esel(fill_idx)], unsigned_q[esel(fill_idx)]);
+
+    ld_wakeup_o.shadow = '0;
+    complete_o[MissPort].exc = 1'b0;
+    complete_o[MissPort].cause = '0;
+    if (fill_q.valid) begin
+      ld_wakeup_o.valid = fill_out && dst_q[esel(fill_idx)].valid;
+      ld_wakeup_o.dst = dst_q[esel(fill_idx)];
+      complete_o[MissPort].valid = fill_out;
+      complete_o[MissPort].thread = thread_q[esel(fill_idx)];
+      complete_o[MissPort].rob_idx = rob_idx_q[esel(fill_idx)];
+    end else begin
+      ld_wakeup_o.valid = wake_out && dst_q[esel(wake_idx)].valid;
+      ld_wakeup_o.dst = dst_q[esel(wake_idx)];
+      complete_o[MissPort].valid = wake_out;
+      complete_o[MissPort].thread = thread_q[esel(wake_idx)];
+      complete_o[MissPort].rob_idx = rob_idx_q[esel(wake_idx)];
+    end
+  end
+
+  // Ordering checks
+  entry_vec_t read_vec;
+  entry_vec_t searched_vec;
+  entry_vec_t redo_set;
+
+  always_comb begin
+    read_vec = read_q | onehot_of(fill_take, ld_fill_i.lq_idx);
+    searched_vec = searched_q;
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      read_vec = read_vec | onehot_of(read_now[p], s3_idx[p]) | onehot_of(s4_read[p], s4_idx[p]);
+      searched_vec = searched_vec | onehot_of(search[p], s3_idx[p]);
+    end
+  end
+
+  nh_lq_order #(
+      .Cfg(Cfg)
+  ) u_order (
+      .live_i         (live_i),
+      .valid_i        (valid),
+      .thread_i       (thread_q),
+      .rob_idx_i      (rob_idx_q),
+      .paddr_i        (paddr_q),
+      .mask_i         (mask_q),
+      .read_i         (read_vec),
+      .searched_i     (searched_vec),
+      .rob_ord_valid_i(rob_ord_valid_i),
+      .rob_ord_idx_i  (rob_ord_idx_i),
+      .rob_head_i     (rob_head_i),
+      .inval_i        (inval_i),
+      .sb_perform_i   (sb_perform_i),
+      .atomic_wr_i    (atomic_wr_i),
+      .st_addr_i      (addr_result_i[NumAddrPorts-1]),
+      .redo_set_o     (redo_set)
+  );
+
+  assign redo_o = redo_q;
+
+  // Entry control
+  entry_vec_t stale_kill;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      // Miss data arriving in the kill cycle is already accounted for
+      stale_kill[e] = kill[e] && state_q[e] == LD_MISS &&
+          !(ld_fill_i.valid && esel(ld_fill_i.lq_idx) == EntrySelW'(e));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < Entries; e++) state_q[e] <= LD_IDLE;
+      thread_q <= '0;
+      searched_q <= '0;
+      read_q <= '0;
+      redo_q <= '0;
+      stale_q <= '0;
+      resend1_q <= '0;
+      resend2_q <= '0;
+      fill_q <= '0;
+    end else begin
+      // Pipe events
+      for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+        if (addr_result_i[p].valid) state_q[esel(addr_result_i[p].lq_idx)] <= LD_PIPE;
+        if (resend_bounce[p]) state_q[esel(resend2_q[p].idx)] <= LD_RESEND;
+        if (search[p]) searched_q[esel(s3_idx[p])] <= 1'b1;
+        if (s4_event[p]) begin
+          if (s4_done[p]) state_q[esel(s4_idx[p])] <= LD_DONE;
+          if (s4_wake[p]) state_q[esel(s4_idx[p])] <= LD_WAKE;
+          if (s4_miss[p]) state_q[esel(s4_idx[p])] <= LD_MISS;
+          if (s4_wait_store[p]) state_q[esel(s4_idx[p])] <= LD_WAIT_STORE;
+          if (s4_resend[p]) state_q[esel(s4_idx[p])] <= LD_RESEND;
+          if (s4_wait_store[p] || s4_resend[p]) searched_q[esel(s4_idx[p])] <= 1'b0;
+          if (s4_read[p]) read_q[esel(s4_idx[p])] <= 1'b1;
+        end
+        if (stale_set[p]) stale_q[esel(s4_idx[p])] <= 1'b1;
+      end
+
+      // Re-send picks and the waits that end
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (resend_pick[0][e] || resend_pick[1][e]) state_q[e] <= LD_PIPE;
+        if (state_q[e] == LD_WAIT_STORE && sb_perform_i.valid &&
+            sb_perform_i.thread == thread_q[e]) begin
+          state_q[e] <= LD_RESEND;
+        end
+        if (wake_pick[e]) state_q[e] <= LD_DONE;
+        if (stale_kill[e]) stale_q[e] <= 1'b1;
+      end
+
+      // Miss return
+      if (fill_drop) stale_q[esel(ld_fill_i.lq_idx)] <= 1'b0;
+      if (fill_take) begin
+        state_q[esel(ld_fill_i.lq_idx)] <= LD_DONE;
+        read_q[esel(ld_fill_i.lq_idx)]  <= 1'b1;
+      end
+      fill_q.valid <= fill_take;
+      fill_q.idx   <= ld_fill_i.lq_idx;
+      fill_q.data  <= ld_fill_i.data;
+
+      for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+        resend1_q[p].valid <= ld_reserve_o[p] && !kill[esel(index_of(resend_pick[p]))];
+        resend1_q[p].idx   <= index_of(resend_pick[p]);
+        resend2_q[p].valid <= resend1_q[p].valid && !kill[esel(resend1_q[p].idx)];
+        resend2_q[p].idx   <= resend1_q[p].idx;
+      end
+
+      redo_q <= redo_q | redo_set;
+
+      // Commit, flush and dispatch
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (commit_free[e] || kill[e]) begin
+          state_q[e] <= LD_IDLE;
+          redo_q[e]  <= 1'b0;
+        end
+      end
+      for (int unsigned i = 0; i < GroupWidth; i++) begin
+        if (disp_write[i]) begin
+          state_q[esel(disp_uop_i[i].lq_idx)] <= LD_WAIT;
+          thread_q[esel(disp_uop_i[i].lq_idx)] <= disp_uop_i[i].thread;
+          searched_q[esel(disp_uop_i[i].lq_idx)] <= 1'b0;
+          read_q[esel(disp_uop_i[i].lq_idx)] <= 1'b0;
+          redo_q[esel(disp_uop_i[i].lq_idx)] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Entry payload, qualified by the state
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      if (addr_result_i[p].valid) begin
+        paddr_q[esel(addr_result_i[p].lq_idx)] <= addr_result_i[p].paddr;
+        mask_q[esel(
+            addr_result_i[p].lq_idx
+        )] <= nh_byte_mask(
+            addr_result_i[p].size, addr_result_i[p].paddr[2:0]
+        );
+      end
+    end
+    for (int unsigned i = 0; i < GroupWidth; i++) begin
+      if (disp_write[i]) begin
+        rob_idx_q[esel(disp_uop_i[i].lq_idx)] <= disp_uop_i[i].rob_idx;
+        dst_q[esel(disp_uop_i[i].lq_idx)] <= disp_uop_i[i].dst;
+        size_q[esel(disp_uop_i[i].lq_idx)] <= disp_uop_i[i].size;
+        unsigned_q[esel(disp_uop_i[i].lq_idx)] <= disp_uop_i[i].mem_unsigned;
+        sq_idx_q[esel(disp_uop_i[i].lq_idx)] <= disp_uop_i[i].sq_idx;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Commit order: each thread's committed loads start at its head
+  logic [CommitWidth-1:0] commit_at_head;
+
+  always_comb begin
+    logic [Threads-1:0] seen;
+    seen = '0;
+    for (int unsigned c = 0; c < CommitWidth; c++) begin
+      commit_at_head[c] = 1'b1;
+      if (commit_i[c].valid && commit_i[c].is_load) begin
+        if (!seen[tsel(commit_i[c].thread)]) begin
+          commit_at_head[c] = commit_i[c].lq_idx == ring_head[tsel(commit_i[c].thread)];
+        end
+        seen[tsel(commit_i[c].thread)] = 1'b1;
+      end
+    end
+  end
+
+  a_commit_at_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &commit_at_head);
+
+  for (genvar c = 0; c < CommitWidth; c++) begin : gen_commit_checks
+    a_commit_completed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_i[c].valid && commit_i[c].is_load |-> state_q[esel(
+        commit_i[c].lq_idx
+    )] == LD_DONE);
+  end
+
+  for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_pipe_checks
+    a_address_for_waiting_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) addr_result_i[p].valid |-> state_q[esel(
+        addr_result_i[p].lq_idx
+    )] == LD_WAIT);
+
+    a_address_in_partition :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      addr_result_i[p].valid |-> addr_result_i[p].lq_idx >= ring_base[tsel(
+        addr_result_i[p].thread
+    )] && {1'b0, addr_result_i[p].lq_idx} < {1'b0, ring_base[tsel(
+        addr_result_i[p].thread
+    )]} + ring_part);
+
+    a_no_resend_meets_address :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !resend_bounce[p]);
+
+    a_stale_set_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stale_set[p] |-> !stale_q[esel(
+        s4_idx[p]
+    )]);
+  end
+
+  a_fill_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ld_fill_i.valid |-> fill_drop || state_q[esel(
+      ld_fill_i.lq_idx
+  )] == LD_MISS);
+
+  a_no_wait_on_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ld_fill_i.valid && fill_drop |-> state_q[esel(
+      ld_fill_i.lq_idx
+  )] != LD_MISS);
+
+  a_stale_kill_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(stale_kill & stale_q)));
+
+  a_wake_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wake_pick));
+`endif
 
 endmodule
