@@ -1,0 +1,132 @@
+// Replays a commit log into the reference model, optionally with one injected fault
+//
+// +HEX=<image> +START=<pc> +LOG=<commit log> [+THREAD=<t>]
+// [+MUTATE=value|pc|cause|drop_store|delay_store +AT=<n>] [+EXPECT_FAIL]
+//
+// Run on a Spike log, this checks the model against Spike. With a fault
+// injected, it checks that the model reports it.
+module nh_ref_selftest;
+  import nh_ref_pkg::*;
+
+  initial begin
+    nh_ref_model ref_model;
+    string hex_file;
+    string log_file;
+    string mutate;
+    string line;
+    string kind;
+    string dst;
+    longint unsigned start_pc;
+    longint unsigned pc;
+    longint unsigned value;
+    longint unsigned addr;
+    longint unsigned data;
+    longint unsigned held_addr;
+    longint unsigned held_data;
+    byte unsigned held_mask;
+    int held_thread;
+    bit holding;
+    int thread;
+    int cycle;
+    int cause;
+    byte unsigned mask;
+    int areg;
+    int at;
+    int count;
+    int fd;
+    int fields;
+    int lines;
+    bit expect_fail;
+    bit mutated;
+
+    if (!$value$plusargs("HEX=%s", hex_file) || !$value$plusargs("LOG=%s", log_file) ||
+        !$value$plusargs("START=%h", start_pc))
+      $fatal(1, "nh_ref_selftest: +HEX, +START and +LOG are required");
+    if (!$value$plusargs("THREAD=%d", thread)) thread = 0;
+    if (!$value$plusargs("MUTATE=%s", mutate)) mutate = "";
+    if (!$value$plusargs("AT=%d", at)) at = 0;
+    expect_fail = $test$plusargs("EXPECT_FAIL");
+
+    ref_model = new(thread + 1);
+    ref_model.load_image(thread, hex_file, start_pc);
+    fd = $fopen(log_file, "r");
+    if (fd == 0) $fatal(1, "nh_ref_selftest: cannot open %s", log_file);
+
+    count = 0;
+    lines = 0;
+    holding = 0;
+    mutated = 0;
+    while ($fgets(line, fd) > 0) begin
+      lines++;
+      fields = $sscanf(line, "%s %d %d", kind, cycle, thread);
+      if (fields != 3) $fatal(1, "nh_ref_selftest: %s line %0d unparsed", log_file, lines);
+      ref_model.set_cycle(longint'(cycle));
+
+      // Committed instruction
+      if (kind == "C") begin
+        if ($sscanf(line, "C %d %d %h %*h %s", cycle, thread, pc, dst) != 4)
+          $fatal(1, "nh_ref_selftest: %s line %0d unparsed", log_file, lines);
+        if (dst == "-") begin
+          areg = 0;
+          value = 0;
+        end else if ($sscanf(dst, "x%d=%h", areg, value) != 2 &&
+                     $sscanf(dst, "f%d=%h", areg, value) != 2) begin
+          $fatal(1, "nh_ref_selftest: %s line %0d: bad destination", log_file, lines);
+        end
+        if (mutate == "value" && dst != "-" && count++ == at) begin
+          value ^= 64'h1;
+          mutated = 1;
+        end
+        if (mutate == "pc" && count++ == at) begin
+          pc += 4;
+          mutated = 1;
+        end
+        ref_model.check_commit(thread, pc, dst != "-", dst[0] == "f", areg, value);
+
+        // Trapping instruction
+      end else if (kind == "T") begin
+        if ($sscanf(line, "T %d %d %h %*h %d", cycle, thread, pc, cause) != 4)
+          $fatal(1, "nh_ref_selftest: %s line %0d unparsed", log_file, lines);
+        if (mutate == "cause" && count++ == at) begin
+          cause ^= 1;
+          mutated = 1;
+        end
+        ref_model.check_trap(thread, pc, cause);
+
+        // Performed store, possibly dropped or held back behind the next one
+      end else if (kind == "S") begin
+        if ($sscanf(line, "S %d %d %h %h %h", cycle, thread, addr, mask, data) != 5)
+          $fatal(1, "nh_ref_selftest: %s line %0d unparsed", log_file, lines);
+        if (mutate == "drop_store" && count++ == at) begin
+          mutated = 1;
+        end else if (mutate == "delay_store" && count++ == at) begin
+          held_thread = thread;
+          held_addr = addr;
+          held_mask = mask;
+          held_data = data;
+          holding = 1;
+          mutated = 1;
+        end else begin
+          ref_model.store_performed(thread, addr, mask, data);
+          if (holding) begin
+            ref_model.store_performed(held_thread, held_addr, held_mask, held_data);
+            holding = 0;
+          end
+        end
+      end else begin
+        $fatal(1, "nh_ref_selftest: %s line %0d: unknown event %s", log_file, lines, kind);
+      end
+    end
+    $fclose(fd);
+
+    if (mutate != "" && !mutated) $fatal(1, "nh_ref_selftest: fault %s at %0d never injected",
+                                         mutate, at);
+    ref_model.final_check();
+    if ((ref_model.errors() != 0) != expect_fail)
+      $fatal(1, "nh_ref_selftest: FAIL (%0d errors, %s expected)", ref_model.errors(),
+             expect_fail ? "some" : "none");
+    $display("nh_ref_selftest: PASS %s%s", log_file, mutate == "" ? "" : {" with ", mutate});
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,100 @@
+# RV64 test programs
+#
+# Every program is linked once per thread slot. Slot t starts at
+# 0x80000000 + t * 0x40000 with its code, and its data and stack sit in the
+# upper half of the slot. Images are $readmemh files of little-endian 64-bit
+# words, where each "@" address is the byte address divided by 8.
+
+RV64_DIR := dv/tests/cases/rv64
+RV64_BUILD ?= $(BUILD)/rv64
+RV64_PREFIX ?= riscv64-unknown-elf-
+RV64_CC := $(RV64_PREFIX)gcc
+RV64_OBJCOPY := $(RV64_PREFIX)objcopy
+RV64_NM := $(RV64_PREFIX)nm
+RV64_CFLAGS := -march=rv64imafd -mabi=lp64d -mcmodel=medany -mno-relax -nostdlib -static \
+	-ffreestanding -fno-builtin -O2 -Wall -Werror -I$(RV64_DIR)
+RV64_LDFLAGS := -T $(RV64_DIR)/nh_rv64.ld -Wl,--no-warn-rwx-segments
+
+RV64_ASM_PROGS := int_alu muldiv branch_loop ldst fp amo region trap
+RV64_C_PROGS := memcpy sort
+RV64_PROGS := $(RV64_ASM_PROGS) $(RV64_C_PROGS)
+RV64_SLOTS := 0 1 2 3
+RV64_SLOT_BASE = $(shell printf '0x%x' $$((0x80000000 + $(1) * 0x40000)))
+
+# Spike runs one image at a time, at the address of its slot
+SPIKE ?= spike
+SPIKE_FLAGS := --isa=rv64imafd -m0x80000000:0x200000 --log-commits -l
+
+RV64_HEX := $(foreach p,$(RV64_PROGS),$(foreach s,$(RV64_SLOTS),$(RV64_BUILD)/$(p).t$(s).hex))
+RV64_REF_LOGS := $(foreach p,$(RV64_PROGS),$(foreach s,$(RV64_SLOTS),$(RV64_BUILD)/$(p).t$(s).ref.log))
+
+.PHONY: rv64 rv64-spike
+rv64: $(RV64_HEX)
+rv64-spike: $(RV64_REF_LOGS)
+
+define RV64_SLOT_RULES
+$(RV64_BUILD)/%.t$(1).elf: $(RV64_DIR)/%.S $(RV64_DIR)/spike_entry.S $(RV64_DIR)/nh_exit.h $(RV64_DIR)/nh_rv64.ld
+	@mkdir -p $$(@D)
+	$$(RV64_CC) $$(RV64_CFLAGS) $$(RV64_LDFLAGS) -Wl,--defsym=NH_BASE=$$(call RV64_SLOT_BASE,$(1)) \
+		$$< $(RV64_DIR)/spike_entry.S -o $$@
+
+$(RV64_BUILD)/%.t$(1).elf: $(RV64_DIR)/%.c $(RV64_DIR)/crt0.S $(RV64_DIR)/spike_entry.S $(RV64_DIR)/nh_exit.h $(RV64_DIR)/nh_rv64.ld
+	@mkdir -p $$(@D)
+	$$(RV64_CC) $$(RV64_CFLAGS) $$(RV64_LDFLAGS) -Wl,--defsym=NH_BASE=$$(call RV64_SLOT_BASE,$(1)) \
+		$(RV64_DIR)/crt0.S $$< $(RV64_DIR)/spike_entry.S -o $$@
+endef
+$(foreach s,$(RV64_SLOTS),$(eval $(call RV64_SLOT_RULES,$(s))))
+
+$(RV64_BUILD)/%.hex: $(RV64_BUILD)/%.elf
+	$(RV64_OBJCOPY) -O verilog --verilog-data-width=8 $< $@
+
+# Spike fails the run when the program exits with a non-zero status
+$(RV64_BUILD)/%.spike.log: $(RV64_BUILD)/%.elf
+	$(SPIKE) $(SPIKE_FLAGS) --log=$@.tmp \
+		--pc=0x$$($(RV64_NM) $< | awk '$$3 == "_spike_entry" { print $$1 }') $<
+	mv $@.tmp $@
+
+# The same run in commit-log form, as thread t for slot t
+$(RV64_BUILD)/%.ref.log: $(RV64_BUILD)/%.spike.log $(RV64_BUILD)/%.elf
+	python3 dv/scripts/nh_commitlog.py convert --elf $(RV64_BUILD)/$*.elf --nm $(RV64_NM) \
+		--thread $(subst .t,,$(suffix $*)) $< -o $@
+
+.PRECIOUS: $(RV64_BUILD)/%.elf $(RV64_BUILD)/%.spike.log
+
+# Reference model against Spike: every program in every slot must replay
+# cleanly, and each injected fault must be reported
+RV64_REFCHECK_DIR := $(BUILD)/refcheck
+RV64_REFCHECK_BIN := $(RV64_REFCHECK_DIR)/nh_ref_selftest
+RV64_REFCHECK_FAULTS := \
+	int_alu:value:100 int_alu:pc:50 fp:value:30 muldiv:value:40 trap:cause:1 \
+	memcpy:drop_store:3 memcpy:delay_store:5 region:delay_store:0 sort:value:2000
+
+$(RV64_REFCHECK_BIN): dv/tb/nh_ref_pkg.sv dv/tb/nh_ref_selftest.sv
+	verilator --binary -Wall --top-module nh_ref_selftest $^ -Mdir $(RV64_REFCHECK_DIR) \
+		-o nh_ref_selftest >$(RV64_REFCHECK_DIR).build.log 2>&1 || \
+		{ cat $(RV64_REFCHECK_DIR).build.log; exit 1; }
+
+.PHONY: rv64-refcheck
+rv64-refcheck: $(RV64_REFCHECK_BIN) $(RV64_REF_LOGS) $(RV64_HEX)
+	@passed=0; failed=0; \
+	for prog in $(RV64_PROGS); do for slot in $(RV64_SLOTS); do \
+		if $(RV64_REFCHECK_BIN) +HEX=$(RV64_BUILD)/$$prog.t$$slot.hex +LOG=$(RV64_BUILD)/$$prog.t$$slot.ref.log \
+			+START=$$(printf %x $$((0x80000000 + $$slot * 0x40000))) +THREAD=$$slot >$(RV64_BUILD)/$$prog.t$$slot.refcheck.log 2>&1; \
+		then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$prog slot $$slot"; fi; \
+	done; done; \
+	for fault in $(RV64_REFCHECK_FAULTS); do \
+		prog=$${fault%%:*}; rest=$${fault#*:}; kind=$${rest%%:*}; at=$${rest#*:}; \
+		if $(RV64_REFCHECK_BIN) +HEX=$(RV64_BUILD)/$$prog.t0.hex +LOG=$(RV64_BUILD)/$$prog.t0.ref.log \
+			+START=80000000 +MUTATE=$$kind +AT=$$at +EXPECT_FAIL >$(RV64_BUILD)/$$prog.$$kind.refcheck.log 2>&1; \
+		then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$prog with $$kind at $$at"; fi; \
+	done; \
+	echo "rv64-refcheck: $$passed passed, $$failed failed"; test $$failed -eq 0
+
+# Testbench commit log against Spike: RV64_COMPARE lists thread=program.slot
+# pairs, for example RV64_COMPARE="0=sort.t0 1=memcpy.t1"
+.PHONY: rv64-compare
+rv64-compare: $(foreach pair,$(RV64_COMPARE),$(RV64_BUILD)/$(lastword $(subst =, ,$(pair))).ref.log)
+	@test -n "$(COMMITLOG)" || { echo "rv64-compare: COMMITLOG is not set"; exit 1; }
+	@test -n "$(RV64_COMPARE)" || { echo "rv64-compare: RV64_COMPARE is not set"; exit 1; }
+	python3 dv/scripts/nh_commitlog.py compare $(COMMITLOG) \
+		$(foreach pair,$(RV64_COMPARE),--ref $(firstword $(subst =, ,$(pair)))=$(RV64_BUILD)/$(lastword $(subst =, ,$(pair))).ref.log)
