@@ -305,8 +305,9 @@ module nh_rename
       took_thread_q <= '0;
       took_count_q  <= '0;
     end else begin
-      for (int unsigned t = 0; t < Threads; t++)
-      occ_base_q[t] <= {1'b0, live_i.cap_rob[t]} - {1'b0, rob_avail_i[t]};
+      for (int unsigned t = 0; t < Threads; t++) begin
+        occ_base_q[t] <= {1'b0, live_i.cap_rob[t]} - {1'b0, rob_avail_i[t]};
+      end
       took_q        <= take_valid;
       took_thread_q <= take_thread;
       took_count_q  <= take_count[take_thread];
