@@ -1,4 +1,11 @@
-// Scheduler: two 32-entry halves with age matrices and seven issue ports
+// Scheduler: two halves with age matrices, ready tables and seven issue ports
+//
+// At dispatch every uop that executes is bound to one port, and so to one
+// half, balancing the waiting counts of the ports its class allows. Each port
+// selects its oldest ready uop through the age matrix of its half, and the
+// uop issues in the next cycle unless a flush or a poison has caught it.
+// Wakeups come from our own selects, from granted variable-latency results,
+// from nh_replay for load hits and from the LQ for miss returns and resends.
 module nh_sched
   import nh_pkg::*;
 #(
@@ -8,10 +15,13 @@ module nh_sched
     input logic clk_i,
     input logic rst_ni,
 
+    // Only the mode, the active mask and the scheduler caps matter here
+    /* verilator lint_off UNUSEDSIGNAL */
     input nh_live_t live_i,
     input logic     repartition_i,
 
     input  nh_alloc_t                     alloc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cap_t        [Cfg.threads-1:0] sched_avail_a_o,
     output cap_t        [Cfg.threads-1:0] sched_avail_b_o,
     input  nh_ren_uop_t [ GroupWidth-1:0] disp_uop_i,
@@ -36,5 +46,866 @@ module nh_sched
     input nh_flush_t   [ NumFlushes-1:0] flush_i,
     input nh_resolve_t [NumResolves-1:0] resolve_i
 );
+
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned Entries = Cfg.sched_half_entries;
+  localparam int unsigned CountW = $clog2(Entries + 1);
+  localparam int unsigned PortsA = 4;
+  localparam int unsigned PortsB = 3;
+  localparam int unsigned Wakeups = NumExecPorts + NumLoadPipes + 1;
+  localparam int unsigned Reads = 2 * GroupWidth;
+  localparam int unsigned LoadStages = 3;
+
+  // Local port numbers inside each half
+  localparam int unsigned LocalInt0 = 0;
+  localparam int unsigned LocalInt1 = 1;
+  localparam int unsigned LocalLoad0 = 2;
+  localparam int unsigned LocalStore = 3;
+  localparam int unsigned LocalInt2 = 0;
+  localparam int unsigned LocalFp = 1;
+  localparam int unsigned LocalLoad1 = 2;
+
+  typedef enum logic [2:0] {
+    KIND_STORE,
+    KIND_BRANCH,
+    KIND_MULDIV,
+    KIND_FP,
+    KIND_INT,
+    KIND_LOAD
+  } kind_e;
+
+  typedef struct packed {
+    logic valid;
+    thread_t thread;
+    br_mask_t mask;
+  } load_stage_t;
+
+  function automatic logic killed(thread_t thread, br_mask_t mask,
+                                  nh_flush_t [NumFlushes-1:0] flush);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned f = 0; f < NumFlushes; f++) begin
+      if (flush[f].valid && flush[f].thread == thread &&
+          (flush[f].kind == FLUSH_THREAD || mask[flush[f].ckpt])) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic br_mask_t resolved(thread_t thread, br_mask_t mask,
+                                        nh_resolve_t [NumResolves-1:0] resolve);
+    br_mask_t result;
+    result = mask;
+    for (int unsigned r = 0; r < NumResolves; r++) begin
+      if (resolve[r].valid && resolve[r].thread == thread) begin
+        result[resolve[r].ckpt] = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int unsigned count_ones(logic [GroupWidth-1:0] bits);
+    int unsigned total;
+    total = 0;
+    for (int unsigned u = 0; u < GroupWidth; u++) total += 32'(bits[u]);
+    return total;
+  endfunction
+
+  function automatic int unsigned min_of(int unsigned a, int unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic is_half_b(issue_port_e port);
+    return port == ISSUE_INT2 || port == ISSUE_FP || port == ISSUE_LD1;
+  endfunction
+
+
+  // Half state seen by dispatch and by the counters
+  logic [1:0][Entries-1:0] half_valid;
+  logic [1:0][Entries-1:0][Threads-1:0] half_thread;
+  logic [PortsA-1:0][Entries-1:0] waiting_a;
+  logic [PortsB-1:0][Entries-1:0] waiting_b;
+
+  // Registered occupancy
+  logic [Threads-1:0][1:0][CountW-1:0] thread_count_q;
+  logic [Threads-1:0][1:0][CountW-1:0] placed_count_q;
+  logic [Threads-1:0][1:0][CountW-1:0] placed_count_d;
+  logic [Threads-1:0][1:0][CountW-1:0] thread_count_d;
+  logic [NumIssuePorts-1:0][CountW-1:0] port_count_q;
+  logic [NumIssuePorts-1:0][CountW-1:0] port_count_d;
+  logic alloc_valid_q;
+  thread_t alloc_thread_q;
+  logic [GroupWidth-1:0] alloc_sched_q;
+  logic [GroupWidth-1:0] alloc_a_only_q;
+  logic [NumIssuePorts-1:0][Entries-1:0] waiting;
+
+  // Wakeup buses: one per execution port, the two load pipes, miss returns
+  nh_wakeup_t [Wakeups-1:0] wakeup;
+
+  //--------------------------------------------------------------------------
+  // Dispatch
+  //--------------------------------------------------------------------------
+
+  logic [GroupWidth-1:0] disp_alive;
+  logic [GroupWidth-1:0] disp_enters;
+  kind_e [GroupWidth-1:0] disp_kind;
+  thread_t disp_thread;
+  issue_port_e [GroupWidth-1:0] disp_port;
+  logic [GroupWidth-1:0] disp_half_b;
+  logic [GroupWidth-1:0] disp_fits;
+  logic [GroupWidth-1:0][1:0] disp_rank;
+  int unsigned room_a;
+  int unsigned room_b;
+  int unsigned a_only_count;
+  int unsigned b_only_count;
+  int unsigned half_limit;
+
+  always_comb begin
+    disp_thread = disp_uop_i[0].thread;
+    for (int unsigned u = GroupWidth; u > 0; u--) begin
+      if (disp_uop_i[u-1].valid) disp_thread = disp_uop_i[u-1].thread;
+    end
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      disp_alive[u] = disp_uop_i[u].valid &&
+          !killed(disp_uop_i[u].thread, disp_uop_i[u].br_mask, flush_i);
+      disp_enters[u] = disp_alive[u] && !disp_uop_i[u].fe_exc && disp_uop_i[u].op != OP_MARKER;
+      disp_kind[u] = KIND_INT;
+      if (disp_uop_i[u].op == OP_FENCE || disp_uop_i[u].port == PORT_BRANCH) begin
+        disp_kind[u] = KIND_BRANCH;
+      end else begin
+        unique case (disp_uop_i[u].port)
+          PORT_STORE: disp_kind[u] = KIND_STORE;
+          PORT_MULDIV: disp_kind[u] = KIND_MULDIV;
+          PORT_FP: disp_kind[u] = KIND_FP;
+          PORT_LOAD: disp_kind[u] = KIND_LOAD;
+          PORT_INT, PORT_BRANCH, PORT_NONE: disp_kind[u] = KIND_INT;
+        endcase
+      end
+    end
+  end
+
+  // Port order by waiting count, ties to the lower port
+  issue_port_e [2:0] int_order;
+  issue_port_e branch_first;
+  issue_port_e branch_second;
+  issue_port_e load_first;
+  issue_port_e load_second;
+
+  always_comb begin
+    issue_port_e int_ports[3];
+    int_ports = '{ISSUE_INT0, ISSUE_INT1, ISSUE_INT2};
+    int_order = {ISSUE_INT2, ISSUE_INT1, ISSUE_INT0};
+    for (int unsigned a = 0; a < 3; a++) begin
+      int unsigned rank;
+      rank = 0;
+      for (int unsigned b = 0; b < 3; b++) begin
+        if (port_count_q[int_ports[b]] < port_count_q[int_ports[a]] ||
+            (port_count_q[int_ports[b]] == port_count_q[int_ports[a]] && b < a)) begin
+          rank++;
+        end
+      end
+      int_order[rank] = int_ports[a];
+    end
+    branch_first = (port_count_q[ISSUE_INT1] < port_count_q[ISSUE_INT0]) ? ISSUE_INT1 : ISSUE_INT0;
+    branch_second = (branch_first == ISSUE_INT0) ? ISSUE_INT1 : ISSUE_INT0;
+    load_first = (port_count_q[ISSUE_LD1] < port_count_q[ISSUE_LD0]) ? ISSUE_LD1 : ISSUE_LD0;
+    load_second = (load_first == ISSUE_LD0) ? ISSUE_LD1 : ISSUE_LD0;
+  end
+
+  // Room of the dispatching thread in each half
+  always_comb begin
+    int unsigned used_a;
+    int unsigned used_b;
+    half_limit = Entries >> nh_mode_shift(live_i.smt_mode);
+    used_a = 0;
+    used_b = 0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (disp_thread == thread_t'(t)) begin
+        used_a = 32'(thread_count_q[t][0]) + 32'(placed_count_q[t][0]);
+        used_b = 32'(thread_count_q[t][1]) + 32'(placed_count_q[t][1]);
+      end
+    end
+    room_a = (used_a < half_limit) ? half_limit - used_a : 0;
+    room_b = (used_b < half_limit) ? half_limit - used_b : 0;
+    a_only_count = 0;
+    b_only_count = 0;
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      if (disp_enters[u] && (disp_kind[u] == KIND_STORE || disp_kind[u] == KIND_BRANCH)) begin
+        a_only_count++;
+      end
+      if (disp_enters[u] && (disp_kind[u] == KIND_MULDIV || disp_kind[u] == KIND_FP)) begin
+        b_only_count++;
+      end
+    end
+  end
+
+  // Port binding. A flexible uop takes its preferred port unless the thread
+  // has no room left in that half, and then the best port of the other half.
+  always_comb begin
+    int unsigned free_a;
+    int unsigned free_b;
+    int unsigned int_seen;
+    int unsigned branch_seen;
+    int unsigned load_seen;
+    free_a = (room_a > a_only_count) ? room_a - a_only_count : 0;
+    free_b = (room_b > b_only_count) ? room_b - b_only_count : 0;
+    int_seen = 0;
+    branch_seen = 0;
+    load_seen = 0;
+    disp_fits = '1;
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      disp_port[u] = ISSUE_ST;
+      unique case (disp_kind[u])
+        KIND_STORE:  disp_port[u] = ISSUE_ST;
+        KIND_MULDIV: disp_port[u] = ISSUE_INT2;
+        KIND_FP:     disp_port[u] = ISSUE_FP;
+        KIND_BRANCH: begin
+          disp_port[u] = (branch_seen[0] == 1'b0) ? branch_first : branch_second;
+          if (disp_enters[u]) branch_seen++;
+        end
+        KIND_INT: begin
+          disp_port[u] = int_order[(int_seen==3)?0 : int_seen];
+          if (disp_enters[u]) begin
+            int_seen++;
+            if (disp_port[u] == ISSUE_INT2) begin
+              if (free_b > 0) free_b--;
+              else if (free_a > 0) begin
+                disp_port[u] = branch_first;
+                free_a--;
+              end else disp_fits[u] = 1'b0;
+            end else begin
+              if (free_a > 0) free_a--;
+              else if (free_b > 0) begin
+                disp_port[u] = ISSUE_INT2;
+                free_b--;
+              end else disp_fits[u] = 1'b0;
+            end
+          end
+        end
+        KIND_LOAD: begin
+          disp_port[u] = (load_seen[0] == 1'b0) ? load_first : load_second;
+          if (disp_enters[u]) begin
+            load_seen++;
+            if (disp_port[u] == ISSUE_LD1) begin
+              if (free_b > 0) free_b--;
+              else if (free_a > 0) begin
+                disp_port[u] = ISSUE_LD0;
+                free_a--;
+              end else disp_fits[u] = 1'b0;
+            end else begin
+              if (free_a > 0) free_a--;
+              else if (free_b > 0) begin
+                disp_port[u] = ISSUE_LD1;
+                free_b--;
+              end else disp_fits[u] = 1'b0;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Position of each uop among the group's writes to its half
+  always_comb begin
+    placed_count_d = '0;
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      int unsigned rank;
+      disp_half_b[u] = is_half_b(disp_port[u]);
+      rank = 0;
+      for (int unsigned v = 0; v < u; v++) begin
+        if (disp_enters[v] && disp_half_b[v] == disp_half_b[u]) rank++;
+      end
+      disp_rank[u] = rank[1:0];
+      if (disp_enters[u]) begin
+        for (int unsigned t = 0; t < Threads; t++) begin
+          if (disp_uop_i[u].thread == thread_t'(t)) begin
+            placed_count_d[t][disp_half_b[u]] += 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // First four free entries of each half, by a log-depth prefix count
+  logic [1:0][GroupWidth-1:0][Entries-1:0] free_slot;
+  logic [1:0][GroupWidth-1:0] free_slot_found;
+
+  localparam int unsigned Levels = $clog2(Entries);
+
+  always_comb begin
+    logic [Entries-1:0][2:0] prefix;
+    logic [Entries-1:0][2:0] shifted;
+    for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned i = 0; i < Entries; i++) prefix[i] = {2'b00, !half_valid[h][i]};
+      for (int unsigned l = 0; l < Levels; l++) begin
+        shifted = prefix;
+        for (int unsigned i = 0; i < Entries; i++) begin
+          if (i >= (1 << l)) begin
+            shifted[i] = (4'(prefix[i]) + 4'(prefix[i-(1<<l)]) > 4'd4) ? 3'd4 :
+                prefix[i] + prefix[i-(1<<l)];
+          end
+        end
+        prefix = shifted;
+      end
+      for (int unsigned k = 0; k < GroupWidth; k++) begin
+        for (int unsigned i = 0; i < Entries; i++) begin
+          free_slot[h][k][i] = !half_valid[h][i] && prefix[i] == 3'(k + 1);
+        end
+        free_slot_found[h][k] = |free_slot[h][k];
+      end
+    end
+  end
+
+  // Entry contents and source readiness
+  preg_ref_t [Reads-1:0] read_ref;
+  logic [1:0][Reads-1:0] read_ready;
+  shadow_t [1:0][Reads-1:0] read_shadow;
+  preg_ref_t [GroupWidth-1:0] alloc_dst;
+  nh_issue_t [GroupWidth-1:0] write_uop;
+  logic [GroupWidth-1:0] write_serial;
+  logic [GroupWidth-1:0][1:0] write_ready;
+  shadow_t [GroupWidth-1:0][1:0] write_shadow;
+  logic [GroupWidth-1:0] write_ready1;
+  logic [GroupWidth-1:0] write_ready2;
+  shadow_t [GroupWidth-1:0] write_shadow1;
+  shadow_t [GroupWidth-1:0] write_shadow2;
+  logic [1:0][GroupWidth-1:0] write_valid;
+  logic [1:0][GroupWidth-1:0][Entries-1:0] write_slot;
+  logic [GroupWidth-1:0][1:0] write_port;
+
+  always_comb begin
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      read_ref[2*u] = disp_uop_i[u].src1;
+      read_ref[2*u+1] = disp_uop_i[u].src2;
+      alloc_dst[u] = disp_uop_i[u].valid ? disp_uop_i[u].dst : '0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      write_uop[u] = '{
+          valid: 1'b1,
+          thread: disp_uop_i[u].thread,
+          op: disp_uop_i[u].op,
+          lat: disp_uop_i[u].lat,
+          rob_idx: disp_uop_i[u].rob_idx,
+          br_mask: resolved(disp_uop_i[u].thread, disp_uop_i[u].br_mask, resolve_i),
+          ckpt_valid: disp_uop_i[u].ckpt_valid,
+          ckpt: disp_uop_i[u].ckpt,
+          src1: disp_uop_i[u].src1,
+          src2: disp_uop_i[u].src2,
+          dst: disp_uop_i[u].dst,
+          lq_idx: disp_uop_i[u].lq_idx,
+          sq_idx: disp_uop_i[u].sq_idx,
+          size: disp_uop_i[u].size,
+          mem_unsigned: disp_uop_i[u].mem_unsigned
+      };
+      write_serial[u] = disp_uop_i[u].op inside {OP_FENCE, OP_AMO, OP_LR, OP_SC};
+
+      for (int unsigned s = 0; s < 2; s++) begin
+        preg_ref_t source;
+        source = read_ref[2*u+s];
+        if (!source.valid) begin
+          write_ready[u][s]  = 1'b1;
+          write_shadow[u][s] = '0;
+        end else begin
+          write_ready[u][s]  = read_ready[source.rclass][2*u+s];
+          write_shadow[u][s] = read_shadow[source.rclass][2*u+s];
+        end
+        // A source written by an older uop of the same group is not ready
+        for (int unsigned v = 0; v < u; v++) begin
+          if (disp_uop_i[v].valid && disp_uop_i[v].dst.valid && source.valid &&
+              disp_uop_i[v].dst.rclass == source.rclass && disp_uop_i[v].dst.idx == source.idx) begin
+            write_ready[u][s]  = 1'b0;
+            write_shadow[u][s] = '0;
+          end
+        end
+      end
+
+      write_ready1[u] = write_ready[u][0];
+      write_ready2[u] = write_ready[u][1];
+      write_shadow1[u] = write_shadow[u][0];
+      write_shadow2[u] = write_shadow[u][1];
+
+      write_port[u] = '0;
+      unique case (disp_port[u])
+        ISSUE_INT0: write_port[u] = 2'(LocalInt0);
+        ISSUE_INT1: write_port[u] = 2'(LocalInt1);
+        ISSUE_LD0:  write_port[u] = 2'(LocalLoad0);
+        ISSUE_ST:   write_port[u] = 2'(LocalStore);
+        ISSUE_INT2: write_port[u] = 2'(LocalInt2);
+        ISSUE_FP:   write_port[u] = 2'(LocalFp);
+        ISSUE_LD1:  write_port[u] = 2'(LocalLoad1);
+      endcase
+
+      for (int unsigned h = 0; h < 2; h++) begin
+        write_valid[h][u] = disp_enters[u] && disp_fits[u] && (disp_half_b[u] == h[0]);
+        write_slot[h][u]  = free_slot[h][disp_rank[u]];
+      end
+    end
+  end
+
+  nh_sched_ready #(
+      .Regs   (Cfg.int_pregs),
+      .Class  (RC_INT),
+      .Wakeups(Wakeups),
+      .Reads  (Reads)
+  ) u_ready_int (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wakeup_i     (wakeup),
+      .confirm_i    (shadow_confirm_i),
+      .poison_i     (shadow_poison_i),
+      .alloc_dst_i  (alloc_dst),
+      .read_i       (read_ref),
+      .read_ready_o (read_ready[RC_INT]),
+      .read_shadow_o(read_shadow[RC_INT])
+  );
+
+  nh_sched_ready #(
+      .Regs   (Cfg.fp_pregs),
+      .Class  (RC_FP),
+      .Wakeups(Wakeups),
+      .Reads  (Reads)
+  ) u_ready_fp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wakeup_i     (wakeup),
+      .confirm_i    (shadow_confirm_i),
+      .poison_i     (shadow_poison_i),
+      .alloc_dst_i  (alloc_dst),
+      .read_i       (read_ref),
+      .read_ready_o (read_ready[RC_FP]),
+      .read_shadow_o(read_shadow[RC_FP])
+  );
+
+  //--------------------------------------------------------------------------
+  // Halves and select
+  //--------------------------------------------------------------------------
+
+  logic [NumExecPorts-1:0][3:0] lat_ok;
+  logic [PortsA-1:0][3:0] lat_ok_a;
+  logic [PortsB-1:0][3:0] lat_ok_b;
+  logic [PortsA-1:0] block_a;
+  logic [PortsB-1:0] block_b;
+
+  logic [PortsA-1:0] grant_valid_a;
+  nh_issue_t [PortsA-1:0] grant_uop_a;
+  shadow_t [PortsA-1:0] grant_shadow_a;
+  payload_t grant_payload_a[PortsA];
+  logic [PortsB-1:0] grant_valid_b;
+  nh_issue_t [PortsB-1:0] grant_uop_b;
+  shadow_t [PortsB-1:0] grant_shadow_b;
+  payload_t grant_payload_b[PortsB];
+
+  logic [NumIssuePorts-1:0] select_valid;
+  nh_issue_t [NumIssuePorts-1:0] select_uop;
+  shadow_t [NumIssuePorts-1:0] select_shadow;
+  payload_t select_payload[NumIssuePorts];
+
+  always_comb begin
+    lat_ok_a = '1;
+    lat_ok_b = '1;
+    lat_ok_a[LocalInt0] = lat_ok[ISSUE_INT0];
+    lat_ok_a[LocalInt1] = lat_ok[ISSUE_INT1];
+    lat_ok_b[LocalInt2] = lat_ok[ISSUE_INT2];
+    lat_ok_b[LocalFp] = lat_ok[ISSUE_FP];
+    block_a = '0;
+    block_b = '0;
+    block_a[LocalLoad0] = ld_reserve_i[0];
+    block_b[LocalLoad1] = ld_reserve_i[1];
+  end
+
+  nh_sched_half #(
+      .Cfg      (Cfg),
+      .payload_t(payload_t),
+      .Ports    (PortsA),
+      .Wakeups  (Wakeups)
+  ) u_half_a (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_valid_i  (write_valid[0]),
+      .write_slot_i   (write_slot[0]),
+      .write_uop_i    (write_uop),
+      .write_port_i   (write_port),
+      .write_serial_i (write_serial),
+      .write_ready1_i (write_ready1),
+      .write_ready2_i (write_ready2),
+      .write_shadow1_i(write_shadow1),
+      .write_shadow2_i(write_shadow2),
+      .write_payload_i(disp_payload_i),
+      .lat_ok_i       (lat_ok_a),
+      .port_block_i   (block_a),
+      .rob_head_i     (rob_head_i),
+      .sb_drained_i   (sb_drained_i),
+      .wakeup_i       (wakeup),
+      .confirm_i      (shadow_confirm_i),
+      .poison_i       (shadow_poison_i),
+      .flush_i        (flush_i),
+      .resolve_i      (resolve_i),
+      .grant_valid_o  (grant_valid_a),
+      .grant_uop_o    (grant_uop_a),
+      .grant_shadow_o (grant_shadow_a),
+      .grant_payload_o(grant_payload_a),
+      .valid_o        (half_valid[0]),
+      .thread_o       (half_thread[0]),
+      .waiting_o      (waiting_a)
+  );
+
+  nh_sched_half #(
+      .Cfg      (Cfg),
+      .payload_t(payload_t),
+      .Ports    (PortsB),
+      .Wakeups  (Wakeups)
+  ) u_half_b (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_valid_i  (write_valid[1]),
+      .write_slot_i   (write_slot[1]),
+      .write_uop_i    (write_uop),
+      .write_port_i   (write_port),
+      .write_serial_i (write_serial),
+      .write_ready1_i (write_ready1),
+      .write_ready2_i (write_ready2),
+      .write_shadow1_i(write_shadow1),
+      .write_shadow2_i(write_shadow2),
+      .write_payload_i(disp_payload_i),
+      .lat_ok_i       (lat_ok_b),
+      .port_block_i   (block_b),
+      .rob_head_i     (rob_head_i),
+      .sb_drained_i   (sb_drained_i),
+      .wakeup_i       (wakeup),
+      .confirm_i      (shadow_confirm_i),
+      .poison_i       (shadow_poison_i),
+      .flush_i        (flush_i),
+      .resolve_i      (resolve_i),
+      .grant_valid_o  (grant_valid_b),
+      .grant_uop_o    (grant_uop_b),
+      .grant_shadow_o (grant_shadow_b),
+      .grant_payload_o(grant_payload_b),
+      .valid_o        (half_valid[1]),
+      .thread_o       (half_thread[1]),
+      .waiting_o      (waiting_b)
+  );
+
+  // Selects in issue port order
+  always_comb begin
+    select_valid[ISSUE_INT0] = grant_valid_a[LocalInt0];
+    select_valid[ISSUE_INT1] = grant_valid_a[LocalInt1];
+    select_valid[ISSUE_INT2] = grant_valid_b[LocalInt2];
+    select_valid[ISSUE_FP] = grant_valid_b[LocalFp];
+    select_valid[ISSUE_LD0] = grant_valid_a[LocalLoad0];
+    select_valid[ISSUE_LD1] = grant_valid_b[LocalLoad1];
+    select_valid[ISSUE_ST] = grant_valid_a[LocalStore];
+    select_uop[ISSUE_INT0] = grant_uop_a[LocalInt0];
+    select_uop[ISSUE_INT1] = grant_uop_a[LocalInt1];
+    select_uop[ISSUE_INT2] = grant_uop_b[LocalInt2];
+    select_uop[ISSUE_FP] = grant_uop_b[LocalFp];
+    select_uop[ISSUE_LD0] = grant_uop_a[LocalLoad0];
+    select_uop[ISSUE_LD1] = grant_uop_b[LocalLoad1];
+    select_uop[ISSUE_ST] = grant_uop_a[LocalStore];
+    select_shadow[ISSUE_INT0] = grant_shadow_a[LocalInt0];
+    select_shadow[ISSUE_INT1] = grant_shadow_a[LocalInt1];
+    select_shadow[ISSUE_INT2] = grant_shadow_b[LocalInt2];
+    select_shadow[ISSUE_FP] = grant_shadow_b[LocalFp];
+    select_shadow[ISSUE_LD0] = grant_shadow_a[LocalLoad0];
+    select_shadow[ISSUE_LD1] = grant_shadow_b[LocalLoad1];
+    select_shadow[ISSUE_ST] = grant_shadow_a[LocalStore];
+    select_payload[ISSUE_INT0] = grant_payload_a[LocalInt0];
+    select_payload[ISSUE_INT1] = grant_payload_a[LocalInt1];
+    select_payload[ISSUE_INT2] = grant_payload_b[LocalInt2];
+    select_payload[ISSUE_FP] = grant_payload_b[LocalFp];
+    select_payload[ISSUE_LD0] = grant_payload_a[LocalLoad0];
+    select_payload[ISSUE_LD1] = grant_payload_b[LocalLoad1];
+    select_payload[ISSUE_ST] = grant_payload_a[LocalStore];
+    waiting[ISSUE_INT0] = waiting_a[LocalInt0];
+    waiting[ISSUE_INT1] = waiting_a[LocalInt1];
+    waiting[ISSUE_INT2] = waiting_b[LocalInt2];
+    waiting[ISSUE_FP] = waiting_b[LocalFp];
+    waiting[ISSUE_LD0] = waiting_a[LocalLoad0];
+    waiting[ISSUE_LD1] = waiting_b[LocalLoad1];
+    waiting[ISSUE_ST] = waiting_a[LocalStore];
+  end
+
+  //--------------------------------------------------------------------------
+  // Booking, slot grants and wakeups
+  //--------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NumExecPorts; p++) begin : gen_exec
+    nh_sched_exec u_exec (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .select_valid_i (select_valid[p]),
+        .select_lat_i   (select_uop[p].lat),
+        .select_dst_i   (select_uop[p].dst),
+        .select_shadow_i(select_shadow[p]),
+        .select_thread_i(select_uop[p].thread),
+        .select_mask_i  (select_uop[p].br_mask),
+        .lat_ok_o       (lat_ok[p]),
+        .slot_req_i     (exec_slot_req_i[p]),
+        .slot_gnt_o     (exec_slot_gnt_o[p]),
+        .confirm_i      (shadow_confirm_i),
+        .poison_i       (shadow_poison_i),
+        .flush_i        (flush_i),
+        .resolve_i      (resolve_i),
+        .wakeup_o       (wakeup[p])
+    );
+  end
+
+  // Speculative load wakeups pass only for loads that are still alive
+  load_stage_t [NumLoadPipes-1:0][LoadStages:2] load_stage_q;
+  load_stage_t [NumLoadPipes-1:0][LoadStages:2] load_stage_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      issue_port_e port;
+      port = (p == 0) ? ISSUE_LD0 : ISSUE_LD1;
+      load_stage_d[p][2] = '{
+          valid: issue_o[port].valid,
+          thread: issue_o[port].thread,
+          mask: resolved(issue_o[port].thread, issue_o[port].br_mask, resolve_i)
+      };
+      for (int unsigned k = 3; k <= LoadStages; k++) begin
+        load_stage_d[p][k] = load_stage_q[p][k-1];
+        if (killed(load_stage_q[p][k-1].thread, load_stage_q[p][k-1].mask, flush_i)) begin
+          load_stage_d[p][k].valid = 1'b0;
+        end
+        load_stage_d[p][k].mask =
+            resolved(load_stage_q[p][k-1].thread, load_stage_q[p][k-1].mask, resolve_i);
+      end
+      wakeup[NumExecPorts+p] = spec_wakeup_i[p];
+      if (!load_stage_q[p][LoadStages].valid || killed(
+              load_stage_q[p][LoadStages].thread, load_stage_q[p][LoadStages].mask, flush_i
+          )) begin
+        wakeup[NumExecPorts+p].valid = 1'b0;
+      end
+    end
+    wakeup[Wakeups-1] = ld_wakeup_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_stage_q <= '0;
+    end else begin
+      load_stage_q <= load_stage_d;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Issue registers
+  //--------------------------------------------------------------------------
+
+  nh_issue_t [NumIssuePorts-1:0] issue_q;
+  shadow_t [NumIssuePorts-1:0] issue_shadow_q;
+  payload_t issue_payload_q[NumIssuePorts];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+      issue_shadow_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumIssuePorts; p++) begin
+        if (select_valid[p]) begin
+          issue_q[p] <= select_uop[p];
+          issue_q[p].valid <= !killed(
+              select_uop[p].thread, select_uop[p].br_mask, flush_i
+          ) && !(|(select_shadow[p] & shadow_poison_i));
+          issue_q[p].br_mask <= resolved(select_uop[p].thread, select_uop[p].br_mask, resolve_i);
+          issue_shadow_q[p] <= select_shadow[p] & ~shadow_confirm_i;
+        end else begin
+          issue_q[p].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumIssuePorts; p++) begin
+      if (select_valid[p]) issue_payload_q[p] <= select_payload[p];
+    end
+  end
+
+  // A uop selected while its load was still unchecked is dropped here when
+  // the load turns out to miss, so nothing poisoned leaves the block.
+  always_comb begin
+    for (int unsigned p = 0; p < NumIssuePorts; p++) begin
+      issue_o[p] = issue_q[p];
+      issue_o[p].valid = issue_q[p].valid && !(|(issue_shadow_q[p] & shadow_poison_i)) &&
+          !killed(issue_q[p].thread, issue_q[p].br_mask, flush_i);
+      issue_payload_o[p] = issue_payload_q[p];
+    end
+  end
+
+  // Loads selected this cycle, to nh_replay
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      issue_port_e port;
+      port = (p == 0) ? ISSUE_LD0 : ISSUE_LD1;
+      ld_select_o[p] = '{
+          valid: select_valid[port],
+          thread: select_uop[port].thread,
+          dst: select_uop[port].dst,
+          lq_idx: select_uop[port].lq_idx,
+          src_shadow: select_shadow[port]
+      };
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Occupancy and room for the next group
+  //--------------------------------------------------------------------------
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        thread_count_d[t][h] = '0;
+        for (int unsigned i = 0; i < Entries; i++) begin
+          thread_count_d[t][h] += CountW'(half_thread[h][i][t]);
+        end
+      end
+    end
+    for (int unsigned p = 0; p < NumIssuePorts; p++) begin
+      port_count_d[p] = '0;
+      for (int unsigned i = 0; i < Entries; i++) port_count_d[p] += CountW'(waiting[p][i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thread_count_q <= '0;
+      placed_count_q <= '0;
+      port_count_q   <= '0;
+      alloc_valid_q  <= 1'b0;
+      alloc_thread_q <= '0;
+      alloc_sched_q  <= '0;
+      alloc_a_only_q <= '0;
+    end else begin
+      thread_count_q <= thread_count_d;
+      placed_count_q <= placed_count_d;
+      port_count_q   <= port_count_d;
+      alloc_valid_q  <= alloc_i.valid;
+      alloc_thread_q <= alloc_i.thread;
+      alloc_sched_q  <= alloc_i.uop_valid & alloc_i.to_sched;
+      alloc_a_only_q <= alloc_i.uop_valid & alloc_i.to_sched & alloc_i.half_a_only;
+    end
+  end
+
+  // Groups at R2 and D are counted at their worst split, so a later check
+  // never depends on where dispatch puts their flexible uops. A group that
+  // may hold a B-only uop is let in only when it fits in B as a whole.
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      int unsigned used_a;
+      int unsigned used_b;
+      int unsigned any_count;
+      int unsigned room_thread;
+      int unsigned room_half_a;
+      int unsigned room_half_b;
+      int unsigned limit;
+      int unsigned avail_a;
+      used_a = 32'(thread_count_q[t][0]) + 32'(placed_count_q[t][0]);
+      used_b = 32'(thread_count_q[t][1]) + 32'(placed_count_q[t][1]);
+      any_count = 0;
+      if (alloc_valid_q && alloc_thread_q == thread_t'(t)) begin
+        used_a += count_ones(alloc_a_only_q);
+        any_count += count_ones(alloc_sched_q & ~alloc_a_only_q);
+      end
+      if (alloc_i.valid && alloc_i.thread == thread_t'(t)) begin
+        used_a += count_ones(alloc_i.uop_valid & alloc_i.to_sched & alloc_i.half_a_only);
+        any_count += count_ones(alloc_i.uop_valid & alloc_i.to_sched & ~alloc_i.half_a_only);
+      end
+      room_half_a = (used_a + any_count < half_limit) ? half_limit - used_a - any_count : 0;
+      room_half_b = (used_b + any_count < half_limit) ? half_limit - used_b - any_count : 0;
+      room_thread = (used_a + used_b + any_count < 32'(live_i.cap_sched[t])) ?
+          32'(live_i.cap_sched[t]) - used_a - used_b - any_count : 0;
+      if (room_half_b >= GroupWidth) begin
+        limit = min_of(room_thread, room_half_a + room_half_b);
+      end else begin
+        limit = min_of(room_thread, room_half_b);
+      end
+      avail_a = min_of(room_half_a, limit);
+      if (live_i.active[t]) begin
+        sched_avail_a_o[t] = cap_t'(avail_a);
+        sched_avail_b_o[t] = cap_t'(limit - avail_a);
+      end else begin
+        sched_avail_a_o[t] = '0;
+        sched_avail_b_o[t] = '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Dispatch always finds room and a free entry
+  for (genvar u = 0; u < GroupWidth; u++) begin : gen_dispatch_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) disp_enters[u] |-> disp_fits[u]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        disp_enters[u] |-> free_slot_found[disp_half_b[u]][disp_rank[u]]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        disp_enters[u] |-> disp_uop_i[u].port != PORT_NONE);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        disp_uop_i[u].valid |-> disp_uop_i[u].thread == disp_thread);
+  end
+
+  // Stores, branches and fences are the half-A-only uops reserved at R2
+  logic [GroupWidth-1:0] check_enters;
+  logic [GroupWidth-1:0] check_a_only;
+  always_comb begin
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      check_enters[u] = disp_uop_i[u].valid && !disp_uop_i[u].fe_exc &&
+          disp_uop_i[u].op != OP_MARKER;
+      check_a_only[u] = check_enters[u] &&
+          (disp_kind[u] == KIND_STORE || disp_kind[u] == KIND_BRANCH);
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_q |-> (count_ones(
+      check_a_only
+  ) == count_ones(
+      alloc_a_only_q
+  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_q |-> (count_ones(
+      check_enters
+  ) == count_ones(
+      alloc_sched_q
+  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|disp_enters) |-> (a_only_count <= room_a && b_only_count <= room_b));
+
+  // Threads left out by a repartition hold no entries
+  logic [Threads-1:0] thread_present;
+  always_comb begin
+    thread_present = '0;
+    for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned i = 0; i < Entries; i++) thread_present |= half_thread[h][i];
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repartition_i |-> !(|(thread_present & ~live_i.active[Threads-1:0])));
+
+  for (genvar p = 0; p < NumIssuePorts; p++) begin : gen_issue_check
+    // Nothing poisoned or killed issues
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_o[p].valid |-> !(|(issue_shadow_q[p] & shadow_poison_i)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o[p].valid |-> !killed(
+        issue_q[p].thread, issue_q[p].br_mask, flush_i
+    ));
+  end
+
+  // Only loads use the load ports, only stores the store port
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      select_valid[ISSUE_LD0] |-> select_uop[ISSUE_LD0].op == OP_LOAD);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      select_valid[ISSUE_LD1] |-> select_uop[ISSUE_LD1].op == OP_LOAD);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      select_valid[ISSUE_ST] |-> select_uop[ISSUE_ST].op == OP_STORE);
+
+  for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_load_check
+    // Reserved pipe slots stay free, and every live load gets its wakeup
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ld_reserve_i[p] |-> !ld_select_o[p].valid);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        load_stage_q[p][LoadStages].valid |-> spec_wakeup_i[p].valid);
+  end
+`endif
 
 endmodule

@@ -1,0 +1,306 @@
+// One scheduler half: entries, source wakeup, oldest-ready select per port
+//
+// Every entry is bound to one local port at dispatch. Each cycle a port
+// grants the oldest entry whose sources are ready and whose latency fits the
+// port's booking. A selected entry stays, marked issued, until every shadow
+// it depends on is confirmed, and a poison sends it back to waiting.
+module nh_sched_half
+  import nh_pkg::*;
+#(
+    parameter nh_cfg_t Cfg = NhCfgFull,
+    parameter type payload_t = logic [63:0],
+    parameter int unsigned Ports = 4,
+    parameter int unsigned Wakeups = 7,
+    localparam int unsigned Entries = Cfg.sched_half_entries,
+    localparam int unsigned PortW = $clog2(Ports)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch writes, in program order
+    input logic      [GroupWidth-1:0]              write_valid_i,
+    input logic      [GroupWidth-1:0][Entries-1:0] write_slot_i,
+    input nh_issue_t [GroupWidth-1:0]              write_uop_i,
+    input logic      [GroupWidth-1:0][  PortW-1:0] write_port_i,
+    input logic      [GroupWidth-1:0]              write_serial_i,
+    input logic      [GroupWidth-1:0]              write_ready1_i,
+    input logic      [GroupWidth-1:0]              write_ready2_i,
+    input shadow_t   [GroupWidth-1:0]              write_shadow1_i,
+    input shadow_t   [GroupWidth-1:0]              write_shadow2_i,
+    input payload_t                                write_payload_i[GroupWidth],
+
+    // Select conditions per local port
+    input logic [Ports-1:0][3:0] lat_ok_i,
+    input logic [Ports-1:0]      port_block_i,
+
+    input rob_idx_t [Cfg.threads-1:0] rob_head_i,
+    input logic     [Cfg.threads-1:0] sb_drained_i,
+
+    input nh_wakeup_t  [    Wakeups-1:0] wakeup_i,
+    input shadow_t                       confirm_i,
+    input shadow_t                       poison_i,
+    input nh_flush_t   [ NumFlushes-1:0] flush_i,
+    input nh_resolve_t [NumResolves-1:0] resolve_i,
+
+    // Selected uop per local port
+    output logic      [Ports-1:0] grant_valid_o,
+    output nh_issue_t [Ports-1:0] grant_uop_o,
+    output shadow_t   [Ports-1:0] grant_shadow_o,
+    output payload_t              grant_payload_o[Ports],
+
+    // Occupancy
+    output logic [Entries-1:0] valid_o,
+    output logic [Entries-1:0][Cfg.threads-1:0] thread_o,
+    output logic [Ports-1:0][Entries-1:0] waiting_o
+);
+
+  logic [Entries-1:0] valid_q;
+  logic [Entries-1:0] issued_q;
+  nh_issue_t [Entries-1:0] uop_q;
+  logic [Entries-1:0][PortW-1:0] port_q;
+  logic [Entries-1:0] serial_q;
+  logic [Entries-1:0] ready1_q;
+  logic [Entries-1:0] ready2_q;
+  shadow_t [Entries-1:0] shadow1_q;
+  shadow_t [Entries-1:0] shadow2_q;
+  payload_t payload_q[Entries];
+
+  logic [Entries-1:0] valid_d;
+  logic [Entries-1:0] issued_d;
+  logic [Entries-1:0] ready1_d;
+  logic [Entries-1:0] ready2_d;
+  shadow_t [Entries-1:0] shadow1_d;
+  shadow_t [Entries-1:0] shadow2_d;
+  br_mask_t [Entries-1:0] mask_d;
+
+  logic [Entries-1:0] at_head;
+  logic [Entries-1:0] eligible;
+  logic [Ports-1:0][Entries-1:0] request;
+  logic [Ports-1:0][Entries-1:0] grant;
+  logic [Entries-1:0] granted;
+  logic [GroupWidth-1:0][Entries-1:0] write_enable;
+  logic [Wakeups-1:0] wake_live;
+
+  function automatic logic source_match(preg_ref_t source, preg_ref_t dst);
+    return source.valid && dst.valid && source.rclass == dst.rclass && source.idx == dst.idx;
+  endfunction
+
+  // Bound, eligible and ready entries
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      at_head[i] = 1'b0;
+      for (int unsigned t = 0; t < Cfg.threads; t++) begin
+        if (uop_q[i].thread == thread_t'(t) && rob_head_i[t] == uop_q[i].rob_idx &&
+            sb_drained_i[t]) begin
+          at_head[i] = 1'b1;
+        end
+      end
+      eligible[i] = valid_q[i] && !issued_q[i] && (!serial_q[i] || at_head[i]) &&
+          (uop_q[i].lat != LAT_VAR || (shadow1_q[i] == '0 && shadow2_q[i] == '0));
+    end
+    for (int unsigned p = 0; p < Ports; p++) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        request[p][i] = eligible[i] && ready1_q[i] && ready2_q[i] &&
+            port_q[i] == PortW'(p) && lat_ok_i[p][uop_q[i].lat] && !port_block_i[p];
+        waiting_o[p][i] = valid_q[i] && !issued_q[i] && port_q[i] == PortW'(p);
+      end
+    end
+  end
+
+  nh_age_matrix #(
+      .Entries(Entries),
+      .Writes (GroupWidth),
+      .Ports  (Ports)
+  ) u_age (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (valid_q),
+      .write_i  (write_enable),
+      .request_i(request),
+      .grant_o  (grant)
+  );
+
+  // Selected uop per port
+  always_comb begin
+    granted = '0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      grant_valid_o[p] = |grant[p];
+      grant_uop_o[p] = '0;
+      grant_shadow_o[p] = '0;
+      grant_payload_o[p] = '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if (grant[p][i]) begin
+          grant_uop_o[p] |= uop_q[i];
+          grant_shadow_o[p] |= (shadow1_q[i] | shadow2_q[i]) & ~confirm_i;
+          grant_payload_o[p] |= payload_q[i];
+        end
+      end
+      granted |= grant[p];
+    end
+  end
+
+  // Source wakeup, confirm and poison
+  always_comb begin
+    for (int unsigned w = 0; w < Wakeups; w++) begin
+      wake_live[w] = wakeup_i[w].valid && !(|(wakeup_i[w].shadow & poison_i));
+    end
+    for (int unsigned i = 0; i < Entries; i++) begin
+      logic woken1;
+      logic woken2;
+      logic poisoned;
+      shadow_t wake_shadow1;
+      shadow_t wake_shadow2;
+      woken1 = 1'b0;
+      woken2 = 1'b0;
+      wake_shadow1 = '0;
+      wake_shadow2 = '0;
+      for (int unsigned w = 0; w < Wakeups; w++) begin
+        if (wake_live[w] && source_match(uop_q[i].src1, wakeup_i[w].dst)) begin
+          woken1 = 1'b1;
+          wake_shadow1 |= wakeup_i[w].shadow;
+        end
+        if (wake_live[w] && source_match(uop_q[i].src2, wakeup_i[w].dst)) begin
+          woken2 = 1'b1;
+          wake_shadow2 |= wakeup_i[w].shadow;
+        end
+      end
+      poisoned = |((shadow1_q[i] | shadow2_q[i]) & poison_i);
+
+      if (woken1) begin
+        ready1_d[i]  = 1'b1;
+        shadow1_d[i] = wake_shadow1 & ~confirm_i;
+      end else if (|(shadow1_q[i] & poison_i)) begin
+        ready1_d[i]  = 1'b0;
+        shadow1_d[i] = '0;
+      end else begin
+        ready1_d[i]  = ready1_q[i];
+        shadow1_d[i] = shadow1_q[i] & ~confirm_i;
+      end
+
+      if (woken2) begin
+        ready2_d[i]  = 1'b1;
+        shadow2_d[i] = wake_shadow2 & ~confirm_i;
+      end else if (|(shadow2_q[i] & poison_i)) begin
+        ready2_d[i]  = 1'b0;
+        shadow2_d[i] = '0;
+      end else begin
+        ready2_d[i]  = ready2_q[i];
+        shadow2_d[i] = shadow2_q[i] & ~confirm_i;
+      end
+
+      // An issued entry leaves once nothing it read can still be poisoned
+      issued_d[i] = (issued_q[i] || granted[i]) && !poisoned;
+      valid_d[i]  = valid_q[i] && !(issued_d[i] && shadow1_d[i] == '0 && shadow2_d[i] == '0);
+
+      for (int unsigned f = 0; f < NumFlushes; f++) begin
+        if (flush_i[f].valid && flush_i[f].thread == uop_q[i].thread &&
+            (flush_i[f].kind == FLUSH_THREAD || uop_q[i].br_mask[flush_i[f].ckpt])) begin
+          valid_d[i] = 1'b0;
+        end
+      end
+
+      mask_d[i] = uop_q[i].br_mask;
+      for (int unsigned r = 0; r < NumResolves; r++) begin
+        if (resolve_i[r].valid && resolve_i[r].thread == uop_q[i].thread) begin
+          mask_d[i][resolve_i[r].ckpt] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Dispatch writes
+  always_comb begin
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      write_enable[u] = write_valid_i[u] ? write_slot_i[u] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      issued_q <= '0;
+      uop_q    <= '0;
+      port_q   <= '0;
+      serial_q <= '0;
+      ready1_q <= '0;
+      ready2_q <= '0;
+      shadow1_q <= '0;
+      shadow2_q <= '0;
+    end else begin
+      valid_q   <= valid_d;
+      issued_q  <= issued_d;
+      ready1_q  <= ready1_d;
+      ready2_q  <= ready2_d;
+      shadow1_q <= shadow1_d;
+      shadow2_q <= shadow2_d;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        uop_q[i].br_mask <= mask_d[i];
+      end
+      for (int unsigned u = 0; u < GroupWidth; u++) begin
+        for (int unsigned i = 0; i < Entries; i++) begin
+          if (write_enable[u][i]) begin
+            valid_q[i]   <= 1'b1;
+            issued_q[i]  <= 1'b0;
+            uop_q[i]     <= write_uop_i[u];
+            port_q[i]    <= write_port_i[u];
+            serial_q[i]  <= write_serial_i[u];
+            ready1_q[i]  <= write_ready1_i[u];
+            ready2_q[i]  <= write_ready2_i[u];
+            shadow1_q[i] <= write_shadow1_i[u];
+            shadow2_q[i] <= write_shadow2_i[u];
+          end
+        end
+      end
+    end
+  end
+
+  // Payload is data only and needs no reset
+  always_ff @(posedge clk_i) begin
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if (write_enable[u][i]) begin
+          payload_q[i] <= write_payload_i[u];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      for (int unsigned t = 0; t < Cfg.threads; t++) begin
+        thread_o[i][t] = valid_q[i] && uop_q[i].thread == thread_t'(t);
+      end
+    end
+  end
+  assign valid_o = valid_q;
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < Ports; p++) begin : gen_port_check
+    // One issue per port, never an entry that is not ready
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant[p]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (grant_valid_o[p]) |-> !(|(grant[p] & (issued_q | ~valid_q))));
+  end
+  for (genvar i = 0; i < Entries; i++) begin : gen_entry_check
+    // A serializing uop is selected only at its thread's head
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (granted[i] && serial_q[i]) |-> at_head[i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        granted[i] |-> (ready1_q[i] && ready2_q[i]));
+    if (Cfg.threads < MaxThreads) begin : gen_thread_check
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          valid_q[i] |-> (uop_q[i].thread < thread_t'(Cfg.threads)));
+    end
+  end
+  for (genvar u = 0; u < GroupWidth; u++) begin : gen_write_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_i[u] |-> $onehot(
+        write_slot_i[u]
+    ));
+    if (Ports < (1 << PortW)) begin : gen_port_range
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          write_valid_i[u] |-> (write_port_i[u] < PortW'(Ports)));
+    end
+  end
+`endif
+
+endmodule
