@@ -1,0 +1,147 @@
+// Front end: fetch from the program image, decode, predict, follow redirects
+module nh_tb_fe
+  import nh_pkg::*;
+  import nh_tb_pkg::*;
+#(
+    parameter nh_cfg_t Cfg = NhCfgFull
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic           [Cfg.threads-1:0]                 fe_valid_o,
+    output nh_uop_t        [Cfg.threads-1:0][GroupWidth-1:0] fe_uop_o,
+    output nh_tb_payload_t                                   fe_payload_o[Cfg.threads][GroupWidth],
+    output nh_tb_tag_t                                       fe_tag_o    [Cfg.threads][GroupWidth],
+    input  logic                                             fe_take_valid_i,
+    input  thread_t                                          fe_take_thread_i,
+    input  logic           [  GroupCntW-1:0]                 fe_take_count_i,
+
+    input nh_flush_t  [NumFlushes-1:0] flush_i,
+    input nh_tb_tag_t                  flush_tag_i[NumFlushes]
+);
+
+  localparam int Threads = Cfg.threads;
+  localparam int BufferDepth = 8;
+
+  typedef struct {
+    nh_uop_t uop;
+    nh_tb_payload_t payload;
+  } fetched_t;
+
+  fetched_t buffer[Threads][$];
+  longint unsigned fetch_pc[Threads];
+  bit fetch_stop[Threads];
+  bit running[Threads];
+  int taken_uops[Threads];
+
+  // Test control
+  function automatic void start(int thread, longint unsigned pc);
+    running[thread] = 1;
+    fetch_pc[thread] = pc;
+    fetch_stop[thread] = 0;
+    buffer[thread].delete();
+  endfunction
+
+  function automatic void stop_all();
+    for (int t = 0; t < Threads; t++) begin
+      running[t] = 0;
+      buffer[t].delete();
+    end
+  endfunction
+
+  function automatic fetched_t fetch_one(int thread);
+    fetched_t item;
+    longint unsigned pc;
+    logic [31:0] insn;
+    bit taken;
+    pc = fetch_pc[thread];
+    item.payload.pc = pc;
+    if (!nh_tb_mem::mapped(pc) || pc[1:0] != 0) begin
+      item.uop = uop_illegal(CauseFetchFault);
+      item.payload.insn = '0;
+      item.payload.pred_next = pc + 4;
+      fetch_stop[thread] = 1;
+      return item;
+    end
+    insn = nh_tb_mem::read32(pc);
+    item.payload.insn = insn;
+    item.uop = nh_tb_decode(insn);
+    item.payload.pred_next = pc + 4;
+    unique case (insn[6:0])
+      7'h63: begin
+        if (int'($urandom % 100) < nh_tb_knobs::pred_random_pct) taken = $urandom % 2 == 1;
+        else taken = insn[31];
+        if (taken) item.payload.pred_next = pc + imm_b(insn);
+      end
+      7'h6F: item.payload.pred_next = pc + imm_j(insn);
+      default: ;
+    endcase
+    if (insn == InsnExitLoop || item.uop.fe_exc && insn[6:0] != 7'h73) fetch_stop[thread] = 1;
+    fetch_pc[thread] = item.payload.pred_next;
+    return item;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < Threads; t++) begin
+        buffer[t].delete();
+        running[t] = 0;
+        fetch_stop[t] = 0;
+        taken_uops[t] = 0;
+      end
+    end else begin
+      // Take
+      if (fe_take_valid_i) begin
+        int t;
+        int count;
+        t = int'(fe_take_thread_i);
+        count = int'(fe_take_count_i);
+        if (t >= Threads || !fe_valid_o[t] || count == 0 || count > GroupWidth ||
+            count > buffer[t].size())
+          nh_tb_log::error($sformatf("front end: bad take of %0d uops from thread %0d", count, t));
+        else begin
+          for (int i = 0; i < count; i++) void'(buffer[t].pop_front());
+          taken_uops[t] += count;
+        end
+      end
+
+      // Redirect
+      for (int f = 0; f < NumFlushes; f++) begin
+        if (flush_i[f].valid && int'(flush_i[f].thread) < Threads) begin
+          int t;
+          t = int'(flush_i[f].thread);
+          buffer[t].delete();
+          fetch_stop[t] = 0;
+          if (flush_i[f].kind == FLUSH_BRANCH) fetch_pc[t] = flush_i[f].target;
+          else if (flush_i[f].reason == REASON_EXCEPTION) fetch_pc[t] = flush_tag_i[f] + 4;
+          else fetch_pc[t] = flush_tag_i[f];
+        end
+      end
+
+      // Fetch up to a group per thread
+      for (int t = 0; t < Threads; t++) begin
+        if (running[t] && !(int'($urandom % 100) < nh_tb_knobs::fe_bubble_pct)) begin
+          for (int i = 0; i < GroupWidth; i++) begin
+            if (buffer[t].size() < BufferDepth && !fetch_stop[t]) buffer[t].push_back(fetch_one(t));
+          end
+        end
+      end
+    end
+
+    // Group presented to rename in the next cycle
+    for (int t = 0; t < Threads; t++) begin
+      fe_valid_o[t] <= rst_ni && running[t] && buffer[t].size() > 0;
+      for (int i = 0; i < GroupWidth; i++) begin
+        fe_uop_o[t][i] <= '0;
+        fe_payload_o[t][i] <= '0;
+        fe_tag_o[t][i] <= '0;
+        if (rst_ni && i < buffer[t].size()) begin
+          fe_uop_o[t][i] <= buffer[t][i].uop;
+          fe_payload_o[t][i] <= buffer[t][i].payload;
+          fe_tag_o[t][i] <= buffer[t][i].payload.pc;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,481 @@
+// Random and kernel RV64 program generator
+package nh_tb_gen_pkg;
+  import nh_pkg::*;
+  import nh_tb_pkg::*;
+
+  // Register roles in generated code: x1-x25 operands, x26 link, x27 jump base,
+  // x28 shared base, x29 scratch address, x30 loop counter, x31 private base
+  localparam int RegLink = 26;
+  localparam int RegJumpBase = 27;
+  localparam int RegShared = 28;
+  localparam int RegAddr = 29;
+  localparam int RegLoop = 30;
+  localparam int RegBase = 31;
+  localparam int NumOperandRegs = 25;
+
+  function automatic logic [31:0] enc_r(int funct7, int rs2, int rs1, int funct3, int rd,
+                                        int opcode);
+    return {7'(funct7), 5'(rs2), 5'(rs1), 3'(funct3), 5'(rd), 7'(opcode)};
+  endfunction
+
+  function automatic logic [31:0] enc_i(int imm, int rs1, int funct3, int rd, int opcode);
+    logic [11:0] imm12;
+    imm12 = 12'(imm);
+    return {imm12, 5'(rs1), 3'(funct3), 5'(rd), 7'(opcode)};
+  endfunction
+
+  function automatic logic [31:0] enc_s(int imm, int rs2, int rs1, int funct3, int opcode);
+    logic [11:0] imm12;
+    imm12 = 12'(imm);
+    return {imm12[11:5], 5'(rs2), 5'(rs1), 3'(funct3), imm12[4:0], 7'(opcode)};
+  endfunction
+
+  function automatic logic [31:0] enc_b(int imm, int rs2, int rs1, int funct3);
+    logic [12:0] imm13;
+    imm13 = 13'(imm);
+    return {imm13[12], imm13[10:5], 5'(rs2), 5'(rs1), 3'(funct3), imm13[4:1], imm13[11], 7'h63};
+  endfunction
+
+  function automatic logic [31:0] enc_u(int imm20, int rd, int opcode);
+    return {20'(imm20), 5'(rd), 7'(opcode)};
+  endfunction
+
+  function automatic logic [31:0] enc_j(int imm, int rd);
+    logic [20:0] imm21;
+    imm21 = 21'(imm);
+    return {imm21[20], imm21[10:1], imm21[11], imm21[19:12], 5'(rd), 7'h6F};
+  endfunction
+
+  function automatic logic [31:0] enc_amo(int funct5, int rs2, int rs1, bit dword, int rd);
+    return {5'(funct5), 2'b00, 5'(rs2), 5'(rs1), dword ? 3'd3 : 3'd2, 5'(rd), 7'h2F};
+  endfunction
+
+  localparam logic [31:0] InsnFence = 32'h0330_000F;
+  localparam logic [31:0] InsnEcall = 32'h0000_0073;
+  localparam logic [31:0] InsnMarkerBegin = 32'h0000_000B;
+  localparam logic [31:0] InsnMarkerEnd = 32'h0000_100B;
+
+  typedef enum int {
+    K_ALU,
+    K_MUL,
+    K_DIV,
+    K_LOAD,
+    K_STORE,
+    K_BRANCH,
+    K_JUMP,
+    K_FP,
+    K_FENCE,
+    K_AMO,
+    K_LRSC,
+    K_MARKER,
+    K_EXC,
+    K_COUNT
+  } kind_e;
+
+  class nh_tb_progen;
+    int weight[K_COUNT];
+    int length = 300;
+    int loop_pct = 20;
+    int loop_iters_max = 6;
+    int addr_window = 256;
+    int shared_pct = 0;
+    bit use_fp = 0;
+
+    int thread;
+    longint unsigned code_base;
+    longint unsigned data_base;
+    longint unsigned entry;
+    longint unsigned exit_pc;
+    logic [31:0] code[$];
+    bit in_region;
+    int choice;
+
+    // forward control transfers waiting for their target
+    int pending_at[$];
+    int pending_skip[$];
+    int boundaries[$];
+
+    function new();
+      foreach (weight[k]) weight[k] = 0;
+      weight[K_ALU] = 50;
+      weight[K_MUL] = 5;
+      weight[K_DIV] = 2;
+      weight[K_LOAD] = 15;
+      weight[K_STORE] = 10;
+      weight[K_BRANCH] = 8;
+      weight[K_JUMP] = 2;
+    endfunction
+
+    function void emit(logic [31:0] insn);
+      code.push_back(insn);
+    endfunction
+
+    function int rand_range(int lo, int hi);
+      return lo + int'($urandom % 32'(hi - lo + 1));
+    endfunction
+
+    function int operand_dst();
+      return rand_range(1, NumOperandRegs);
+    endfunction
+
+    function int operand_src();
+      return rand_range(0, NumOperandRegs);
+    endfunction
+
+    function int mem_base();
+      if (shared_pct > 0 && rand_range(0, 99) < shared_pct) return RegShared;
+      return RegBase;
+    endfunction
+
+    function int mem_offset(int size_log2);
+      int window;
+      window = addr_window < 8 ? 8 : addr_window > 2048 ? 2048 : addr_window;
+      return (rand_range(0, window - 1) >> size_log2) << size_log2;
+    endfunction
+
+    // Item boundaries are the only legal targets of forward transfers
+    function void item_start();
+      boundaries.push_back(code.size());
+    endfunction
+
+    function void close_segment();
+      int target;
+      int pos;
+      boundaries.push_back(code.size());
+      foreach (pending_at[i]) begin
+        target = code.size();
+        foreach (boundaries[b]) begin
+          if (boundaries[b] > pending_at[i] + 1) begin
+            pos = b + pending_skip[i];
+            if (pos >= boundaries.size()) pos = boundaries.size() - 1;
+            target = boundaries[pos];
+            break;
+          end
+        end
+        patch_forward(pending_at[i], target);
+      end
+      pending_at.delete();
+      pending_skip.delete();
+      boundaries.delete();
+    endfunction
+
+    function void patch_forward(int at, int target);
+      logic [31:0] insn;
+      int distance;
+      insn = code[at];
+      distance = (target - at) * 4;
+      unique case (insn[6:0])
+        7'h63: code[at] = enc_b(distance, int'(insn[24:20]), int'(insn[19:15]), int'(insn[14:12]));
+        7'h6F: code[at] = enc_j(distance, int'(insn[11:7]));
+        default: begin
+          // auipc then jalr: offset is counted from the auipc
+          code[at] = enc_i(distance + 4, RegJumpBase, 0, int'(insn[11:7]), 7'h67);
+        end
+      endcase
+    endfunction
+
+    function void forward(logic [31:0] placeholder);
+      pending_at.push_back(code.size());
+      pending_skip.push_back(rand_range(0, 3));
+      emit(placeholder);
+    endfunction
+
+    function kind_e pick_kind();
+      int total;
+      int draw;
+      total = 0;
+      foreach (weight[k]) total += weight[k];
+      draw = rand_range(0, total - 1);
+      foreach (weight[k]) begin
+        if (draw < weight[k]) return kind_e'(k);
+        draw -= weight[k];
+      end
+      return K_ALU;
+    endfunction
+
+    function void gen_alu();
+      int rd;
+      int rs1;
+      int rs2;
+      int pick;
+      rd = operand_dst();
+      rs1 = operand_src();
+      rs2 = operand_src();
+      pick = rand_range(0, 7);
+      unique case (pick)
+        0: emit(enc_r(rand_range(0, 1) ? 7'h20 : 7'h00, rs2, rs1, 0, rd, 7'h33));
+        1: emit(enc_r(0, rs2, rs1, rand_range(1, 7), rd, 7'h33));
+        2: emit(enc_r(rand_range(0, 3) == 0 ? 7'h20 : 7'h00, rs2, rs1, 5, rd, 7'h33));
+        3: begin
+          int funct3s[6] = '{0, 2, 3, 4, 6, 7};
+          emit(enc_i(rand_range(-2048, 2047), rs1, funct3s[rand_range(0, 5)], rd, 7'h13));
+        end
+        4: begin
+          if (rand_range(0, 1)) emit(enc_i(rand_range(0, 63), rs1, 1, rd, 7'h13));
+          else emit(enc_i(rand_range(0, 63) | (rand_range(0, 1) << 10), rs1, 5, rd, 7'h13));
+        end
+        5: begin
+          choice = rand_range(0, 4);
+          unique case (choice)
+            0: emit(enc_i(rand_range(-2048, 2047), rs1, 0, rd, 7'h1B));
+            1: emit(enc_i(rand_range(0, 31), rs1, 1, rd, 7'h1B));
+            2: emit(enc_i(rand_range(0, 31) | (rand_range(0, 1) << 10), rs1, 5, rd, 7'h1B));
+            3: emit(enc_r(rand_range(0, 1) ? 7'h20 : 7'h00, rs2, rs1, 0, rd, 7'h3B));
+            default: emit(enc_r(rand_range(0, 1) ? 7'h20 : 7'h00, rs2, rs1, 5, rd, 7'h3B));
+          endcase
+        end
+        6: emit(enc_u(rand_range(0, 20'hFFFFF), rd, 7'h37));
+        default: emit(enc_u(rand_range(0, 255), rd, 7'h17));
+      endcase
+    endfunction
+
+    function void gen_mul();
+      if (rand_range(0, 4) == 0) emit(enc_r(1, operand_src(), operand_src(), 0, operand_dst(), 7'h3B));
+      else emit(enc_r(1, operand_src(), operand_src(), rand_range(0, 3), operand_dst(), 7'h33));
+    endfunction
+
+    function void gen_div();
+      if (rand_range(0, 2) == 0)
+        emit(enc_r(1, operand_src(), operand_src(), rand_range(4, 7), operand_dst(), 7'h3B));
+      else emit(enc_r(1, operand_src(), operand_src(), rand_range(4, 7), operand_dst(), 7'h33));
+    endfunction
+
+    function void gen_load();
+      int funct3;
+      if (use_fp && rand_range(0, 4) == 0) begin
+        emit(enc_i(mem_offset(3), mem_base(), 3, rand_range(0, 31), 7'h07));
+        return;
+      end
+      funct3 = rand_range(0, 6);
+      emit(enc_i(mem_offset(funct3 & 3), mem_base(), funct3, operand_dst(), 7'h03));
+    endfunction
+
+    function void gen_store();
+      int funct3;
+      if (use_fp && rand_range(0, 4) == 0) begin
+        emit(enc_s(mem_offset(3), rand_range(0, 31), mem_base(), 3, 7'h27));
+        return;
+      end
+      funct3 = rand_range(0, 3);
+      emit(enc_s(mem_offset(funct3), operand_src(), mem_base(), funct3, 7'h23));
+    endfunction
+
+    function void gen_branch();
+      int funct3;
+      funct3 = rand_range(0, 5);
+      if (funct3 >= 2) funct3 += 2;
+      forward(enc_b(8, operand_src(), operand_src(), funct3));
+    endfunction
+
+    function void gen_jump();
+      if (rand_range(0, 1)) begin
+        forward(enc_j(8, rand_range(0, 1) ? RegLink : 0));
+      end else begin
+        emit(enc_u(0, RegJumpBase, 7'h17));
+        forward(enc_i(8, RegJumpBase, 0, rand_range(0, 1) ? RegLink : 0, 7'h67));
+      end
+    endfunction
+
+    function void gen_fp();
+      int fd;
+      int fs1;
+      int fs2;
+      fd = rand_range(0, 31);
+      fs1 = rand_range(0, 31);
+      fs2 = rand_range(0, 31);
+      choice = rand_range(0, 8);
+      unique case (choice)
+        0: emit(enc_r(7'h01, fs2, fs1, 0, fd, 7'h53));
+        1: emit(enc_r(7'h05, fs2, fs1, 0, fd, 7'h53));
+        2: emit(enc_r(7'h09, fs2, fs1, 0, fd, 7'h53));
+        3: emit(enc_r(7'h0D, fs2, fs1, 0, fd, 7'h53));
+        4: emit(enc_r(7'h11, fs2, fs1, rand_range(0, 2), fd, 7'h53));
+        5: emit(enc_r(7'h69, 2, operand_src(), 0, fd, 7'h53));
+        6: emit(enc_r(7'h71, 0, fs1, 0, operand_dst(), 7'h53));
+        7: emit(enc_r(7'h79, 0, operand_src(), 0, fd, 7'h53));
+        default: emit(enc_r(7'h69, 2, operand_src(), 0, fd, 7'h53));
+      endcase
+    endfunction
+
+    function void gen_amo();
+      int funct5s[9] = '{0, 1, 4, 12, 8, 16, 20, 24, 28};
+      bit dword;
+      dword = rand_range(0, 1);
+      emit(enc_i(mem_offset(3), mem_base(), 0, RegAddr, 7'h13));
+      if (!dword && rand_range(0, 1)) code[code.size()-1] = enc_i(mem_offset(2), mem_base(), 0,
+                                                                  RegAddr, 7'h13);
+      emit(enc_amo(funct5s[rand_range(0, 8)], operand_src(), RegAddr, dword, operand_dst()));
+    endfunction
+
+    // Private data only, so the reference can predict the SC outcome
+    function void gen_lrsc();
+      int value;
+      int status;
+      value = operand_dst();
+      status = operand_dst();
+      emit(enc_i(mem_offset(3), RegBase, 0, RegAddr, 7'h13));
+      emit(enc_amo(5'b00010, 0, RegAddr, 1, value));
+      emit(enc_i(rand_range(1, 100), value, 0, value, 7'h13));
+      emit(enc_amo(5'b00011, value, RegAddr, 1, status));
+    endfunction
+
+    function void gen_marker();
+      emit(in_region ? InsnMarkerEnd : InsnMarkerBegin);
+      in_region = !in_region;
+    endfunction
+
+    function void gen_exc();
+      choice = rand_range(0, 5);
+      unique case (choice)
+        0: emit(InsnEcall);
+        1: emit(32'h0000_0000);
+        2: emit(enc_i(mem_offset(3) | 1, RegBase, 3, operand_dst(), 7'h03));
+        3: emit(enc_s(mem_offset(3) | 2, operand_src(), RegBase, 2, 7'h23));
+        4: begin
+          emit(enc_u(int'(FaultBase >> 12), RegAddr, 7'h37));
+          emit(enc_i(mem_offset(3), RegAddr, 3, operand_dst(), 7'h03));
+        end
+        default: begin
+          emit(enc_u(int'(FaultBase >> 12), RegAddr, 7'h37));
+          emit(enc_s(mem_offset(3), operand_src(), RegAddr, 3, 7'h23));
+        end
+      endcase
+    endfunction
+
+    function void gen_item(kind_e kind);
+      item_start();
+      unique case (kind)
+        K_MUL: gen_mul();
+        K_DIV: gen_div();
+        K_LOAD: gen_load();
+        K_STORE: gen_store();
+        K_BRANCH: gen_branch();
+        K_JUMP: gen_jump();
+        K_FP: gen_fp();
+        K_FENCE: emit(InsnFence);
+        K_AMO: gen_amo();
+        K_LRSC: gen_lrsc();
+        K_MARKER: gen_marker();
+        K_EXC: gen_exc();
+        default: gen_alu();
+      endcase
+    endfunction
+
+    function void gen_segment(int items);
+      repeat (items) gen_item(pick_kind());
+      close_segment();
+    endfunction
+
+    function void gen_loop();
+      int body_start;
+      emit(enc_i(rand_range(1, loop_iters_max), 0, 0, RegLoop, 7'h13));
+      body_start = code.size();
+      gen_segment(rand_range(3, 12));
+      emit(enc_i(-1, RegLoop, 0, RegLoop, 7'h13));
+      emit(enc_b((body_start - code.size()) * 4, 0, RegLoop, 1));
+    endfunction
+
+    function void prologue();
+      emit(enc_u(int'(data_base >> 12), RegBase, 7'h37));
+      emit(enc_u(int'(SharedBase >> 12), RegShared, 7'h37));
+      for (int r = 1; r <= NumOperandRegs; r++) begin
+        if (rand_range(0, 3) == 0) emit(enc_u(rand_range(0, 20'hFFFFF), r, 7'h37));
+        emit(enc_i(rand_range(-2048, 2047), rand_range(0, 3) == 0 ? r : 0, 0, r, 7'h13));
+      end
+      if (use_fp) begin
+        for (int f = 0; f < 32; f++) emit(enc_r(7'h69, 2, rand_range(1, NumOperandRegs), 0, f,
+                                                7'h53));
+      end
+    endfunction
+
+    function void finish();
+      if (in_region) emit(InsnMarkerEnd);
+      in_region = 0;
+      exit_pc = code_base + 64'(code.size() * 4);
+      emit(InsnExitLoop);
+      foreach (code[i]) nh_tb_mem::write32(code_base + 64'(i * 4), code[i]);
+      entry = code_base;
+    endfunction
+
+    function void start(int thread_id);
+      thread = thread_id;
+      code_base = CodeBase + CodeStride * 64'(thread_id);
+      data_base = DataBase + DataStride * 64'(thread_id);
+      code.delete();
+      in_region = 0;
+      for (longint unsigned a = data_base; a < data_base + DataStride; a++)
+        nh_tb_mem::write8(a, 8'($urandom));
+      prologue();
+    endfunction
+
+    // Random program with loops and forward transfers
+    function void gen_random(int thread_id);
+      start(thread_id);
+      while (code.size() < length) begin
+        if (rand_range(0, 99) < loop_pct) gen_loop();
+        else gen_segment(rand_range(4, 24));
+      end
+      finish();
+    endfunction
+
+    // Independent groups: three integer uops and one hitting load each
+    function void gen_throughput(int thread_id, int groups);
+      start(thread_id);
+      for (int g = 0; g < groups; g++) begin
+        for (int i = 0; i < 3; i++) begin
+          emit(enc_i(rand_range(-2048, 2047), NumOperandRegs, rand_range(0, 1) ? 0 : 4,
+                     1 + (g * 3 + i) % 20, 7'h13));
+        end
+        emit(enc_i(mem_offset(3), RegBase, 3, 21 + g % 4, 7'h03));
+      end
+      finish();
+    endfunction
+
+    // One long dependence chain through the ALU, multiplier and loads
+    function void gen_chain(int thread_id, int links);
+      start(thread_id);
+      for (int i = 0; i < links; i++) begin
+        choice = rand_range(0, 5);
+        unique case (choice)
+          0, 1: emit(enc_i(rand_range(-100, 100), 1, 0, 1, 7'h13));
+          2: emit(enc_r(1, 2, 1, 0, 1, 7'h33));
+          3: emit(enc_r(0, 1, 1, 4, 1, 7'h33));
+          4: begin
+            emit(enc_i(7, 1, 7, RegAddr, 7'h13));
+            emit(enc_r(0, RegAddr, RegBase, 0, RegAddr, 7'h33));
+            emit(enc_i(0, RegAddr, 0, 3, 7'h03));
+            emit(enc_r(0, 3, 1, 0, 1, 7'h33));
+          end
+          default: emit(enc_r(1, 3, 1, 4, 1, 7'h33));
+        endcase
+      end
+      finish();
+    endfunction
+
+    // Load then one dependent, in pairs far enough apart to be independent
+    function void gen_load_use(int thread_id, int pairs);
+      start(thread_id);
+      for (int i = 0; i < pairs; i++) begin
+        emit(enc_i(8 * (i % 32), RegBase, 3, 1 + (i % 10), 7'h03));
+        emit(enc_i(1, 1 + (i % 10), 0, 11 + (i % 10), 7'h13));
+      end
+      finish();
+    endfunction
+
+    // Store kernel: stores in regions, one in five to its own missing line
+    function void gen_store_kernel(int thread_id, int regions, int stores_per_region);
+      start(thread_id);
+      for (int r = 0; r < regions; r++) begin
+        emit(InsnMarkerBegin);
+        for (int s = 0; s < stores_per_region; s++) begin
+          emit(enc_s(8 * ((r * stores_per_region + s) % 256), 1 + s % 20, RegBase, 3, 7'h23));
+          emit(enc_i(1, 1 + s % 20, 0, 1 + s % 20, 7'h13));
+        end
+        emit(InsnMarkerEnd);
+      end
+      finish();
+    endfunction
+
+  endclass
+
+endpackage

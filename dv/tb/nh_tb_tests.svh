@@ -1,0 +1,446 @@
+// Test bodies, included in nh_tb_top
+
+// One program per used thread, run to its exit and checked
+task automatic run_random(smt_mode_e mode, int length);
+  bit used[Threads];
+  int count;
+  count = mode == SMT1 ? 1 : mode == SMT2 ? 2 : 4;
+  if (mode != SMT1) set_mode(mode);
+  for (int t = 0; t < Threads; t++) begin
+    used[t] = t < count;
+    gen[t].length = length;
+    if (used[t]) gen[t].gen_random(t);
+  end
+  start_programs(used);
+  wait_programs(200000);
+  finish_check();
+endtask
+
+function automatic void mix(int alu, int mul, int div, int load, int store, int branch, int jump,
+                            int fp, int fence, int amo, int lrsc, int marker, int exc);
+  for (int t = 0; t < Threads; t++) begin
+    gen[t].weight[K_ALU] = alu;
+    gen[t].weight[K_MUL] = mul;
+    gen[t].weight[K_DIV] = div;
+    gen[t].weight[K_LOAD] = load;
+    gen[t].weight[K_STORE] = store;
+    gen[t].weight[K_BRANCH] = branch;
+    gen[t].weight[K_JUMP] = jump;
+    gen[t].weight[K_FP] = fp;
+    gen[t].weight[K_FENCE] = fence;
+    gen[t].weight[K_AMO] = amo;
+    gen[t].weight[K_LRSC] = lrsc;
+    gen[t].weight[K_MARKER] = marker;
+    gen[t].weight[K_EXC] = exc;
+    gen[t].use_fp = fp > 0;
+  end
+endfunction
+
+function automatic void window(int bytes);
+  for (int t = 0; t < Threads; t++) gen[t].addr_window = bytes;
+endfunction
+
+// Renames and commits per cycle over the middle of an independent stream
+task automatic run_throughput(smt_mode_e mode, real min_commits, real min_renames);
+  bit used[Threads];
+  int count;
+  longint unsigned total;
+  longint unsigned window_begin;
+  longint unsigned renamed_begin;
+  longint unsigned committed_begin;
+  count = mode == SMT1 ? 1 : mode == SMT2 ? 2 : 4;
+  if (mode != SMT1) set_mode(mode);
+  for (int t = 0; t < Threads; t++) begin
+    used[t] = t < count;
+    if (used[t]) gen[t].gen_throughput(t, 2000 / count);
+  end
+  total = 0;
+  for (int t = 0; t < count; t++) total += longint'(gen[t].code.size());
+  start_programs(used);
+
+  wait (committed_uops >= total / 5 || cycle > 100000);
+  window_begin = cycle;
+  renamed_begin = renamed_uops;
+  committed_begin = committed_uops;
+  wait (committed_uops >= total * 4 / 5 || cycle > 100000);
+  target_min("commits_per_cycle", real'(committed_uops - committed_begin) /
+             real'(cycle - window_begin + 1), min_commits);
+  if (min_renames > 0)
+    target_min("renames_per_cycle", real'(renamed_uops - renamed_begin) /
+               real'(cycle - window_begin + 1), min_renames);
+  wait_programs(100000);
+  finish_check();
+endtask
+
+// Store kernel SB-full stall cycles under one drain policy
+task automatic store_kernel_stalls(drain_e policy, output longint unsigned stalls);
+  bit used[Threads];
+  logic [31:0] value;
+  nh_tb_knobs::st_miss_every = 5;
+  nh_tb_knobs::st_miss_lat = 150;
+  if (policy != DRAIN_STRICT) begin
+    set_drain(0, policy);
+    nh_cfg_write(NH_COMMIT, 1);
+    wait_config_done(200);
+  end
+  for (int t = 0; t < Threads; t++) used[t] = t == 0;
+  gen[0].gen_store_kernel(0, 40, 10);
+  start_programs(used);
+  wait_programs(200000);
+  finish_check();
+  nh_cfg_read(NH_CNT_SB_STALL(0), value);
+  stalls = longint'(value);
+endtask
+
+task automatic run_apb_access();
+  logic [31:0] value;
+  bit err;
+
+  // Shadow registers read back what was written
+  nh_cfg_write(NH_SCHED_POLICY, 32'(POLICY_OCCUPANCY));
+  nh_cfg_read(NH_SCHED_POLICY, value);
+  if (value[0] != POLICY_OCCUPANCY) nh_tb_log::error("NH_SCHED_POLICY does not read back");
+  for (int t = 0; t < Threads; t++) begin
+    nh_cfg_write(NH_CAP_ROB(t), 32'(40 + t));
+    nh_cfg_read(NH_CAP_ROB(t), value);
+    if (value[7:0] != 8'(40 + t)) nh_tb_log::error($sformatf("NH_CAP_ROB(%0d) reads %0d", t, value));
+    nh_cfg_write(NH_DRAIN(t), 32'(DRAIN_REGION_RETAIN));
+    nh_cfg_read(NH_DRAIN(t), value);
+    if (value[1:0] != DRAIN_REGION_RETAIN) nh_tb_log::error($sformatf("NH_DRAIN(%0d) reads %0d", t, value));
+  end
+
+  // Unmapped address and reserved values are refused and change nothing
+  apb_transfer(1, 12'hFF0, 32'h1, value, err);
+  if (!err) nh_tb_log::error("write to an unmapped address was not refused");
+  apb_transfer(0, 12'hFF0, '0, value, err);
+  if (!err) nh_tb_log::error("read of an unmapped address was not refused");
+  nh_cfg_write(NH_SMT_MODE, 32'(SMT2));
+  apb_transfer(1, NH_SMT_MODE, 32'd3, value, err);
+  if (!err) nh_tb_log::error("reserved SMT mode 3 was not refused");
+  nh_cfg_read(NH_SMT_MODE, value);
+  if (value[2:0] != 3'(SMT2)) nh_tb_log::error("refused write changed NH_SMT_MODE");
+  apb_transfer(1, NH_DRAIN(0), 32'd3, value, err);
+  if (!err) nh_tb_log::error("reserved drain policy 3 was not refused");
+
+  // NH_COMMIT while busy is refused
+  nh_cfg_write(NH_COMMIT, 1);
+  apb_transfer(1, NH_COMMIT, 32'd1, value, err);
+  nh_cfg_read(NH_STATUS, value);
+  if (value[StatusBusyBit] && !err) nh_tb_log::error("NH_COMMIT while busy was not refused");
+  wait_config_done(400);
+  for (int t = 0; t < Threads; t++) begin
+    nh_cfg_read(NH_CNT_COMMIT(t), value);
+    nh_cfg_read(NH_CNT_SB_STALL(t), value);
+  end
+endtask
+
+// Header values printed by the C program, compared with the package
+task automatic run_regs_header();
+  string path;
+  int file;
+  string name;
+  int value;
+  int found;
+  if (!$value$plusargs("HDR_DUMP=%s", path)) begin
+    nh_tb_log::error("regs_header needs +HDR_DUMP=file");
+    return;
+  end
+  file = $fopen(path, "r");
+  if (file == 0) begin
+    nh_tb_log::error($sformatf("cannot open %s", path));
+    return;
+  end
+  found = 0;
+  while ($fscanf(file, "%s %h", name, value) == 2) begin
+    int expected;
+    expected = -1;
+    unique case (name)
+      "NH_SMT_MODE": expected = int'(NH_SMT_MODE);
+      "NH_SCHED_POLICY": expected = int'(NH_SCHED_POLICY);
+      "NH_COMMIT": expected = int'(NH_COMMIT);
+      "NH_STATUS": expected = int'(NH_STATUS);
+      "SMT1": expected = int'(SMT1);
+      "SMT2": expected = int'(SMT2);
+      "SMT4": expected = int'(SMT4);
+      "DRAIN_STRICT": expected = int'(DRAIN_STRICT);
+      "DRAIN_REGION": expected = int'(DRAIN_REGION);
+      "DRAIN_REGION_RETAIN": expected = int'(DRAIN_REGION_RETAIN);
+      "ROUND_ROBIN": expected = int'(POLICY_ROUND_ROBIN);
+      "OCCUPANCY": expected = int'(POLICY_OCCUPANCY);
+      default: begin
+        for (int t = 0; t < Threads; t++) begin
+          if (name == $sformatf("NH_CAP_ROB(%0d)", t)) expected = int'(NH_CAP_ROB(t));
+          if (name == $sformatf("NH_CAP_LQ(%0d)", t)) expected = int'(NH_CAP_LQ(t));
+          if (name == $sformatf("NH_CAP_SQ(%0d)", t)) expected = int'(NH_CAP_SQ(t));
+          if (name == $sformatf("NH_CAP_SCHED(%0d)", t)) expected = int'(NH_CAP_SCHED(t));
+          if (name == $sformatf("NH_CAP_SB(%0d)", t)) expected = int'(NH_CAP_SB(t));
+          if (name == $sformatf("NH_DRAIN(%0d)", t)) expected = int'(NH_DRAIN(t));
+        end
+      end
+    endcase
+    if (expected < 0) nh_tb_log::error($sformatf("header dump: unknown name %s", name));
+    else if (expected != value)
+      nh_tb_log::error($sformatf("header %s = %0h, package %0h", name, value, expected));
+    found++;
+  end
+  $fclose(file);
+  if (found < 12 + 6 * Threads) nh_tb_log::error($sformatf("header dump has %0d values", found));
+endtask
+
+// Reset in mid-traffic, a transfer in the first cycle after it, then a clean rerun
+task automatic run_reset_midtraffic();
+  bit used[Threads];
+  logic [31:0] value;
+  for (int t = 0; t < Threads; t++) used[t] = t == 0;
+  gen[0].length = 600;
+  gen[0].gen_random(0);
+  start_programs(used);
+  repeat (150 + $urandom % 200) @(posedge clk);
+
+  ref_model = null;
+  u_fe.stop_all();
+  rst_n <= 1'b0;
+  repeat (3) @(posedge clk);
+  nh_tb_mem::clear();
+  clear_run();
+  rst_n <= 1'b1;
+  nh_cfg_read(NH_STATUS, value);
+  nh_cfg_write(NH_SCHED_POLICY, 32'(POLICY_ROUND_ROBIN));
+
+  gen[0].gen_random(0);
+  start_programs(used);
+  wait_programs(100000);
+  finish_check();
+endtask
+
+// Quiesce and rebuild while traffic runs, with its completion time
+task automatic run_mode_change(smt_mode_e from_mode, smt_mode_e to_mode);
+  bit used[Threads];
+  logic [31:0] status;
+  longint unsigned begin_cycle;
+  longint unsigned last_store;
+  int count;
+  count = from_mode == SMT1 ? 1 : from_mode == SMT2 ? 2 : 4;
+  if (from_mode != SMT1) set_mode(from_mode);
+  for (int t = 0; t < Threads; t++) begin
+    used[t] = t < count;
+    gen[t].length = 2000;
+    if (used[t]) gen[t].gen_random(t);
+  end
+  start_programs(used);
+  repeat (300) @(posedge clk);
+  nh_cfg_write(NH_SMT_MODE, 32'(to_mode));
+  nh_cfg_write(NH_COMMIT, 1);
+  begin_cycle = cycle;
+  last_store = cycle;
+  do begin
+    nh_cfg_read(NH_STATUS, status);
+    foreach (nh_tb_log::performed[i]) if (nh_tb_log::performed[i].cycle > last_store)
+      last_store = nh_tb_log::performed[i].cycle;
+  end while (!status[StatusDoneBit] && cycle - begin_cycle < 20000);
+  if (!status[StatusDoneBit]) nh_tb_log::error("mode change did not finish");
+  target_max("mode_change_cycles", real'(cycle - last_store), 256.0);
+  wait_programs(200000);
+  finish_check();
+endtask
+
+task automatic run_test(string name);
+  longint unsigned strict_stalls;
+  longint unsigned region_stalls;
+  mix(50, 5, 2, 15, 10, 8, 2, 0, 0, 0, 0, 0, 0);
+  window(256);
+  unique case (name)
+    "smoke": run_random(SMT1, 200);
+    "dep_chain": begin
+      bit used[Threads];
+      for (int t = 0; t < Threads; t++) used[t] = t == 0;
+      gen[0].gen_chain(0, 400);
+      start_programs(used);
+      wait_programs(100000);
+      finish_check();
+    end
+    "throughput_smt1": run_throughput(SMT1, 3.95, 3.95);
+    "throughput_smt4": run_throughput(SMT4, 3.6, 0.0);
+    "load_to_use": begin
+      bit used[Threads];
+      for (int t = 0; t < Threads; t++) used[t] = t == 0;
+      gen[0].gen_load_use(0, 200);
+      start_programs(used);
+      wait_programs(100000);
+      finish_check();
+      if (load_to_use_count == 0) nh_tb_log::error("no load-to-use pair seen");
+      target_max("load_to_use", real'(load_to_use_max), 4.0);
+    end
+    "forward_overlap": begin
+      mix(30, 0, 0, 35, 35, 0, 0, 0, 0, 0, 0, 0, 0);
+      window(32);
+      run_random(SMT1, 800);
+    end
+    "load_miss_replay": begin
+      nh_tb_knobs::ld_miss_pct = 100;
+      nh_tb_knobs::miss_lat_min = 10;
+      nh_tb_knobs::miss_lat_max = 60;
+      begin
+        bit used[Threads];
+        for (int t = 0; t < Threads; t++) used[t] = t == 0;
+        gen[0].gen_load_use(0, 100);
+        start_programs(used);
+        wait_programs(100000);
+        finish_check();
+      end
+      if (replay_count == 0) nh_tb_log::error("no replayed dependent seen");
+      target_max("replay_bound", real'(replay_max), 3.0);
+    end
+    "mispredict_mem": begin
+      nh_tb_knobs::pred_random_pct = 50;
+      nh_tb_knobs::ld_miss_pct = 20;
+      nh_tb_knobs::st_miss_pct = 20;
+      mix(30, 3, 2, 20, 20, 20, 5, 0, 0, 0, 0, 0, 0);
+      window(64);
+      run_random(SMT1, 800);
+    end
+    "exceptions": begin
+      mix(40, 3, 2, 15, 15, 8, 2, 0, 0, 0, 0, 0, 6);
+      run_random(SMT1, 600);
+    end
+    "mem_order": begin
+      nh_tb_knobs::div_lat_min = 2;
+      nh_tb_knobs::div_lat_max = 30;
+      mix(20, 5, 15, 30, 30, 0, 0, 0, 0, 0, 0, 0, 0);
+      window(16);
+      run_random(SMT1, 1000);
+    end
+    "snoop_windows": begin
+      nh_tb_knobs::inval_rate = 100;
+      nh_tb_knobs::ld_miss_pct = 30;
+      mix(30, 0, 0, 40, 20, 5, 0, 0, 0, 0, 0, 0, 0);
+      window(128);
+      run_random(SMT2, 800);
+    end
+    "retry_loads": begin
+      nh_tb_knobs::ld_retry_pct = 70;
+      mix(40, 0, 0, 40, 10, 5, 0, 0, 0, 0, 0, 0, 0);
+      run_random(SMT1, 600);
+    end
+    "retry_stores": begin
+      nh_tb_knobs::st_retry_pct = 70;
+      mix(40, 0, 0, 15, 40, 5, 0, 0, 0, 0, 0, 0, 0);
+      run_random(SMT1, 600);
+    end
+    "store_miss": begin
+      nh_tb_knobs::st_miss_pct = 40;
+      nh_tb_knobs::st_miss_lat = 80;
+      mix(40, 0, 0, 20, 40, 5, 0, 0, 0, 0, 0, 0, 0);
+      window(64);
+      run_random(SMT1, 600);
+    end
+    "fence_atomics": begin
+      mix(40, 2, 0, 15, 15, 5, 0, 0, 5, 5, 5, 0, 0);
+      run_random(SMT1, 600);
+    end
+    "region_strict": begin
+      nh_tb_knobs::st_miss_pct = 30;
+      mix(30, 0, 0, 20, 35, 5, 0, 0, 0, 0, 0, 8, 0);
+      window(64);
+      run_random(SMT1, 800);
+    end
+    "region_relaxed": begin
+      nh_tb_knobs::st_miss_pct = 30;
+      set_drain(0, DRAIN_REGION);
+      set_drain(1, DRAIN_REGION_RETAIN);
+      nh_cfg_write(NH_COMMIT, 1);
+      wait_config_done(200);
+      mix(30, 0, 0, 20, 35, 5, 0, 0, 0, 0, 0, 8, 0);
+      window(64);
+      run_random(SMT2, 800);
+    end
+    "shadow_dispatch": begin
+      nh_tb_knobs::ld_miss_pct = 50;
+      nh_tb_knobs::miss_lat_min = 5;
+      nh_tb_knobs::miss_lat_max = 30;
+      mix(40, 5, 0, 35, 5, 5, 0, 0, 0, 0, 0, 0, 0);
+      window(64);
+      run_random(SMT1, 1000);
+    end
+    "latency_clash": begin
+      nh_tb_knobs::div_lat_min = 3;
+      nh_tb_knobs::div_lat_max = 12;
+      mix(30, 25, 15, 5, 5, 5, 0, 25, 0, 0, 0, 0, 0);
+      run_random(SMT2, 800);
+    end
+    "stale_miss": begin
+      nh_tb_knobs::pred_random_pct = 60;
+      nh_tb_knobs::ld_miss_pct = 60;
+      nh_tb_knobs::miss_lat_min = 150;
+      nh_tb_knobs::miss_lat_max = 400;
+      mix(30, 0, 0, 35, 20, 20, 0, 0, 0, 0, 0, 0, 0);
+      window(32);
+      run_random(SMT1, 800);
+    end
+    "apb_access": run_apb_access();
+    "regs_header": run_regs_header();
+    "reset_midtraffic": run_reset_midtraffic();
+    "random_smt1": begin
+      nh_tb_knobs::ld_miss_pct = 10;
+      nh_tb_knobs::st_miss_pct = 10;
+      nh_tb_knobs::pred_random_pct = 20;
+      mix(40, 5, 2, 15, 12, 8, 2, 5, 1, 1, 1, 2, 1);
+      run_random(SMT1, 3000);
+    end
+    "random_smt2": begin
+      nh_tb_knobs::ld_miss_pct = 10;
+      nh_tb_knobs::st_miss_pct = 10;
+      nh_tb_knobs::pred_random_pct = 20;
+      nh_tb_knobs::inval_rate = 10;
+      mix(40, 5, 2, 15, 12, 8, 2, 5, 1, 1, 1, 2, 1);
+      run_random(SMT2, 2000);
+    end
+    "random_smt4": begin
+      nh_tb_knobs::ld_miss_pct = 10;
+      nh_tb_knobs::st_miss_pct = 10;
+      nh_tb_knobs::pred_random_pct = 20;
+      nh_tb_knobs::inval_rate = 10;
+      mix(40, 5, 2, 15, 12, 8, 2, 5, 1, 1, 1, 2, 1);
+      run_random(SMT4, 1500);
+    end
+    "sb_stall_region": begin
+      store_kernel_stalls(DRAIN_STRICT, strict_stalls);
+      ref_model = null;
+      u_fe.stop_all();
+      apply_reset(3);
+      nh_tb_mem::clear();
+      clear_run();
+      store_kernel_stalls(DRAIN_REGION, region_stalls);
+      measure("sb_full_stalls_strict", real'(strict_stalls));
+      measure("sb_full_stalls_region", real'(region_stalls));
+      if (strict_stalls == 0) nh_tb_log::error("store kernel saw no SB-full stall under STRICT");
+      target_max("sb_full_stall_ratio", real'(region_stalls) / real'(strict_stalls > 0 ?
+                                                                      strict_stalls : 1), 0.5);
+    end
+    "mode_change": run_mode_change(SMT4, SMT2);
+    "commit_gap": begin
+      bit used[Threads];
+      set_mode(SMT2);
+      nh_tb_knobs::st_miss_pct = 100;
+      nh_tb_knobs::st_miss_lat = 150;
+      gen[0].length = 2000;
+      mix(80, 0, 0, 10, 0, 10, 0, 0, 0, 0, 0, 0, 0);
+      gen[0].gen_random(0);
+      gen[1].weight[K_STORE] = 80;
+      gen[1].weight[K_ALU] = 20;
+      gen[1].weight[K_BRANCH] = 0;
+      gen[1].weight[K_LOAD] = 0;
+      gen[1].length = 600;
+      gen[1].gen_random(1);
+      used[0] = 1;
+      used[1] = 1;
+      used[2] = 0;
+      used[3] = 0;
+      start_programs(used);
+      wait_programs(200000);
+      finish_check();
+      target_max("commit_gap_unaffected", real'(max_gap[0]), 32.0);
+    end
+    default: nh_tb_log::error($sformatf("unknown test %s", name));
+  endcase
+endtask

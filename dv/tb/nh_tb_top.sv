@@ -1,0 +1,499 @@
+// Top-level testbench of nh_smt at full size
+module nh_tb_top;
+  import nh_pkg::*;
+  import nh_tb_pkg::*;
+  import nh_tb_gen_pkg::*;
+  import nh_ref_pkg::*;
+
+  localparam nh_cfg_t Cfg = NhCfgFull;
+  localparam int Threads = Cfg.threads;
+  localparam int HangCycles = 4000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  apb_addr_t paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // DUT ports
+  logic [Threads-1:0] fe_valid;
+  nh_uop_t [Threads-1:0][GroupWidth-1:0] fe_uop;
+  nh_tb_payload_t fe_payload[Threads][GroupWidth];
+  nh_tb_tag_t fe_tag[Threads][GroupWidth];
+  logic fe_take_valid;
+  thread_t fe_take_thread;
+  logic [GroupCntW-1:0] fe_take_count;
+  logic [Threads-1:0] active;
+  nh_issue_t [NumIssuePorts-1:0] issue;
+  nh_tb_payload_t issue_payload[NumIssuePorts];
+  nh_exec_result_t [NumExecPorts-1:0] exec_result;
+  nh_slot_req_t [NumExecPorts-1:0] exec_slot_req;
+  logic [NumExecPorts-1:0] exec_slot_gnt;
+  nh_addr_result_t [NumAddrPorts-1:0] addr_result;
+  nh_prf_write_t [NumLoadResults-1:0] load_result;
+  nh_commit_t [CommitWidth-1:0] commit;
+  nh_tb_tag_t commit_tag[CommitWidth];
+  nh_flush_t [NumFlushes-1:0] flush;
+  nh_tb_tag_t flush_tag[NumFlushes];
+  nh_resolve_t [NumResolves-1:0] resolve;
+  nh_ld_req_t ld_req[NumLoadPipes];
+  nh_ld_rsp_t ld_rsp[NumLoadPipes];
+  nh_ld_fill_t ld_fill;
+  nh_st_req_t st_req;
+  nh_st_rsp_t st_rsp;
+  nh_st_done_t st_done;
+  nh_inval_t inval;
+  nh_atomic_wr_t atomic_wr;
+  int cache_outstanding;
+
+  nh_smt #(
+      .Cfg      (Cfg),
+      .payload_t(nh_tb_payload_t),
+      .fe_tag_t (nh_tb_tag_t)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .fe_valid_i      (fe_valid),
+      .fe_uop_i        (fe_uop),
+      .fe_payload_i    (fe_payload),
+      .fe_tag_i        (fe_tag),
+      .fe_take_valid_o (fe_take_valid),
+      .fe_take_thread_o(fe_take_thread),
+      .fe_take_count_o (fe_take_count),
+      .active_o        (active),
+      .issue_o         (issue),
+      .issue_payload_o (issue_payload),
+      .exec_result_i   (exec_result),
+      .exec_slot_req_i (exec_slot_req),
+      .exec_slot_gnt_o (exec_slot_gnt),
+      .addr_result_i   (addr_result),
+      .load_result_o   (load_result),
+      .commit_o        (commit),
+      .commit_tag_o    (commit_tag),
+      .flush_o         (flush),
+      .flush_tag_o     (flush_tag),
+      .resolve_o       (resolve),
+      .ld_req_o        (ld_req),
+      .ld_rsp_i        (ld_rsp),
+      .ld_fill_i       (ld_fill),
+      .st_req_o        (st_req),
+      .st_rsp_i        (st_rsp),
+      .st_done_i       (st_done),
+      .inval_i         (inval),
+      .atomic_wr_i     (atomic_wr)
+  );
+
+  nh_tb_fe #(
+      .Cfg(Cfg)
+  ) u_fe (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .fe_valid_o      (fe_valid),
+      .fe_uop_o        (fe_uop),
+      .fe_payload_o    (fe_payload),
+      .fe_tag_o        (fe_tag),
+      .fe_take_valid_i (fe_take_valid),
+      .fe_take_thread_i(fe_take_thread),
+      .fe_take_count_i (fe_take_count),
+      .flush_i         (flush),
+      .flush_tag_i     (flush_tag)
+  );
+
+  nh_tb_exec #(
+      .Cfg(Cfg)
+  ) u_exec (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .issue_i        (issue),
+      .issue_payload_i(issue_payload),
+      .flush_i        (flush),
+      .resolve_i      (resolve),
+      .load_result_i  (load_result),
+      .exec_result_o  (exec_result),
+      .exec_slot_req_o(exec_slot_req),
+      .exec_slot_gnt_i(exec_slot_gnt),
+      .addr_result_o  (addr_result),
+      .atomic_wr_o    (atomic_wr)
+  );
+
+  nh_tb_cache u_cache (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .ld_req_i     (ld_req),
+      .ld_rsp_o     (ld_rsp),
+      .ld_fill_o    (ld_fill),
+      .st_req_i     (st_req),
+      .st_rsp_o     (st_rsp),
+      .st_done_o    (st_done),
+      .inval_o      (inval),
+      .outstanding_o(cache_outstanding)
+  );
+
+  // Run state
+  nh_ref_model ref_model;
+  longint unsigned cycle;
+  longint unsigned exit_pc[Threads];
+  longint unsigned start_pc[Threads];
+  bit thread_used[Threads];
+  bit thread_done[Threads];
+  longint unsigned commits[Threads];
+  longint unsigned last_commit_cycle[Threads];
+  longint unsigned max_gap[Threads];
+  longint unsigned renamed_uops;
+  longint unsigned committed_uops;
+  longint unsigned idle_cycles;
+  string test_name;
+  int seed;
+  int commit_log;
+
+  // Cycle count, watchdog and commit monitor
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    nh_tb_log::cycle = cycle;
+    if (ref_model != null) ref_model.set_cycle(cycle);
+    if (rst_n) begin
+      if (fe_take_valid) renamed_uops += longint'(fe_take_count);
+
+      for (int s = 0; s < CommitWidth; s++) begin
+        if (commit[s].valid) begin
+          int t;
+          xdata_t value;
+          t = int'(commit[s].thread);
+          value = commit[s].dst.valid ? u_exec.prf[commit[s].dst.rclass][commit[s].dst.idx] : '0;
+          if (ref_model != null)
+            ref_model.check_commit(t, commit_tag[s], commit[s].dst_areg.valid,
+                                   commit[s].dst_areg.rclass == RC_FP,
+                                   int'(commit[s].dst_areg.idx), value);
+          if (commit_log != 0) begin
+            string dst_text;
+            dst_text = "-";
+            if (commit[s].dst_areg.valid)
+              dst_text = $sformatf("%s%0d=%016h", commit[s].dst_areg.rclass == RC_FP ? "f" : "x",
+                                   commit[s].dst_areg.idx, value);
+            $fdisplay(commit_log, "C %0d %0d %016h %08h %s", cycle, t, commit_tag[s],
+                      nh_tb_mem::read32(commit_tag[s]), dst_text);
+          end
+          if (cycle - last_commit_cycle[t] > max_gap[t] && commits[t] > 0)
+            max_gap[t] = cycle - last_commit_cycle[t];
+          last_commit_cycle[t] = cycle;
+          commits[t]++;
+          committed_uops++;
+          if (t < Threads && thread_used[t] && commit_tag[s] == exit_pc[t]) thread_done[t] = 1;
+        end
+      end
+
+      for (int f = 0; f < NumFlushes; f++) begin
+        if (flush[f].valid && flush[f].kind == FLUSH_THREAD && flush[f].reason == REASON_EXCEPTION) begin
+          if (ref_model != null)
+            ref_model.check_trap(int'(flush[f].thread), flush_tag[f], int'(flush[f].cause));
+          if (commit_log != 0)
+            $fdisplay(commit_log, "T %0d %0d %016h %08h %0d", cycle, flush[f].thread,
+                      flush_tag[f], nh_tb_mem::read32(flush_tag[f]), flush[f].cause);
+        end
+      end
+
+      while (nh_tb_log::performed.size() > 0) begin
+        nh_tb_store_t store;
+        store = nh_tb_log::performed.pop_front();
+        if (store.thread < 0 || store.atomic) continue;
+        if (ref_model != null)
+          ref_model.store_performed(store.thread, store.addr, store.mask, store.data);
+        if (commit_log != 0)
+          $fdisplay(commit_log, "S %0d %0d %016h %02h %016h", store.cycle, store.thread,
+                    store.addr, store.mask, store.data);
+      end
+
+      if (st_req.valid || cache_outstanding > 0 || fe_take_valid) idle_cycles <= 0;
+      else idle_cycles <= idle_cycles + 1;
+    end
+  end
+
+  // Measurements from the issue ports
+  longint unsigned load_issue_cycle[2][512];
+  longint unsigned fill_cycle[2][512];
+  preg_ref_t lq_dst[64];
+  int load_to_use_max;
+  int load_to_use_count;
+  int replay_max;
+  int replay_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = ISSUE_LD0; p <= ISSUE_LD1; p++) begin
+        if (issue[p].valid && issue[p].dst.valid) begin
+          load_issue_cycle[issue[p].dst.rclass][issue[p].dst.idx] = cycle;
+          fill_cycle[issue[p].dst.rclass][issue[p].dst.idx] = 0;
+          lq_dst[issue[p].lq_idx] = issue[p].dst;
+        end
+      end
+      if (ld_fill.valid && lq_dst[ld_fill.lq_idx].valid)
+        fill_cycle[lq_dst[ld_fill.lq_idx].rclass][lq_dst[ld_fill.lq_idx].idx] = cycle;
+      for (int p = 0; p < NumExecPorts; p++) begin
+        if (issue[p].valid) begin
+          preg_ref_t sources[2];
+          sources[0] = issue[p].src1;
+          sources[1] = issue[p].src2;
+          foreach (sources[k]) begin
+            if (sources[k].valid && load_issue_cycle[sources[k].rclass][sources[k].idx] != 0) begin
+              longint unsigned issued;
+              longint unsigned filled;
+              issued = load_issue_cycle[sources[k].rclass][sources[k].idx];
+              filled = fill_cycle[sources[k].rclass][sources[k].idx];
+              if (filled != 0) begin
+                if (int'(cycle - filled) > replay_max) replay_max = int'(cycle - filled);
+                replay_count++;
+              end else begin
+                if (int'(cycle - issued) > load_to_use_max) load_to_use_max = int'(cycle - issued);
+                load_to_use_count++;
+              end
+              load_issue_cycle[sources[k].rclass][sources[k].idx] = 0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // APB driver
+  task automatic apb_transfer(input bit write, input apb_addr_t addr, input logic [31:0] wdata,
+                              output logic [31:0] rdata, output bit err);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= wdata;
+    @(posedge clk);
+    penable <= 1'b1;
+    do @(posedge clk); while (!pready);
+    rdata = prdata;
+    err = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic nh_cfg_write(input apb_addr_t addr, input logic [31:0] data);
+    logic [31:0] unused;
+    bit err;
+    apb_transfer(1, addr, data, unused, err);
+    if (err) nh_tb_log::error($sformatf("APB write %03h = %0h answered PSLVERR", addr, data));
+  endtask
+
+  task automatic nh_cfg_read(input apb_addr_t addr, output logic [31:0] data);
+    bit err;
+    apb_transfer(0, addr, '0, data, err);
+    if (err) nh_tb_log::error($sformatf("APB read %03h answered PSLVERR", addr));
+  endtask
+
+  task automatic wait_config_done(int limit);
+    logic [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      nh_cfg_read(NH_STATUS, status);
+      polls++;
+    end while (!status[StatusDoneBit] && polls < limit);
+    if (!status[StatusDoneBit]) nh_tb_log::error("NH_STATUS.done did not set");
+  endtask
+
+  task automatic set_mode(smt_mode_e mode);
+    nh_cfg_write(NH_SMT_MODE, 32'(mode));
+    nh_cfg_write(NH_COMMIT, 1);
+    wait_config_done(200);
+  endtask
+
+  // Reset
+  task automatic apply_reset(int cycles);
+    rst_n <= 1'b0;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= '0;
+    pwdata <= '0;
+    for (int t = 0; t < Threads; t++) drain_policy[t] = DRAIN_STRICT;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic clear_run();
+    for (int t = 0; t < Threads; t++) begin
+      thread_used[t] = 0;
+      thread_done[t] = 0;
+      commits[t] = 0;
+      max_gap[t] = 0;
+      last_commit_cycle[t] = cycle;
+      exit_pc[t] = '1;
+    end
+    renamed_uops = 0;
+    committed_uops = 0;
+    nh_tb_log::performed.delete();
+    nh_tb_resv::clear_all();
+  endtask
+
+  // Programs: generate, hand the image to the reference, start fetch
+  nh_tb_progen gen[Threads];
+
+  drain_e drain_policy[Threads];
+  string work_dir;
+  int image_count;
+
+  // The reference reads the image as 64-bit words addressed by byte address / 8
+  function automatic string write_image();
+    string path;
+    int file;
+    longint unsigned addr;
+    longint unsigned last_word;
+    path = $sformatf("%s/%s_%0d_image%0d.hex", work_dir, test_name, seed, image_count);
+    image_count++;
+    file = $fopen(path, "w");
+    if (file == 0) begin
+      nh_tb_log::error($sformatf("cannot write %s", path));
+      return path;
+    end
+    last_word = '1;
+    if (nh_tb_mem::bytes.first(addr)) begin
+      do begin
+        if ((addr >> 3) != last_word) begin
+          last_word = addr >> 3;
+          $fdisplay(file, "@%0h %016h", last_word, nh_tb_mem::read64(last_word << 3));
+        end
+      end while (nh_tb_mem::bytes.next(addr));
+    end
+    $fclose(file);
+    return path;
+  endfunction
+
+  task automatic start_programs(bit used[Threads]);
+    string image;
+    ref_model = new(Threads);
+    image = write_image();
+    for (int t = 0; t < Threads; t++) begin
+      start_pc[t] = gen[t].entry;
+      exit_pc[t] = gen[t].exit_pc;
+      thread_used[t] = used[t];
+      if (used[t]) begin
+        ref_model.load_image(t, image, start_pc[t]);
+        ref_model.set_strict(t, drain_policy[t] == DRAIN_STRICT);
+      end
+    end
+    ref_model.set_fault_range(nh_tb_knobs::fault_lo, nh_tb_knobs::fault_hi);
+    for (int t = 0; t < Threads; t++) if (used[t]) u_fe.start(t, start_pc[t]);
+  endtask
+
+  task automatic set_drain(int thread, drain_e policy);
+    nh_cfg_write(NH_DRAIN(thread), 32'(policy));
+    drain_policy[thread] = policy;
+  endtask
+
+  // Wait for every used thread to commit its exit, then for the stores to drain
+  task automatic wait_programs(int limit);
+    longint unsigned begin_cycle;
+    bit all_done;
+    begin_cycle = cycle;
+    do begin
+      @(posedge clk);
+      all_done = 1;
+      for (int t = 0; t < Threads; t++) if (thread_used[t] && !thread_done[t]) all_done = 0;
+      for (int t = 0; t < Threads; t++) begin
+        if (thread_used[t] && !thread_done[t] && cycle - last_commit_cycle[t] > HangCycles) begin
+          nh_tb_log::error($sformatf("thread %0d: no commit for %0d cycles", t, HangCycles));
+          return;
+        end
+      end
+    end while (!all_done && cycle - begin_cycle < longint'(limit));
+    if (!all_done) begin
+      nh_tb_log::error($sformatf("programs not done after %0d cycles", limit));
+      return;
+    end
+    repeat (20) @(posedge clk);
+    wait_idle(2000);
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited;
+    waited = 0;
+    while (idle_cycles < 50 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (idle_cycles < 50) nh_tb_log::error("stores or misses still outstanding at the end");
+  endtask
+
+  task automatic finish_check();
+    if (ref_model != null) begin
+      ref_model.final_check();
+      nh_tb_log::errors += ref_model.errors();
+    end
+  endtask
+
+  function automatic void measure(string name, real value);
+    $display("MEASURE %s %0.3f", name, value);
+  endfunction
+
+  function automatic void target_min(string name, real value, real minimum);
+    measure(name, value);
+    if (value < minimum) nh_tb_log::error($sformatf("%s %0.3f below its target %0.3f", name, value, minimum));
+  endfunction
+
+  function automatic void target_max(string name, real value, real maximum);
+    measure(name, value);
+    if (value > maximum) nh_tb_log::error($sformatf("%s %0.3f above its target %0.3f", name, value, maximum));
+  endfunction
+
+  `include "nh_tb_tests.svh"
+
+  initial begin
+    int max_cycles;
+    commit_log = 0;
+    cycle = 0;
+    idle_cycles = 0;
+    ref_model = null;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("WORKDIR=%s", work_dir)) work_dir = ".";
+    image_count = 0;
+    for (int t = 0; t < Threads; t++) drain_policy[t] = DRAIN_STRICT;
+    begin
+      string log_name;
+      if ($value$plusargs("COMMITLOG=%s", log_name)) commit_log = $fopen(log_name, "w");
+    end
+    void'($urandom(seed));
+    nh_tb_knobs::defaults();
+    for (int t = 0; t < Threads; t++) gen[t] = new();
+    $display("TEST %s SEED %0d", test_name, seed);
+
+    fork
+      begin
+        apply_reset(5);
+        clear_run();
+        run_test(test_name);
+      end
+      begin
+        wait (cycle >= longint'(max_cycles));
+        nh_tb_log::error($sformatf("watchdog: %0d cycles", max_cycles));
+      end
+    join_any
+
+    if (nh_tb_log::errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, nh_tb_log::errors);
+    if (commit_log != 0) $fclose(commit_log);
+    $finish;
+  end
+
+endmodule

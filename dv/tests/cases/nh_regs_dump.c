@@ -1,0 +1,30 @@
+/* Prints the register header's values for comparison with nh_pkg */
+#include <stdio.h>
+#include "nh_regs.h"
+
+#define SHOW(name) printf("%s %x\n", #name, (unsigned)(name))
+
+int main(void)
+{
+    SHOW(NH_SMT_MODE);
+    SHOW(NH_SCHED_POLICY);
+    SHOW(NH_COMMIT);
+    SHOW(NH_STATUS);
+    SHOW(SMT1);
+    SHOW(SMT2);
+    SHOW(SMT4);
+    SHOW(DRAIN_STRICT);
+    SHOW(DRAIN_REGION);
+    SHOW(DRAIN_REGION_RETAIN);
+    SHOW(ROUND_ROBIN);
+    SHOW(OCCUPANCY);
+    for (unsigned t = 0; t < 4; t++) {
+        printf("NH_CAP_ROB(%u) %x\n", t, (unsigned)NH_CAP_ROB(t));
+        printf("NH_CAP_LQ(%u) %x\n", t, (unsigned)NH_CAP_LQ(t));
+        printf("NH_CAP_SQ(%u) %x\n", t, (unsigned)NH_CAP_SQ(t));
+        printf("NH_CAP_SCHED(%u) %x\n", t, (unsigned)NH_CAP_SCHED(t));
+        printf("NH_CAP_SB(%u) %x\n", t, (unsigned)NH_CAP_SB(t));
+        printf("NH_DRAIN(%u) %x\n", t, (unsigned)NH_DRAIN(t));
+    }
+    return 0;
+}
