@@ -19,7 +19,8 @@
 //   - has_dst is set only for a renamed destination, so never for integer x0.
 //     areg is the architectural index and value the 64-bit register contents.
 //   - ECALL and EBREAK are traps (causes 8 and 3). An ECALL with a7 = 93 ends
-//     the thread, and may be reported with check_trap or check_commit.
+//     the thread, and may be reported with check_trap or check_commit. A
+//     non-zero exit status in a0 is an error.
 //   - Loads and stores trap when misaligned (4, 6) and when the address lies in
 //     [fault_lo, fault_hi) or at or above 2^40 (5, 7). The default fault range
 //     is 0x0F00_0000 to 0x0F00_1000.
@@ -819,7 +820,12 @@ package nh_ref_pkg;
         r.trap = 1;
         r.cause = fault;
         region[thread] = 0;
-        if (fault == CauseEcall && xreg[thread][17] == 93) r.finished = 1;
+        if (fault == CauseEcall && xreg[thread][17] == 93) begin
+          r.finished = 1;
+          if (xreg[thread][10] != 0)
+            error($sformatf("thread %0d: program exited with status %0d", thread,
+                            xreg[thread][10]));
+        end
         pc[thread] = pc[thread] + 4;
         return;
       end

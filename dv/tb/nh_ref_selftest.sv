@@ -2,13 +2,63 @@
 //
 // +HEX=<image> +START=<pc> +LOG=<commit log> [+THREAD=<t>]
 // [+MUTATE=value|pc|cause|drop_store|delay_store +AT=<n>] [+EXPECT_FAIL]
+// or +HEX=<image> +START=<pc> +HEX2=<image> +START2=<pc>
 //
 // Run on a Spike log, this checks the model against Spike. With a fault
-// injected, it checks that the model reports it.
+// injected, it checks that the model reports it. With two images, the model
+// runs both as threads 0 and 1 over its one memory, interleaved at random,
+// and both must exit with status 0.
 module nh_ref_selftest;
   import nh_ref_pkg::*;
 
+  // Two programs sharing memory, each stepped a random number of times in turn
+  function automatic void run_pair(string second_hex);
+    nh_ref_model ref_model;
+    nh_ref_step_t r;
+    string first_hex;
+    longint unsigned first_pc;
+    longint unsigned second_pc;
+    int steps;
+    if (!$value$plusargs("HEX=%s", first_hex) || !$value$plusargs("START=%h", first_pc) ||
+        !$value$plusargs("START2=%h", second_pc))
+      $fatal(1, "nh_ref_selftest: +HEX, +START and +START2 are required with +HEX2");
+    ref_model = new(2);
+    ref_model.load_image(0, first_hex, first_pc);
+    ref_model.load_image(1, second_hex, second_pc);
+    steps = 0;
+    while (!(ref_model.finished[0] && ref_model.finished[1]) && steps < 2000000) begin
+      int thread;
+      int burst;
+      thread = int'($urandom_range(1));
+      burst = int'($urandom_range(1, 40));
+      for (int k = 0; k < burst && !ref_model.finished[thread]; k++) begin
+        ref_model.step(thread, 0, 0, r);
+        ref_model.commits[thread]++;
+        if (r.finished) ref_model.finished[thread] = 1;
+        steps++;
+      end
+    end
+    // Stores count as performed at commit here
+    for (int t = 0; t < 2; t++) ref_model.pending[t].delete();
+    ref_model.final_check();
+    if (ref_model.errors() != 0) $fatal(1, "nh_ref_selftest: FAIL (%0d errors)", ref_model.errors());
+    else $display("nh_ref_selftest: PASS %s with %s", first_hex, second_hex);
+  endfunction
+
   initial begin
+    string log_file;
+
+    if ($value$plusargs("HEX2=%s", log_file)) begin
+      run_pair(log_file);
+      $finish;
+    end else begin
+      replay_log();
+      $finish;
+    end
+  end
+
+  // One thread replayed from its log
+  task automatic replay_log();
     nh_ref_model ref_model;
     string hex_file;
     string log_file;
@@ -125,8 +175,7 @@ module nh_ref_selftest;
     if ((ref_model.errors() != 0) != expect_fail)
       $fatal(1, "nh_ref_selftest: FAIL (%0d errors, %s expected)", ref_model.errors(),
              expect_fail ? "some" : "none");
-    $display("nh_ref_selftest: PASS %s%s", log_file, mutate == "" ? "" : {" with ", mutate});
-    $finish;
-  end
+    else $display("nh_ref_selftest: PASS %s%s", log_file, mutate == "" ? "" : {" with ", mutate});
+  endtask
 
 endmodule

@@ -9,3 +9,8 @@
 
 /* Access to this range traps with an access fault in the testbench and in Spike */
 #define NH_FAULT_BASE 0x0F000000
+
+/* Shared by the message-passing pair, outside every thread slot */
+#define NH_SHARED_BASE 0x80100000
+#define NH_MP_ROUNDS 16
+#define NH_MP_WORDS 12

@@ -18,6 +18,11 @@ RV64_LDFLAGS := -T $(RV64_DIR)/nh_rv64.ld -Wl,--no-warn-rwx-segments
 RV64_ASM_PROGS := int_alu muldiv branch_loop ldst fp amo region trap
 RV64_C_PROGS := memcpy sort
 RV64_PROGS := $(RV64_ASM_PROGS) $(RV64_C_PROGS)
+
+# Thread pairs that race on the shared page at 0x80100000. Spike cannot run
+# them alone, so they are checked by the reference model in shared mode and by
+# the memory-order checker.
+RV64_SHARED_PROGS := mp_producer mp_consumer
 RV64_SLOTS := 0 1 2 3
 RV64_SLOT_BASE = $(shell printf '0x%x' $$((0x80000000 + $(1) * 0x40000)))
 
@@ -25,7 +30,7 @@ RV64_SLOT_BASE = $(shell printf '0x%x' $$((0x80000000 + $(1) * 0x40000)))
 SPIKE ?= spike
 SPIKE_FLAGS := --isa=rv64imafd -m0x80000000:0x200000 --log-commits -l
 
-RV64_HEX := $(foreach p,$(RV64_PROGS),$(foreach s,$(RV64_SLOTS),$(RV64_BUILD)/$(p).t$(s).hex))
+RV64_HEX := $(foreach p,$(RV64_PROGS) $(RV64_SHARED_PROGS),$(foreach s,$(RV64_SLOTS),$(RV64_BUILD)/$(p).t$(s).hex))
 RV64_REF_LOGS := $(foreach p,$(RV64_PROGS),$(foreach s,$(RV64_SLOTS),$(RV64_BUILD)/$(p).t$(s).ref.log))
 
 .PHONY: rv64 rv64-spike
@@ -62,7 +67,8 @@ $(RV64_BUILD)/%.ref.log: $(RV64_BUILD)/%.spike.log $(RV64_BUILD)/%.elf
 .PRECIOUS: $(RV64_BUILD)/%.elf $(RV64_BUILD)/%.spike.log
 
 # Reference model against Spike: every program in every slot must replay
-# cleanly, and each injected fault must be reported
+# cleanly, each injected fault must be reported, and the message-passing pair
+# must finish with status 0 when the model interleaves it
 RV64_REFCHECK_DIR := $(BUILD)/refcheck
 RV64_REFCHECK_BIN := $(RV64_REFCHECK_DIR)/nh_ref_selftest
 RV64_REFCHECK_FAULTS := \
@@ -88,6 +94,12 @@ rv64-refcheck: $(RV64_REFCHECK_BIN) $(RV64_REF_LOGS) $(RV64_HEX)
 			+START=80000000 +MUTATE=$$kind +AT=$$at +EXPECT_FAIL >$(RV64_BUILD)/$$prog.$$kind.refcheck.log 2>&1; \
 		then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL $$prog with $$kind at $$at"; fi; \
 	done; \
+	for seed in 1 2 3; do \
+		if $(RV64_REFCHECK_BIN) +HEX=$(RV64_BUILD)/mp_producer.t0.hex +START=80000000 \
+			+HEX2=$(RV64_BUILD)/mp_consumer.t1.hex +START2=80040000 +verilator+seed+$$seed \
+			>$(RV64_BUILD)/mp_pair.$$seed.refcheck.log 2>&1; \
+		then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL mp pair seed $$seed"; fi; \
+	done; \
 	echo "rv64-refcheck: $$passed passed, $$failed failed"; test $$failed -eq 0
 
 # Testbench commit log against Spike: RV64_COMPARE lists thread=program.slot
@@ -98,3 +110,16 @@ rv64-compare: $(foreach pair,$(RV64_COMPARE),$(RV64_BUILD)/$(lastword $(subst =,
 	@test -n "$(RV64_COMPARE)" || { echo "rv64-compare: RV64_COMPARE is not set"; exit 1; }
 	python3 dv/scripts/nh_commitlog.py compare $(COMMITLOG) \
 		$(foreach pair,$(RV64_COMPARE),--ref $(firstword $(subst =, ,$(pair)))=$(RV64_BUILD)/$(lastword $(subst =, ,$(pair))).ref.log)
+
+# Memory-order checker on its directed cases
+TSO_SELFTEST_DIR := $(BUILD)/tsocheck
+TSO_SELFTEST_BIN := $(TSO_SELFTEST_DIR)/nh_tso_selftest
+
+$(TSO_SELFTEST_BIN): dv/tb/nh_tso_checker.sv dv/tb/nh_tso_selftest.sv
+	verilator --binary -Wall --top-module nh_tso_selftest $^ -Mdir $(TSO_SELFTEST_DIR) \
+		-o nh_tso_selftest >$(TSO_SELFTEST_DIR).build.log 2>&1 || \
+		{ cat $(TSO_SELFTEST_DIR).build.log; exit 1; }
+
+.PHONY: tso-selftest
+tso-selftest: $(TSO_SELFTEST_BIN)
+	$(TSO_SELFTEST_BIN)
