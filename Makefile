@@ -21,7 +21,8 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt -f $(RTL_F) $(PROOF_TOP) --top-module nh_smt_proof
 
 lint-slang:
-	$(SLANG) -q -Weverything -f $(RTL_F) --top nh_smt
+	# The proof-size configuration is referenced only by the proof-size build
+	$(SLANG) -q -Weverything -Wno-unused-package-parameter -f $(RTL_F) --top nh_smt
 	$(SLANG) -q -Weverything -f $(RTL_F) $(PROOF_TOP) --top nh_smt_proof
 
 elab:

@@ -14,7 +14,6 @@ package nh_pkg;
   localparam int unsigned LqIdxW = 6;
   localparam int unsigned SqIdxW = 6;
   localparam int unsigned SbIdxW = 4;
-  localparam int unsigned SchedIdxW = 6;
   localparam int unsigned PregW = 9;
   localparam int unsigned AregW = 5;
   localparam int unsigned MaxCkpts = 16;
@@ -532,28 +531,31 @@ package nh_pkg;
 
   // Helpers on the live mode
   function automatic logic [MaxThreads-1:0] nh_active_mask(smt_mode_e mode);
-    unique case (mode)
+    case (mode)
       SMT1: return 4'b0001;
       SMT2: return 4'b0011;
-      default: return 4'b1111;
+      SMT4: return 4'b1111;
+      default: return 4'b0000;
     endcase
   endfunction
 
   // Partition size is the total shifted right by this amount
   function automatic int unsigned nh_mode_shift(smt_mode_e mode);
-    unique case (mode)
+    case (mode)
       SMT1: return 0;
       SMT2: return 1;
-      default: return 2;
+      SMT4: return 2;
+      default: return 0;
     endcase
   endfunction
 
   function automatic byte_mask_t nh_byte_mask(size_e size, logic [2:0] offset);
     byte_mask_t base;
-    unique case (size)
+    case (size)
       SIZE_B:  base = 8'h01;
       SIZE_H:  base = 8'h03;
       SIZE_W:  base = 8'h0F;
+      SIZE_D:  base = 8'hFF;
       default: base = 8'hFF;
     endcase
     return base << offset;
