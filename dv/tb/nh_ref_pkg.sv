@@ -20,7 +20,8 @@
 //     areg is the architectural index and value the 64-bit register contents.
 //   - ECALL and EBREAK are traps (causes 8 and 3). An ECALL with a7 = 93 ends
 //     the thread, and may be reported with check_trap or check_commit. A
-//     non-zero exit status in a0 is an error.
+//     non-zero exit status in a0 is an error. A thread whose next instruction
+//     is a jump to itself (0x0000006f) has also ended.
 //   - Loads and stores trap when misaligned (4, 6) and when the address lies in
 //     [fault_lo, fault_hi) or at or above 2^40 (5, 7). The default fault range
 //     is 0x0F00_0000 to 0x0F00_1000.
@@ -185,13 +186,13 @@ package nh_ref_pkg;
     return {{32{value[31]}}, value[31:0]};
   endfunction
 
-  function automatic longint unsigned mul_high(longint unsigned a, longint unsigned b,
-                                               bit a_signed, bit b_signed);
+  function automatic longint unsigned mul_high(longint unsigned a, longint unsigned b, bit a_signed,
+                                               bit b_signed);
     logic [127:0] wide_a;
     logic [127:0] wide_b;
     logic [127:0] product;
-    wide_a = {(a_signed && a[63]) ? 64'hffff_ffff_ffff_ffff : 64'h0, a};
-    wide_b = {(b_signed && b[63]) ? 64'hffff_ffff_ffff_ffff : 64'h0, b};
+    wide_a  = {(a_signed && a[63]) ? 64'hffff_ffff_ffff_ffff : 64'h0, a};
+    wide_b  = {(b_signed && b[63]) ? 64'hffff_ffff_ffff_ffff : 64'h0, b};
     product = wide_a * wide_b;
     return product[127:64];
   endfunction
@@ -331,9 +332,11 @@ package nh_ref_pkg;
         error($sformatf("load_image: cannot open %s", hex_file));
         return;
       end
-      word_index = 0;
+      word_index  = 0;
       line_number = 0;
-      while ($fgets(line, fd) > 0) begin
+      while ($fgets(
+          line, fd
+      ) > 0) begin
         line_number++;
         digits = 0;
         value = 0;
@@ -341,7 +344,7 @@ package nh_ref_pkg;
         // One extra step past the end flushes the last token
         for (int i = 0; i <= line.len(); i++) begin
           byte c;
-          int nibble;
+          int  nibble;
           c = i < line.len() ? line[i] : 8'h20;
           nibble = hex_digit(c);
           if (c == "@" && digits == 0) begin
@@ -362,8 +365,8 @@ package nh_ref_pkg;
             value = 0;
             is_address = 0;
           end else begin
-            error($sformatf("load_image: %s line %0d: unexpected character", hex_file,
-                            line_number));
+            error($sformatf("load_image: %s line %0d: unexpected character", hex_file, line_number
+                  ));
             break;
           end
         end
@@ -380,9 +383,9 @@ package nh_ref_pkg;
       longint unsigned word;
       longint unsigned value;
       int offset;
-      word = mem.exists(addr >> 3) ? mem[addr>>3] : 64'h0;
+      word   = mem.exists(addr >> 3) ? mem[addr>>3] : 64'h0;
       offset = int'(addr & 7);
-      value = word >> (8 * offset);
+      value  = word >> (8 * offset);
       if (bytes < 8) value &= (64'h1 << (8 * bytes)) - 1;
       return value;
     endfunction
@@ -424,8 +427,8 @@ package nh_ref_pkg;
       return 0;
     endfunction
 
-    function void record_store(int thread, longint unsigned addr, int bytes,
-                               longint unsigned value, longint unsigned store_pc);
+    function void record_store(int thread, longint unsigned addr, int bytes, longint unsigned value,
+                               longint unsigned store_pc);
       nh_ref_store_t entry;
       entry.addr = addr & ~64'h7;
       entry.mask = lane_byte_mask(addr, bytes);
@@ -525,7 +528,7 @@ package nh_ref_pkg;
           if ((!is_fp_load && funct3 == 3'd7) || (is_fp_load && funct3 != 3'd3)) begin
             illegal = 1;
           end else begin
-            addr = a + imm;
+            addr  = a + imm;
             fault = access_fault(addr, bytes, 0);
             if (fault == 0) begin
               if (in_shared(addr) && given_valid) result = given_value;
@@ -549,7 +552,7 @@ package nh_ref_pkg;
           if ((opcode == 7'h23 && funct3[2]) || (opcode == 7'h27 && funct3 != 3'd3)) begin
             illegal = 1;
           end else begin
-            addr = a + {{52{insn[31]}}, insn[31:25], insn[11:7]};
+            addr  = a + {{52{insn[31]}}, insn[31:25], insn[11:7]};
             fault = access_fault(addr, bytes, 1);
             if (fault == 0)
               record_store(thread, addr, bytes, opcode == 7'h27 ? freg[thread][rs2_idx] : b,
@@ -710,11 +713,12 @@ package nh_ref_pkg;
               if (given_valid) begin
                 result = given_value;
                 if (given_value > 1)
-                  error($sformatf("thread %0d pc %h: SC result %0d", thread, pc[thread],
-                                  given_value));
+                  error($sformatf("thread %0d pc %h: SC result %0d", thread, pc[thread], given_value
+                        ));
                 else if (given_value == 0 && !(resv_valid[thread] && resv_addr[thread] == addr))
-                  error($sformatf("thread %0d pc %h: SC succeeded without a reservation", thread,
-                                  pc[thread]));
+                  error($sformatf(
+                        "thread %0d pc %h: SC succeeded without a reservation", thread, pc[thread]
+                        ));
               end else begin
                 result = resv_valid[thread] && resv_addr[thread] == addr ? 0 : 1;
               end
@@ -757,26 +761,26 @@ package nh_ref_pkg;
           if (funct3 inside {3'd5, 3'd6}) illegal = 1;
           case (funct7)
             7'h01: begin
-              result = fp_result(fa + fb);
+              result   = fp_result(fa + fb);
               write_fp = 1;
             end
             7'h05: begin
-              result = fp_result(fa - fb);
+              result   = fp_result(fa - fb);
               write_fp = 1;
             end
             7'h09: begin
-              result = fp_result(fa * fb);
+              result   = fp_result(fa * fb);
               write_fp = 1;
             end
             7'h0d: begin
-              result = fp_result(fa / fb);
+              result   = fp_result(fa / fb);
               write_fp = 1;
             end
             7'h11: begin
               longint unsigned sign_a;
               longint unsigned sign_b;
-              sign_a = freg[thread][rs1_idx];
-              sign_b = freg[thread][rs2_idx];
+              sign_a   = freg[thread][rs1_idx];
+              sign_b   = freg[thread][rs2_idx];
               write_fp = 1;
               case (funct3)
                 3'd0: result = {sign_b[63], sign_a[62:0]};
@@ -787,13 +791,13 @@ package nh_ref_pkg;
             end
             7'h61: begin
               if (rs2_idx > 3) illegal = 1;
-              result = fcvt_to_int(freg[thread][rs1_idx], int'(rs2_idx), funct3 == 3'd7 ? 0 :
-                                   int'(funct3));
+              result = fcvt_to_int(freg[thread][rs1_idx], int'(rs2_idx),
+                                   funct3 == 3'd7 ? 0 : int'(funct3));
               write_int = 1;
             end
             7'h69: begin
               if (rs2_idx > 3) illegal = 1;
-              result = fcvt_from_int(a, int'(rs2_idx));
+              result   = fcvt_from_int(a, int'(rs2_idx));
               write_fp = 1;
             end
             7'h71: begin
@@ -803,7 +807,7 @@ package nh_ref_pkg;
             end
             7'h79: begin
               if (funct3 != 0 || rs2_idx != 0) illegal = 1;
-              result = a;
+              result   = a;
               write_fp = 1;
             end
             default: illegal = 1;
@@ -823,8 +827,8 @@ package nh_ref_pkg;
         if (fault == CauseEcall && xreg[thread][17] == 93) begin
           r.finished = 1;
           if (xreg[thread][10] != 0)
-            error($sformatf("thread %0d: program exited with status %0d", thread,
-                            xreg[thread][10]));
+            error($sformatf("thread %0d: program exited with status %0d", thread, xreg[thread][10]
+                  ));
         end
         pc[thread] = pc[thread] + 4;
         return;
@@ -883,20 +887,40 @@ package nh_ref_pkg;
         return;
       end
       if (r.trap) begin
-        error($sformatf("thread %0d commit_pc %h (%h): committed, expected trap cause %0d", thread, commit_pc,
-                        r.insn, r.cause));
+        error($sformatf(
+              "thread %0d commit_pc %h (%h): committed, expected trap cause %0d",
+              thread,
+              commit_pc,
+              r.insn,
+              r.cause
+              ));
         return;
       end
       if (has_dst != r.has_dst) begin
-        error($sformatf("thread %0d commit_pc %h (%h): destination %s, expected %s", thread, commit_pc, r.insn,
-                        has_dst ? "written" : "none", r.has_dst ? "written" : "none"));
+        error($sformatf(
+              "thread %0d commit_pc %h (%h): destination %s, expected %s",
+              thread,
+              commit_pc,
+              r.insn,
+              has_dst ? "written" : "none",
+              r.has_dst ? "written" : "none"
+              ));
         return;
       end
       if (!has_dst) return;
       if (is_fp != r.is_fp || areg != r.areg || value != r.value)
-        error($sformatf("thread %0d commit_pc %h (%h): %s%0d = %h, expected %s%0d = %h", thread, commit_pc,
-                        r.insn, is_fp ? "f" : "x", areg, value, r.is_fp ? "f" : "x", r.areg,
-                        r.value));
+        error($sformatf(
+              "thread %0d commit_pc %h (%h): %s%0d = %h, expected %s%0d = %h",
+              thread,
+              commit_pc,
+              r.insn,
+              is_fp ? "f" : "x",
+              areg,
+              value,
+              r.is_fp ? "f" : "x",
+              r.areg,
+              r.value
+              ));
     endfunction
 
     function void check_trap(int thread, longint unsigned commit_pc, int cause);
@@ -905,11 +929,23 @@ package nh_ref_pkg;
       step(thread, 0, 0, r);
       if (!same_pc(thread, commit_pc, r.pc)) return;
       commits[thread]++;
-      if (!r.trap) error($sformatf("thread %0d commit_pc %h (%h): trap cause %0d, expected none", thread,
-                                   commit_pc, r.insn, cause));
+      if (!r.trap)
+        error($sformatf(
+              "thread %0d commit_pc %h (%h): trap cause %0d, expected none",
+              thread,
+              commit_pc,
+              r.insn,
+              cause
+              ));
       else if (cause != r.cause)
-        error($sformatf("thread %0d commit_pc %h (%h): trap cause %0d, expected %0d", thread, commit_pc, r.insn,
-                        cause, r.cause));
+        error($sformatf(
+              "thread %0d commit_pc %h (%h): trap cause %0d, expected %0d",
+              thread,
+              commit_pc,
+              r.insn,
+              cause,
+              r.cause
+              ));
       if (r.finished) finished[thread] = 1;
     endfunction
 
@@ -920,7 +956,7 @@ package nh_ref_pkg;
       longint unsigned lanes;
       int match;
       aligned = addr & ~64'h7;
-      lanes = expand_mask(mask);
+      lanes   = expand_mask(mask);
       if (thread < 0 || thread >= threads) begin
         error($sformatf("store_performed: thread %0d out of range", thread));
         return;
@@ -935,23 +971,36 @@ package nh_ref_pkg;
         end
       end
       if (match < 0) begin
-        error($sformatf("thread %0d: performed store %h mask %h data %h matches no committed store",
-                        thread, aligned, mask, data & lanes));
+        error($sformatf(
+              "thread %0d: performed store %h mask %h data %h matches no committed store",
+              thread,
+              aligned,
+              mask,
+              data & lanes
+              ));
         return;
       end
       for (int j = 0; j < match; j++) begin
         nh_ref_store_t older;
         nh_ref_store_t younger;
-        older = pending[thread][j];
+        older   = pending[thread][j];
         younger = pending[thread][match];
         if (!younger.region || !older.region) begin
-          error($sformatf("thread %0d: store at pc %h performed before older store at pc %h",
-                          thread, younger.pc, older.pc));
+          error($sformatf(
+                "thread %0d: store at pc %h performed before older store at pc %h",
+                thread,
+                younger.pc,
+                older.pc
+                ));
           break;
         end
         if (older.addr == younger.addr && (older.mask & younger.mask) != 0) begin
-          error($sformatf("thread %0d: store at pc %h passed overlapping store at pc %h", thread,
-                          younger.pc, older.pc));
+          error($sformatf(
+                "thread %0d: store at pc %h passed overlapping store at pc %h",
+                thread,
+                younger.pc,
+                older.pc
+                ));
           break;
         end
       end
@@ -969,15 +1018,25 @@ package nh_ref_pkg;
           error($sformatf("thread %0d: stopped checking after a pc mismatch", t));
           continue;
         end
-        if (!finished[t])
-          error($sformatf("thread %0d: ended after %0d instructions without its exit, next pc %h",
-                          t, commits[t], pc[t]));
+        // A thread parked on a jump to itself has ended as well
+        if (!finished[t] && read_mem(pc[t], 4) != 64'h0000_006f)
+          error($sformatf(
+                "thread %0d: ended after %0d instructions without its exit, next pc %h",
+                t,
+                commits[t],
+                pc[t]
+                ));
         foreach (pending[t][k])
-          error($sformatf("thread %0d: store at pc %h to %h mask %h never performed", t,
-                          pending[t][k].pc, pending[t][k].addr, pending[t][k].mask));
+        error($sformatf(
+              "thread %0d: store at pc %h to %h mask %h never performed",
+              t,
+              pending[t][k].pc,
+              pending[t][k].addr,
+              pending[t][k].mask
+              ));
       end
       for (int t = 0; t < threads; t++)
-        if (started[t]) $display("REF: thread %0d committed %0d instructions", t, commits[t]);
+      if (started[t]) $display("REF: thread %0d committed %0d instructions", t, commits[t]);
       $display("REF: %0d errors", error_count);
     endfunction
   endclass

@@ -19,8 +19,13 @@ module nh_ref_selftest;
     longint unsigned first_pc;
     longint unsigned second_pc;
     int steps;
-    if (!$value$plusargs("HEX=%s", first_hex) || !$value$plusargs("START=%h", first_pc) ||
-        !$value$plusargs("START2=%h", second_pc))
+    if (!$value$plusargs(
+            "HEX=%s", first_hex
+        ) || !$value$plusargs(
+            "START=%h", first_pc
+        ) || !$value$plusargs(
+            "START2=%h", second_pc
+        ))
       $fatal(1, "nh_ref_selftest: +HEX, +START and +START2 are required with +HEX2");
     ref_model = new(2);
     ref_model.load_image(0, first_hex, first_pc);
@@ -30,7 +35,7 @@ module nh_ref_selftest;
       int thread;
       int burst;
       thread = int'($urandom_range(1));
-      burst = int'($urandom_range(1, 40));
+      burst  = int'($urandom_range(1, 40));
       for (int k = 0; k < burst && !ref_model.finished[thread]; k++) begin
         ref_model.step(thread, 0, 0, r);
         ref_model.commits[thread]++;
@@ -41,7 +46,8 @@ module nh_ref_selftest;
     // Stores count as performed at commit here
     for (int t = 0; t < 2; t++) ref_model.pending[t].delete();
     ref_model.final_check();
-    if (ref_model.errors() != 0) $fatal(1, "nh_ref_selftest: FAIL (%0d errors)", ref_model.errors());
+    if (ref_model.errors() != 0)
+      $fatal(1, "nh_ref_selftest: FAIL (%0d errors)", ref_model.errors());
     else $display("nh_ref_selftest: PASS %s with %s", first_hex, second_hex);
   endfunction
 
@@ -89,24 +95,31 @@ module nh_ref_selftest;
     bit expect_fail;
     bit mutated;
 
-    if (!$value$plusargs("HEX=%s", hex_file) || !$value$plusargs("LOG=%s", log_file) ||
-        !$value$plusargs("START=%h", start_pc))
+    if (!$value$plusargs(
+            "HEX=%s", hex_file
+        ) || !$value$plusargs(
+            "LOG=%s", log_file
+        ) || !$value$plusargs(
+            "START=%h", start_pc
+        ))
       $fatal(1, "nh_ref_selftest: +HEX, +START and +LOG are required");
     if (!$value$plusargs("THREAD=%d", thread)) thread = 0;
     if (!$value$plusargs("MUTATE=%s", mutate)) mutate = "";
     if (!$value$plusargs("AT=%d", at)) at = 0;
     expect_fail = $test$plusargs("EXPECT_FAIL");
 
-    ref_model = new(thread + 1);
+    ref_model   = new(thread + 1);
     ref_model.load_image(thread, hex_file, start_pc);
     fd = $fopen(log_file, "r");
     if (fd == 0) $fatal(1, "nh_ref_selftest: cannot open %s", log_file);
 
-    count = 0;
-    lines = 0;
+    count   = 0;
+    lines   = 0;
     holding = 0;
     mutated = 0;
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       lines++;
       fields = $sscanf(line, "%s %d %d", kind, cycle, thread);
       if (fields != 3) $fatal(1, "nh_ref_selftest: %s line %0d unparsed", log_file, lines);
@@ -117,10 +130,13 @@ module nh_ref_selftest;
         if ($sscanf(line, "C %d %d %h %*h %s", cycle, thread, pc, dst) != 4)
           $fatal(1, "nh_ref_selftest: %s line %0d unparsed", log_file, lines);
         if (dst == "-") begin
-          areg = 0;
+          areg  = 0;
           value = 0;
-        end else if ($sscanf(dst, "x%d=%h", areg, value) != 2 &&
-                     $sscanf(dst, "f%d=%h", areg, value) != 2) begin
+        end else if ($sscanf(
+                dst, "x%d=%h", areg, value
+            ) != 2 && $sscanf(
+                dst, "f%d=%h", areg, value
+            ) != 2) begin
           $fatal(1, "nh_ref_selftest: %s line %0d: bad destination", log_file, lines);
         end
         if (mutate == "value" && dst != "-" && count++ == at) begin
@@ -169,12 +185,16 @@ module nh_ref_selftest;
     end
     $fclose(fd);
 
-    if (mutate != "" && !mutated) $fatal(1, "nh_ref_selftest: fault %s at %0d never injected",
-                                         mutate, at);
+    if (mutate != "" && !mutated)
+      $fatal(1, "nh_ref_selftest: fault %s at %0d never injected", mutate, at);
     ref_model.final_check();
     if ((ref_model.errors() != 0) != expect_fail)
-      $fatal(1, "nh_ref_selftest: FAIL (%0d errors, %s expected)", ref_model.errors(),
-             expect_fail ? "some" : "none");
+      $fatal(
+          1,
+          "nh_ref_selftest: FAIL (%0d errors, %s expected)",
+          ref_model.errors(),
+          expect_fail ? "some" : "none"
+      );
     else $display("nh_ref_selftest: PASS %s%s", log_file, mutate == "" ? "" : {" with ", mutate});
   endtask
 

@@ -150,7 +150,9 @@ package nh_tso_checker_pkg;
         return;
       end
       word_index = 0;
-      while ($fscanf(fd, "%s", token) == 1) begin
+      while ($fscanf(
+          fd, "%s", token
+      ) == 1) begin
         if (token[0] == "@") begin
           if ($sscanf(token.substr(1, token.len() - 1), "%h", word_index) != 1)
             error(0, $sformatf("%s: bad address %s", hex_file, token));
@@ -185,7 +187,10 @@ package nh_tso_checker_pkg;
       if (pending[thread].size() != 0)
         error(cycle, $sformatf(
               "thread %0d: barrier committed with %0d older stores unperformed, oldest to %h",
-              thread, pending[thread].size(), pending[thread][0].addr));
+              thread,
+              pending[thread].size(),
+              pending[thread][0].addr
+              ));
       if (last_perform[thread] > load_floor[thread]) load_floor[thread] = last_perform[thread];
     endfunction
 
@@ -217,7 +222,7 @@ package nh_tso_checker_pkg;
     function void append_write(nh_tso_store store, longint cycle);
       for (int i = 0; i < 8; i++) begin
         if (store.mask[i]) begin
-          nh_tso_write_t write;
+          nh_tso_write_t   write;
           longint unsigned byte_addr;
           byte_addr = store.addr + longint'(i);
           write.cycle = cycle;
@@ -238,10 +243,12 @@ package nh_tso_checker_pkg;
       int match;
       if (!thread_ok(thread, cycle)) return;
       aligned = addr & ~64'h7;
-      match = -1;
+      match   = -1;
       foreach (pending[thread][k]) begin
         if (pending[thread][k].addr == aligned && pending[thread][k].mask == mask &&
-            pending[thread][k].data == (data & lanes(mask))) begin
+            pending[thread][k].data == (data & lanes(
+                mask
+            ))) begin
           match = k;
           break;
         end
@@ -249,7 +256,13 @@ package nh_tso_checker_pkg;
       if (match < 0) begin
         error(cycle, $sformatf(
               "thread %0d: store to %h mask %h data %h performed without a committed store",
-              thread, aligned, mask, data & lanes(mask)));
+              thread,
+              aligned,
+              mask,
+              data & lanes(
+                  mask
+              )
+              ));
         return;
       end
       store = pending[thread][match];
@@ -259,14 +272,21 @@ package nh_tso_checker_pkg;
         nh_tso_store older;
         older = pending[thread][j];
         if (!store.region || !older.region) begin
-          error(cycle, $sformatf("thread %0d: %0s store to %h passed older %0s store to %h", thread,
-                                 store.region ? "region" : "sync", store.addr,
-                                 older.region ? "region" : "sync", older.addr));
+          error(cycle, $sformatf(
+                "thread %0d: %0s store to %h passed older %0s store to %h",
+                thread,
+                store.region ? "region" : "sync",
+                store.addr,
+                older.region ? "region" : "sync",
+                older.addr
+                ));
           break;
         end
         if (older.addr == store.addr && (older.mask & store.mask) != 0) begin
-          error(cycle, $sformatf("thread %0d: region store to %h passed an overlapping older store",
-                                 thread, store.addr));
+          error(
+              cycle, $sformatf(
+              "thread %0d: region store to %h passed an overlapping older store", thread, store.addr
+              ));
           break;
         end
       end
@@ -351,7 +371,7 @@ package nh_tso_checker_pkg;
       longint chosen;
       if (!thread_ok(thread, commit_cycle)) return;
       aligned = addr & ~64'h7;
-      floor = load_floor[thread];
+      floor   = load_floor[thread];
       if (read_cycle >= 0 && read_cycle - 1 > floor) floor = read_cycle - 1;
       allowed.push_back('{floor, commit_cycle});
       for (int i = 0; i < 8 && allowed.size() != 0; i++) begin
@@ -363,8 +383,16 @@ package nh_tso_checker_pkg;
       if (allowed.size() == 0) begin
         error(commit_cycle, $sformatf(
               "thread %0d: load of %h mask %h returned %h, which memory did not hold at one time between cycle %0s and its commit",
-              thread, aligned, mask, data & lanes(mask),
-              floor == Always ? "start" : $sformatf("%0d", floor)));
+              thread,
+              aligned,
+              mask,
+              data & lanes(
+                  mask
+              ),
+              floor == Always ? "start" : $sformatf(
+                  "%0d", floor
+              )
+              ));
         return;
       end
       chosen = Never;
@@ -374,12 +402,15 @@ package nh_tso_checker_pkg;
 
     function void final_check();
       for (int t = 0; t < threads; t++)
-        foreach (pending[t][k])
-          error(pending[t][k].commit_cycle, $sformatf(
-                "thread %0d: store to %h mask %h committed and never performed", t,
-                pending[t][k].addr, pending[t][k].mask));
-      $display("TSO: %0d loads and %0d stores checked, %0d errors", loads_checked,
-               stores_checked, error_count);
+      foreach (pending[t][k])
+      error(pending[t][k].commit_cycle, $sformatf(
+            "thread %0d: store to %h mask %h committed and never performed",
+            t,
+            pending[t][k].addr,
+            pending[t][k].mask
+            ));
+      $display("TSO: %0d loads and %0d stores checked, %0d errors", loads_checked, stores_checked,
+               error_count);
     endfunction
   endclass
 
