@@ -327,7 +327,8 @@ module nh_sched
     end
   end
 
-  // First four free entries of each half, by a log-depth prefix count
+  // First four free entries of each half, by a log-depth prefix count that
+  // saturates at five so that the fourth free entry stays unique
   logic [1:0][GroupWidth-1:0][Entries-1:0] free_slot;
   logic [1:0][GroupWidth-1:0] free_slot_found;
 
@@ -342,7 +343,7 @@ module nh_sched
         shifted = prefix;
         for (int unsigned i = 0; i < Entries; i++) begin
           if (i >= (1 << l)) begin
-            shifted[i] = (4'(prefix[i]) + 4'(prefix[i-(1<<l)]) > 4'd4) ? 3'd4 :
+            shifted[i] = (4'(prefix[i]) + 4'(prefix[i-(1<<l)]) > 4'd5) ? 3'd5 :
                 prefix[i] + prefix[i-(1<<l)];
           end
         end

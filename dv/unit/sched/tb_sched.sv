@@ -1,0 +1,603 @@
+// Unit testbench for nh_sched with nh_replay, one thread in SMT1
+//
+// A small rename and ROB model feeds random groups. Execution, load pipe and
+// miss return are modelled from the contract timing, and every issue is
+// checked against the cycle its sources were written.
+module tb_sched;
+  import nh_pkg::*;
+
+  localparam nh_cfg_t Cfg = NhCfgFull;
+  localparam int Never = 1 << 30;
+  localparam int RobSize = Cfg.rob_entries;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  nh_live_t live;
+  nh_alloc_t alloc;
+  cap_t [Cfg.threads-1:0] avail_a;
+  cap_t [Cfg.threads-1:0] avail_b;
+  nh_ren_uop_t [GroupWidth-1:0] disp;
+  logic [63:0] disp_payload[GroupWidth];
+  nh_issue_t [NumIssuePorts-1:0] issue;
+  logic [63:0] issue_payload[NumIssuePorts];
+  nh_slot_req_t [NumExecPorts-1:0] slot_req;
+  logic [NumExecPorts-1:0] slot_gnt;
+  nh_ld_select_t [NumLoadPipes-1:0] ld_select;
+  nh_wakeup_t [NumLoadPipes-1:0] spec_wakeup;
+  shadow_t confirm;
+  shadow_t poison;
+  nh_ld_outcome_t [NumLoadPipes-1:0] ld_outcome;
+  nh_wakeup_t ld_wakeup;
+  logic [NumLoadPipes-1:0] ld_reserve;
+  rob_idx_t [Cfg.threads-1:0] rob_head;
+  logic [Cfg.threads-1:0] sb_drained;
+  nh_flush_t [NumFlushes-1:0] flush;
+  nh_resolve_t [NumResolves-1:0] resolve;
+
+  nh_sched #(
+      .Cfg(Cfg)
+  ) u_sched (
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .live_i          (live),
+      .repartition_i   (1'b0),
+      .alloc_i         (alloc),
+      .sched_avail_a_o (avail_a),
+      .sched_avail_b_o (avail_b),
+      .disp_uop_i      (disp),
+      .disp_payload_i  (disp_payload),
+      .issue_o         (issue),
+      .issue_payload_o (issue_payload),
+      .exec_slot_req_i (slot_req),
+      .exec_slot_gnt_o (slot_gnt),
+      .ld_select_o     (ld_select),
+      .spec_wakeup_i   (spec_wakeup),
+      .shadow_confirm_i(confirm),
+      .shadow_poison_i (poison),
+      .ld_wakeup_i     (ld_wakeup),
+      .ld_reserve_i    (ld_reserve),
+      .rob_head_i      (rob_head),
+      .sb_drained_i    (sb_drained),
+      .flush_i         (flush),
+      .resolve_i       (resolve)
+  );
+
+  nh_replay #(
+      .Cfg(Cfg)
+  ) u_replay (
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .ld_select_i     (ld_select),
+      .ld_outcome_i    (ld_outcome),
+      .flush_i         (flush),
+      .spec_wakeup_o   (spec_wakeup),
+      .shadow_confirm_o(confirm),
+      .shadow_poison_o (poison)
+  );
+
+  // Test knobs
+  string test_name;
+  int seed;
+  int groups_to_send;
+  int miss_percent;
+  int load_percent;
+  int mul_percent;
+  int var_percent;
+  int fp_percent;
+  int fence_percent;
+  int store_percent;
+  int chain_percent;
+  int reserve_percent;
+  int errors;
+
+  // Register state: cycle at the end of which a register was written
+  int written_int[Cfg.int_pregs];
+  int written_fp[Cfg.fp_pregs];
+  int map_int[32];
+  int map_fp[32];
+  int free_int[$];
+  int free_fp[$];
+
+  // ROB model
+  typedef struct {
+    logic valid;
+    logic issued;
+    int complete_cycle;
+    op_e op;
+    lat_e lat;
+    preg_ref_t dst;
+    int old_dst;
+    int payload;
+  } rob_entry_t;
+  rob_entry_t rob[RobSize];
+  int rob_head_idx;
+  int rob_tail_idx;
+  int rob_count;
+
+  // Execution models
+  int cycle;
+  int issued_total;
+  int committed_total;
+  int result_busy[NumExecPorts][int];
+  typedef struct {
+    int ready_cycle;
+    preg_ref_t dst;
+    int rob_idx;
+  } var_op_t;
+  var_op_t var_queue[NumExecPorts][$];
+  nh_ld_outcome_t outcome_at[int][NumLoadPipes];
+  nh_wakeup_t miss_wakeup_at[int];
+  int miss_rob_at[int];
+
+  function automatic void fail(string message);
+    $display("ERROR cycle %0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  function automatic int written_of(preg_ref_t ref_reg);
+    if (!ref_reg.valid) return -Never;
+    return (ref_reg.rclass == RC_INT) ? written_int[int'(ref_reg.idx)] : written_fp[int'(ref_reg.idx)];
+  endfunction
+
+  function automatic void set_written(preg_ref_t ref_reg, int at);
+    if (!ref_reg.valid) return;
+    if (ref_reg.rclass == RC_INT) written_int[int'(ref_reg.idx)] = at;
+    else written_fp[int'(ref_reg.idx)] = at;
+  endfunction
+
+  function automatic void book_result(int port, int at);
+    if (result_busy[port].exists(at)) begin
+      fail($sformatf("two results on exec port %0d in cycle %0d", port, at));
+    end
+    result_busy[port][at] = 1;
+  endfunction
+
+  // Build one uop of the random stream
+  function automatic nh_ren_uop_t make_uop(int slot, bit chain, int last_dst);
+    nh_ren_uop_t uop;
+    int roll;
+    int areg;
+    uop = '0;
+    uop.valid = 1'b1;
+    uop.thread = '0;
+    uop.lat = LAT_1;
+    uop.port = PORT_INT;
+    uop.op = OP_ALU;
+    roll = $urandom_range(99);
+    if (roll < load_percent) begin
+      uop.op   = OP_LOAD;
+      uop.port = PORT_LOAD;
+      uop.lat  = LAT_4;
+    end else if (roll < load_percent + store_percent) begin
+      uop.op   = OP_STORE;
+      uop.port = PORT_STORE;
+    end else if (roll < load_percent + store_percent + mul_percent) begin
+      uop.op   = OP_MUL;
+      uop.port = PORT_MULDIV;
+      uop.lat  = LAT_3;
+    end else if (roll < load_percent + store_percent + mul_percent + var_percent) begin
+      uop.op   = OP_DIV;
+      uop.port = PORT_MULDIV;
+      uop.lat  = LAT_VAR;
+    end else if (roll < load_percent + store_percent + mul_percent + var_percent + fp_percent) begin
+      uop.op   = OP_FP;
+      uop.port = PORT_FP;
+      uop.lat  = ($urandom_range(3) == 0) ? LAT_VAR : LAT_4;
+      if (uop.lat == LAT_VAR) uop.op = OP_FPDIV;
+    end else if (roll < load_percent + store_percent + mul_percent + var_percent + fp_percent +
+                 fence_percent) begin
+      uop.op = OP_FENCE;
+    end
+
+    // Sources
+    if (uop.op == OP_FP || uop.op == OP_FPDIV) begin
+      areg = $urandom_range(31);
+      uop.src1 = '{valid: 1'b1, rclass: RC_FP, idx: preg_t'(map_fp[areg])};
+      areg = $urandom_range(31);
+      uop.src2 = '{valid: 1'b1, rclass: RC_FP, idx: preg_t'(map_fp[areg])};
+    end else if (uop.op != OP_FENCE) begin
+      areg = $urandom_range(31);
+      uop.src1 = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(map_int[areg])};
+      if (chain && last_dst > 0) uop.src1.idx = preg_t'(last_dst);
+      if (uop.op != OP_LOAD) begin
+        areg = $urandom_range(31);
+        uop.src2 = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(map_int[areg])};
+      end
+    end
+
+    // Destination
+    if (uop.op == OP_FP || uop.op == OP_FPDIV) begin
+      areg = $urandom_range(31);
+      uop.dst = '{valid: 1'b1, rclass: RC_FP, idx: preg_t'(free_fp.pop_front())};
+      uop.old_dst = preg_t'(map_fp[areg]);
+      map_fp[areg] = int'(uop.dst.idx);
+      uop.dst_areg = '{valid: 1'b1, rclass: RC_FP, idx: areg_t'(areg)};
+    end else if (uop.op != OP_STORE && uop.op != OP_FENCE) begin
+      areg = $urandom_range(1, 31);
+      uop.dst = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(free_int.pop_front())};
+      uop.old_dst = preg_t'(map_int[areg]);
+      map_int[areg] = int'(uop.dst.idx);
+      uop.dst_areg = '{valid: 1'b1, rclass: RC_INT, idx: areg_t'(areg)};
+    end
+    return uop;
+  endfunction
+
+  // Rename and allocation, one group per cycle when there is room
+  nh_ren_uop_t [GroupWidth-1:0] next_group;
+  logic next_valid;
+  int groups_sent;
+  int last_chain_dst;
+
+  task automatic build_group(output logic valid, output nh_ren_uop_t [GroupWidth-1:0] group);
+    bit chain;
+    group = '0;
+    valid = 1'b0;
+    if (groups_sent >= groups_to_send) return;
+    if (rob_count > RobSize - 2 * GroupWidth) return;
+    if (free_int.size() < 2 * GroupWidth || free_fp.size() < 2 * GroupWidth) return;
+    chain = $urandom_range(99) < chain_percent;
+    for (int u = 0; u < GroupWidth; u++) begin
+      group[u] = make_uop(u, chain, last_chain_dst);
+      if (chain && group[u].dst.valid && group[u].dst.rclass == RC_INT) begin
+        last_chain_dst = int'(group[u].dst.idx);
+      end
+    end
+    valid = 1'b1;
+    groups_sent++;
+  endtask
+
+  // Throughput stream: three independent ALU uops and one load per group
+  task automatic build_stream_group(output logic valid, output nh_ren_uop_t [GroupWidth-1:0] group);
+    group = '0;
+    valid = 1'b0;
+    if (groups_sent >= groups_to_send) return;
+    if (rob_count > RobSize - 2 * GroupWidth) return;
+    if (free_int.size() < 2 * GroupWidth) return;
+    for (int u = 0; u < GroupWidth; u++) begin
+      group[u] = '0;
+      group[u].valid = 1'b1;
+      group[u].op = (u == 3) ? OP_LOAD : OP_ALU;
+      group[u].port = (u == 3) ? PORT_LOAD : PORT_INT;
+      group[u].lat = (u == 3) ? LAT_4 : LAT_1;
+      group[u].src1 = '{valid: 1'b1, rclass: RC_INT, idx: '0};
+      group[u].dst = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(free_int.pop_front())};
+      group[u].old_dst = preg_t'(map_int[u+1]);
+      map_int[u+1] = int'(group[u].dst.idx);
+      group[u].dst_areg = '{valid: 1'b1, rclass: RC_INT, idx: areg_t'(u + 1)};
+    end
+    valid = 1'b1;
+    groups_sent++;
+  endtask
+
+  function automatic logic group_fits(nh_ren_uop_t [GroupWidth-1:0] group);
+    int a_only;
+    int total;
+    a_only = 0;
+    total  = 0;
+    for (int u = 0; u < GroupWidth; u++) begin
+      if (!group[u].valid) continue;
+      total++;
+      if (group[u].port == PORT_STORE || group[u].port == PORT_BRANCH ||
+          group[u].op == OP_FENCE) begin
+        a_only++;
+      end
+    end
+    return a_only <= int'(avail_a[0]) && total <= int'(avail_a[0]) + int'(avail_b[0]);
+  endfunction
+
+  nh_ren_uop_t [GroupWidth-1:0] pending_group;
+  logic pending_valid;
+  logic stream_mode;
+
+  task automatic step_rename();
+    begin
+      logic go;
+      nh_alloc_t next_alloc;
+      // D stage: the group allocated last cycle
+      disp <= '0;
+      if (alloc.valid) begin
+        for (int u = 0; u < GroupWidth; u++) begin
+          nh_ren_uop_t uop;
+          uop = pending_group[u];
+          uop.rob_idx = rob_idx_t'(rob_tail_idx);
+          disp[u] <= uop;
+          disp_payload[u] <= 64'(rob_tail_idx);
+          rob[rob_tail_idx] = '{
+              valid: 1'b1,
+              issued: 1'b0,
+              complete_cycle: Never,
+              op: uop.op,
+              lat: uop.lat,
+              dst: uop.dst,
+              old_dst: int'(uop.old_dst),
+              payload: rob_tail_idx
+          };
+          set_written(uop.dst, Never);
+          rob_tail_idx = (rob_tail_idx + 1) % RobSize;
+          rob_count++;
+        end
+        pending_valid = 1'b0;
+      end
+
+      // R1 check against this cycle's room, R2 next cycle
+      if (!pending_valid) begin
+        if (stream_mode) build_stream_group(pending_valid, pending_group);
+        else build_group(pending_valid, pending_group);
+      end
+      go = pending_valid && group_fits(pending_group);
+      next_alloc = '0;
+      if (go) begin
+        next_alloc.valid = 1'b1;
+        for (int u = 0; u < GroupWidth; u++) begin
+          next_alloc.uop_valid[u] = pending_group[u].valid;
+          next_alloc.to_sched[u] = pending_group[u].valid;
+          next_alloc.is_load[u] = pending_group[u].op == OP_LOAD;
+          next_alloc.is_store[u] = pending_group[u].op == OP_STORE;
+          next_alloc.half_a_only[u] = pending_group[u].op == OP_STORE ||
+              pending_group[u].op == OP_FENCE;
+        end
+      end
+      alloc <= next_alloc;
+    end
+  endtask
+
+  // Issue checks and execution
+  task automatic step_execute();
+    begin
+      for (int p = 0; p < NumIssuePorts; p++) begin
+        if (issue[p].valid) begin
+          int idx;
+          idx = int'(issue[p].rob_idx);
+          issued_total++;
+          if (!rob[idx].valid) fail($sformatf("port %0d issued a free ROB entry %0d", p, idx));
+          else if (rob[idx].issued) fail($sformatf("ROB entry %0d issued twice", idx));
+          rob[idx].issued = 1'b1;
+          if (written_of(issue[p].src1) >= cycle) begin
+            fail($sformatf(
+                 "port %0d entry %0d src1 p%0d not written (at %0d)",
+                 p,
+                 idx,
+                 issue[p].src1.idx,
+                 written_of(
+                     issue[p].src1
+                 )
+                 ));
+          end
+          if (written_of(issue[p].src2) >= cycle) begin
+            fail($sformatf(
+                 "port %0d entry %0d src2 p%0d not written (at %0d)",
+                 p,
+                 idx,
+                 issue[p].src2.idx,
+                 written_of(
+                     issue[p].src2
+                 )
+                 ));
+          end
+          if (issue_payload[p] != 64'(rob[idx].payload)) fail("payload mismatch");
+          if (issue[p].op == OP_FENCE && idx != rob_head_idx) fail("fence issued when not oldest");
+
+          if (p == int'(ISSUE_LD0) || p == int'(ISSUE_LD1)) begin
+            int pipe;
+            pipe = (p == int'(ISSUE_LD0)) ? 0 : 1;
+            // Pipe cycle 1 is this cycle, the outcome comes in pipe cycle 5
+            if ($urandom_range(99) < miss_percent) begin
+              int back;
+              outcome_at[cycle+4][pipe] = '{valid: 1'b1, ok: 1'b0};
+              back = cycle + 5 + $urandom_range(30);
+              while (miss_wakeup_at.exists(back + 1)) back++;
+              miss_wakeup_at[back+1] = '{valid: 1'b1, dst: issue[p].dst, shadow: '0};
+              miss_rob_at[back+1] = idx;
+            end else begin
+              outcome_at[cycle+4][pipe] = '{valid: 1'b1, ok: 1'b1};
+              set_written(issue[p].dst, cycle + 3);
+              rob[idx].complete_cycle = cycle + 4;
+            end
+          end else if (p == int'(ISSUE_ST)) begin
+            rob[idx].complete_cycle = cycle + 1;
+          end else if (issue[p].lat == LAT_VAR) begin
+            var_queue[p].push_back('{ready_cycle: cycle + $urandom_range(2, 12),
+                                   dst: issue[p].dst, rob_idx: idx});
+          end else begin
+            int lands;
+            lands = cycle + ((issue[p].lat == LAT_1) ? 1 : (issue[p].lat == LAT_3) ? 3 : 4) - 1;
+            book_result(p, lands);
+            set_written(issue[p].dst, lands);
+            rob[idx].complete_cycle = lands + 1;
+          end
+        end
+      end
+
+      // Variable-latency results land in the granted cycle
+      for (int p = 0; p < NumExecPorts; p++) begin
+        if (slot_gnt[p]) begin
+          var_op_t op;
+          if (var_queue[p].size() == 0) fail($sformatf("grant on port %0d with no request", p));
+          else begin
+            op = var_queue[p].pop_front();
+            book_result(p, cycle);
+            set_written(op.dst, cycle);
+            rob[op.rob_idx].complete_cycle = cycle + 1;
+          end
+        end
+      end
+
+      // Miss data returns
+      if (miss_wakeup_at.exists(cycle)) begin
+        set_written(miss_wakeup_at[cycle].dst, cycle);
+        rob[miss_rob_at[cycle]].complete_cycle = cycle + 1;
+      end
+    end
+  endtask
+
+  // Inputs for the next cycle
+  task automatic step_inputs();
+    begin
+      for (int p = 0; p < NumExecPorts; p++) begin
+        nh_slot_req_t request;
+        request = '0;
+        // The head of the queue asks until its grant, then the next one asks
+        if (var_queue[p].size() > 0 && var_queue[p][0].ready_cycle <= cycle + 1) begin
+          request = '{valid: 1'b1, dst: var_queue[p][0].dst};
+        end
+        slot_req[p] <= request;
+      end
+      for (int q = 0; q < NumLoadPipes; q++) begin
+        ld_outcome[q] <= outcome_at.exists(cycle + 1) ? outcome_at[cycle+1][q] : '0;
+        ld_reserve[q] <= $urandom_range(99) < reserve_percent;
+      end
+      ld_wakeup <= miss_wakeup_at.exists(cycle + 1) ? miss_wakeup_at[cycle+1] : '0;
+    end
+  endtask
+
+  // In-order commit of up to four completed uops
+  task automatic step_commit();
+    begin
+      for (int k = 0; k < CommitWidth; k++) begin
+        if (rob_count == 0) break;
+        if (!rob[rob_head_idx].issued || rob[rob_head_idx].complete_cycle > cycle) break;
+        if (rob[rob_head_idx].dst.valid && rob[rob_head_idx].old_dst != 0) begin
+          if (rob[rob_head_idx].dst.rclass == RC_INT) free_int.push_back(rob[rob_head_idx].old_dst);
+          else free_fp.push_back(rob[rob_head_idx].old_dst);
+        end
+        rob[rob_head_idx].valid = 1'b0;
+        rob_head_idx = (rob_head_idx + 1) % RobSize;
+        rob_count--;
+        committed_total++;
+      end
+      rob_head[0] <= rob_idx_t'(rob_head_idx);
+    end
+  endtask
+
+  task automatic reset_state();
+    for (int r = 0; r < Cfg.int_pregs; r++) written_int[r] = -1;
+    for (int r = 0; r < Cfg.fp_pregs; r++) written_fp[r] = -1;
+    for (int a = 0; a < 32; a++) begin
+      map_int[a] = 0;
+      map_fp[a]  = 0;
+    end
+    free_int.delete();
+    free_fp.delete();
+    for (int r = 1; r < Cfg.int_pregs; r++) free_int.push_back(r);
+    for (int r = 1; r < Cfg.fp_pregs; r++) free_fp.push_back(r);
+    for (int i = 0; i < RobSize; i++) rob[i].valid = 1'b0;
+    rob_head_idx = 0;
+    rob_tail_idx = 0;
+    rob_count = 0;
+    groups_sent = 0;
+    last_chain_dst = 0;
+    issued_total = 0;
+    committed_total = 0;
+  endtask
+
+  // Each uop of a dependent ALU chain must issue the cycle after its producer
+  int chain_issue[int];
+  int window_issued;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      alloc <= '0;
+      disp <= '0;
+      slot_req <= '0;
+      ld_outcome <= '0;
+      ld_wakeup <= '0;
+      ld_reserve <= '0;
+      pending_valid = 1'b0;
+    end else begin
+      for (int p = 0; p < NumIssuePorts; p++) begin
+        if (issue[p].valid && p < 3) chain_issue[int'(issue[p].rob_idx)] = cycle;
+        if (issue[p].valid && cycle >= 50 && cycle < 350) window_issued++;
+      end
+      step_execute();
+      step_commit();
+      step_inputs();
+      step_rename();
+      cycle++;
+    end
+  end
+
+  initial begin
+    int timeout;
+    errors = 0;
+    cycle  = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    groups_to_send = 3000;
+    miss_percent = 20;
+    load_percent = 25;
+    store_percent = 10;
+    mul_percent = 10;
+    var_percent = 4;
+    fp_percent = 12;
+    fence_percent = 1;
+    chain_percent = 40;
+    reserve_percent = 5;
+    stream_mode = 1'b0;
+    if (test_name == "stream") begin
+      stream_mode = 1'b1;
+      groups_to_send = 400;
+      miss_percent = 0;
+      reserve_percent = 0;
+    end else if (test_name == "chain") begin
+      groups_to_send = 40;
+      load_percent = 0;
+      store_percent = 0;
+      mul_percent = 0;
+      var_percent = 0;
+      fp_percent = 0;
+      fence_percent = 0;
+      chain_percent = 100;
+      reserve_percent = 0;
+    end else if (test_name != "random") begin
+      $fatal(1, "unknown test %s", test_name);
+    end
+
+    live = '0;
+    live.smt_mode = SMT1;
+    live.active = 4'b0001;
+    live.cap_sched = '{default: cap_t'(64)};
+    flush = '0;
+    resolve = '0;
+    sb_drained = '1;
+    rob_head = '0;
+    reset_state();
+    repeat (3) @(posedge clk);
+    rst_ni = 1'b1;
+
+    window_issued = 0;
+    timeout = 0;
+    while ((groups_sent < groups_to_send || rob_count > 0 || pending_valid) && timeout < 200000) begin
+      @(posedge clk);
+      timeout++;
+    end
+    if (timeout >= 200000) fail($sformatf("hang: %0d uops left in the ROB", rob_count));
+    if (committed_total != groups_to_send * GroupWidth) begin
+      fail($sformatf("committed %0d of %0d uops", committed_total, groups_to_send * GroupWidth));
+    end
+
+    if (test_name == "stream") begin
+      real rate;
+      rate = real'(window_issued) / 300.0;
+      $display("stream issue rate %0.2f uops per cycle", rate);
+      if (rate < 3.9) fail($sformatf("stream issue rate %0.2f below 3.9", rate));
+    end
+    if (test_name == "chain") begin
+      for (int i = 1; i < groups_to_send * GroupWidth; i++) begin
+        if (chain_issue[i] != chain_issue[i-1] + 1) begin
+          fail($sformatf(
+               "chain uop %0d issued in %0d, producer in %0d", i, chain_issue[i], chain_issue[i-1]
+               ));
+        end
+      end
+    end
+
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, errors);
+    $finish;
+  end
+
+endmodule
