@@ -1,0 +1,484 @@
+// Store buffer unit testbench with a program-order reference model
+module tb_sb;
+  import nh_pkg::*;
+
+  parameter bit Proof = 1'b0;
+  parameter int unsigned Cycles = 20000;
+
+  localparam nh_cfg_t Cfg = Proof ? NhCfgProof : NhCfgFull;
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned Slots = Cfg.sb_entries;
+  localparam int unsigned PoolDwords = 3;
+  localparam int unsigned DrainCycles = 4000;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk = !clk;
+
+  nh_live_t live;
+  logic [Threads-1:0] restart;
+  logic [Threads-1:0] release_req;
+  nh_sb_enq_t sb_enq;
+  nh_commit_t [CommitWidth-1:0] commit;
+  nh_flush_t [NumFlushes-1:0] flush;
+  logic [Threads-1:0] can_accept;
+  logic [Threads-1:0] drained;
+  logic [Threads-1:0] empty;
+  nh_fwd_req_t [NumLoadPipes-1:0] fwd_req;
+  nh_fwd_rsp_t [NumLoadPipes-1:0] fwd_rsp;
+  nh_st_req_t st_req;
+  nh_st_rsp_t st_rsp;
+  nh_st_done_t st_done;
+  nh_sb_perform_t perform;
+
+  nh_sb #(
+      .Cfg(Cfg)
+  ) u_sb (
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .live_i      (live),
+      .restart_i   (restart),
+      .release_i   (release_req),
+      .sb_enq_i    (sb_enq),
+      .commit_i    (commit),
+      .flush_i     (flush),
+      .can_accept_o(can_accept),
+      .drained_o   (drained),
+      .empty_o     (empty),
+      .fwd_req_i   (fwd_req),
+      .fwd_rsp_o   (fwd_rsp),
+      .st_req_o    (st_req),
+      .st_rsp_i    (st_rsp),
+      .st_done_i   (st_done),
+      .perform_o   (perform)
+  );
+
+  // Reference state: every committed store in program order per thread
+  typedef struct {
+    int thread;
+    longint unsigned dword;
+    byte_mask_t mask;
+    xdata_t data;
+    bit region;
+    longint commit_cycle;
+    longint perform_cycle;
+    bit sent_miss;
+    bit reported;
+  } store_t;
+
+  store_t stores[$];
+  int thread_stores[Threads][$];
+  bit flag[Threads];
+  drain_e applied[Threads];
+  int slot_store[Slots];
+  byte unsigned memory[longint unsigned][8];
+
+  typedef struct {
+    int id;
+    int slot;
+    longint due;
+  } miss_t;
+  miss_t misses[$];
+
+  typedef struct {
+    bit valid;
+    int thread;
+    longint unsigned dword;
+    byte_mask_t mask;
+    longint cycle;
+  } fwd_check_t;
+  fwd_check_t pending_fwd[NumLoadPipes];
+
+  longint cycle;
+  int errors;
+  int checks;
+  int retain_phase;
+  bit stop_commits;
+  longint stall_cycles;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic longint unsigned thread_dword(int thread, int index);
+    return longint'(64'h1000 + thread * 16 + index);
+  endfunction
+
+  function automatic bit overlaps(longint unsigned dword_a, byte_mask_t mask_a,
+                                  longint unsigned dword_b, byte_mask_t mask_b);
+    return dword_a == dword_b && (mask_a & mask_b) != 0;
+  endfunction
+
+  function automatic bit performed_before(int id, longint when);
+    return stores[id].perform_cycle >= 0 && stores[id].perform_cycle < when;
+  endfunction
+
+  function automatic byte_mask_t random_mask();
+    int size;
+    int offset;
+    size   = $urandom_range(3);
+    offset = $urandom_range(7) & ~((1 << size) - 1);
+    return byte_mask_t'(((1 << (1 << size)) - 1) << offset);
+  endfunction
+
+  // Program-order rules for a store being sent in this cycle
+  function automatic void check_send(int id);
+    int thread;
+    thread = stores[id].thread;
+    checks++;
+    foreach (thread_stores[thread][k]) begin
+      int older;
+      older = thread_stores[thread][k];
+      if (older == id) break;
+      if (!performed_before(older, cycle)) begin
+        if (!stores[id].region) fail($sformatf("sync store %0d sent before older %0d", id, older));
+        else if (!stores[older].region)
+          fail($sformatf("region store %0d passed older sync store %0d", id, older));
+        else if (overlaps(
+                stores[id].dword, stores[id].mask, stores[older].dword, stores[older].mask
+            ))
+          fail($sformatf("store %0d passed overlapping store %0d", id, older));
+      end
+    end
+  endfunction
+
+  function automatic void write_memory(int id);
+    for (int b = 0; b < 8; b++) begin
+      if (stores[id].mask[b]) memory[stores[id].dword][b] = stores[id].data[8*b+:8];
+    end
+  endfunction
+
+  // Forwarding expectations for a search made in cycle when
+  function automatic void check_forward(fwd_check_t request, nh_fwd_rsp_t response);
+    int latest[8];
+    int youngest;
+    bit any_unperformed;
+    for (int b = 0; b < 8; b++) latest[b] = -1;
+    youngest = -1;
+    any_unperformed = 1'b0;
+    foreach (thread_stores[request.thread][k]) begin
+      int id;
+      id = thread_stores[request.thread][k];
+      if (stores[id].commit_cycle >= request.cycle) break;
+      if (!overlaps(stores[id].dword, stores[id].mask, request.dword, request.mask)) continue;
+      youngest = id;
+      if (!performed_before(id, request.cycle)) any_unperformed = 1'b1;
+      for (int b = 0; b < 8; b++) if (stores[id].mask[b]) latest[b] = id;
+    end
+    checks++;
+
+    if (any_unperformed && !response.overlap) fail("unperformed overlapping store not found");
+    if (any_unperformed && response.performed) fail("performed reported with a store pending");
+    if (response.full) begin
+      for (int b = 0; b < 8; b++) begin
+        if (request.mask[b]) begin
+          if (latest[b] < 0) fail("full forward with no store to a byte");
+          else if (response.data[8*b+:8] != stores[latest[b]].data[8*b+:8])
+            fail($sformatf("forward byte %0d from the wrong store", b));
+        end
+      end
+    end
+    // The youngest store is surely present while it has not performed
+    if (youngest >= 0 && !performed_before(
+            youngest, request.cycle
+        ) && (stores[youngest].mask & request.mask) == request.mask && !response.full) begin
+      fail("youngest covering store not forwarded");
+    end
+  endfunction
+
+  // Region flag and drain policy, as the commit stream defines them
+  task automatic commit_cycle();
+    int thread;
+    bit serial;
+    bit store;
+    int marker;
+    int slot_count;
+    nh_commit_t slot;
+
+    commit  = '0;
+    sb_enq  = '0;
+    flush   = '0;
+    restart = '0;
+    if (stop_commits) return;
+
+    thread = $urandom_range(Threads - 1);
+    slot_count = 0;
+    serial = 1'b0;
+
+    // Fence first, only with every store of the thread performed
+    if ($urandom_range(99) < 10 && drained[thread]) begin
+      slot = '0;
+      slot.valid = 1'b1;
+      slot.thread = thread_t'(thread);
+      slot.op = OP_FENCE;
+      commit[slot_count++] = slot;
+      serial = 1'b1;
+    end
+
+    store = $urandom_range(99) < 70;
+    if (store && !can_accept[thread]) begin
+      store = 1'b0;
+      stall_cycles++;
+    end
+    if (store) begin
+      store_t entry;
+      int id;
+      id = stores.size();
+      entry.thread = thread;
+      entry.dword = thread_dword(thread, $urandom_range(PoolDwords - 1));
+      entry.mask = random_mask();
+      entry.data = {16'(id), 16'($urandom), 32'($urandom)};
+      entry.region = flag[thread] && !serial && applied[thread] != DRAIN_STRICT;
+      entry.commit_cycle = cycle;
+      entry.perform_cycle = -1;
+      entry.sent_miss = 1'b0;
+      entry.reported = 1'b0;
+      stores.push_back(entry);
+      thread_stores[thread].push_back(id);
+      sb_enq.valid = 1'b1;
+      sb_enq.thread = thread_t'(thread);
+      sb_enq.paddr = paddr_t'({entry.dword, 3'b000} | 64'($urandom_range(7)));
+      sb_enq.mask = entry.mask;
+      sb_enq.data = entry.data;
+      slot = '0;
+      slot.valid = 1'b1;
+      slot.thread = thread_t'(thread);
+      slot.op = OP_STORE;
+      slot.is_store = 1'b1;
+      commit[slot_count++] = slot;
+    end
+
+    // A marker is the last slot of its cycle
+    marker = $urandom_range(99);
+    if (marker < 12) begin
+      slot = '0;
+      slot.valid = 1'b1;
+      slot.thread = thread_t'(thread);
+      slot.op = OP_MARKER;
+      slot.marker_begin = marker < 6;
+      commit[slot_count++] = slot;
+    end
+
+    // Flag and policy after this cycle
+    if (serial) flag[thread] = 1'b0;
+    if (marker < 6) flag[thread] = 1'b1;
+    else if (marker < 12) flag[thread] = 1'b0;
+
+    // A trap on another thread, once its stores have performed
+    if ($urandom_range(999) < 3) begin
+      int other;
+      other = $urandom_range(Threads - 1);
+      if (other != thread && drained[other]) begin
+        flush[0].valid = 1'b1;
+        flush[0].thread = thread_t'(other);
+        flush[0].kind = FLUSH_THREAD;
+        flush[0].reason = REASON_EXCEPTION;
+        flag[other] = 1'b0;
+      end
+    end
+  endtask
+
+  // Policy latch, applied after the flag update of the same cycle
+  task automatic update_policy(bit [Threads-1:0] old_flag, bit [Threads-1:0] region_end);
+    for (int t = 0; t < Threads; t++) begin
+      if (!old_flag[t] || region_end[t]) applied[t] = live.drain[t];
+    end
+  endtask
+
+  initial begin
+    bit [Threads-1:0] old_flag;
+    bit [Threads-1:0] region_end;
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    stall_cycles = 0;
+    stop_commits = 1'b0;
+    live = '0;
+    live.smt_mode = Threads == 4 ? SMT4 : SMT2;
+    for (int t = 0; t < Threads; t++) begin
+      live.active[t] = 1'b1;
+      live.cap_sb[t] = cap_t'($urandom_range(Slots, 1));
+      live.drain[t] = drain_e'($urandom_range(2));
+      flag[t] = 1'b0;
+      applied[t] = DRAIN_STRICT;
+    end
+    for (int s = 0; s < Slots; s++) slot_store[s] = -1;
+    restart = '0;
+    release_req = '0;
+    sb_enq = '0;
+    commit = '0;
+    flush = '0;
+    fwd_req = '0;
+    st_rsp = '0;
+    st_done = '0;
+    pending_fwd[0].valid = 1'b0;
+    pending_fwd[1].valid = 1'b0;
+
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+
+    while (cycle < Cycles + DrainCycles) begin
+      @(negedge clk);
+      cycle++;
+      if (cycle == Cycles) stop_commits = 1'b1;
+
+      // Registered answers from the previous cycle
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        if (pending_fwd[p].valid) check_forward(pending_fwd[p], fwd_rsp[p]);
+        pending_fwd[p].valid = 1'b0;
+      end
+      if (perform.valid) begin
+        int id;
+        id = slot_store[perform.slot];
+        if (id < 0) fail("perform for an unknown slot");
+        else begin
+          if (stores[id].perform_cycle < 0) fail($sformatf("store %0d reported early", id));
+          if (stores[id].reported) fail($sformatf("store %0d reported twice", id));
+          if (int'(perform.thread) != stores[id].thread) fail("perform with the wrong thread");
+          if (perform.line != line_t'(stores[id].dword >> 3)) fail("perform with the wrong line");
+          stores[id].reported = 1'b1;
+        end
+      end
+      for (int t = 0; t < Threads; t++) begin
+        if (drained[t]) begin
+          foreach (thread_stores[t][k]) begin
+            int id;
+            id = thread_stores[t][k];
+            if (stores[id].commit_cycle < cycle && !performed_before(id, cycle))
+              fail($sformatf("thread %0d drained with store %0d pending", t, id));
+          end
+        end
+      end
+
+      // Policy changes and releases now and then
+      if ($urandom_range(999) < 5) begin
+        int t;
+        t = $urandom_range(Threads - 1);
+        live.drain[t] = drain_e'($urandom_range(2));
+      end
+      release_req = '0;
+      if ($urandom_range(999) < 5) release_req[$urandom_range(Threads-1)] = 1'b1;
+      if (stop_commits) release_req = '1;
+
+      // Miss completions, at most one per cycle
+      st_done = '0;
+      foreach (misses[k]) begin
+        if (misses[k].due <= cycle) begin
+          st_done.valid = 1'b1;
+          st_done.slot = sb_idx_t'(misses[k].slot);
+          stores[misses[k].id].perform_cycle = cycle;
+          write_memory(misses[k].id);
+          misses.delete(k);
+          break;
+        end
+      end
+
+      // Commit stream
+      old_flag = '0;
+      for (int t = 0; t < Threads; t++) old_flag[t] = flag[t];
+      commit_cycle();
+      region_end = '0;
+      for (int t = 0; t < Threads; t++) begin
+        for (int c = 0; c < CommitWidth; c++) begin
+          if (commit[c].valid && int'(commit[c].thread) == t &&
+              (commit[c].op == OP_FENCE || (commit[c].op == OP_MARKER && !commit[c].marker_begin)))
+            region_end[t] = 1'b1;
+        end
+        if (flush[0].valid && int'(flush[0].thread) == t) region_end[t] = 1'b1;
+      end
+      update_policy(old_flag, region_end);
+
+      // Forwarding searches
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        fwd_req[p] = '0;
+        if ($urandom_range(99) < 60) begin
+          int t;
+          t = $urandom_range(Threads - 1);
+          fwd_req[p].valid = 1'b1;
+          fwd_req[p].thread = thread_t'(t);
+          fwd_req[p].mask = random_mask();
+          fwd_req[p].paddr = paddr_t'({thread_dword(t, $urandom_range(PoolDwords - 1)), 3'b000});
+          pending_fwd[p].valid = 1'b1;
+          pending_fwd[p].thread = t;
+          pending_fwd[p].dword = longint'(fwd_req[p].paddr >> 3);
+          pending_fwd[p].mask = fwd_req[p].mask;
+          pending_fwd[p].cycle = cycle;
+        end
+      end
+
+      // Store port, answered in the same cycle
+      #1;
+      st_rsp = '0;
+      if (st_req.valid) begin
+        int id;
+        int draw;
+        id = int'(st_req.data[63:48]);
+        if (id >= stores.size()) begin
+          fail("store request with unknown data");
+        end else begin
+          if (int'(st_req.thread) != stores[id].thread) fail("request with the wrong thread");
+          if (longint'(st_req.paddr >> 3) != stores[id].dword || st_req.paddr[2:0] != 0)
+            fail("request with the wrong address");
+          if (st_req.mask != stores[id].mask) fail("request with the wrong mask");
+          if (stores[id].perform_cycle >= 0 || stores[id].sent_miss)
+            fail($sformatf("store %0d sent twice", id));
+          check_send(id);
+          slot_store[st_req.slot] = id;
+          draw = $urandom_range(99);
+          if (draw < 10) begin
+            st_rsp.status = CACHE_RETRY;
+          end else if (draw < 35) begin
+            miss_t miss;
+            st_rsp.status = CACHE_MISS;
+            stores[id].sent_miss = 1'b1;
+            miss.id = id;
+            miss.slot = int'(st_req.slot);
+            miss.due = cycle + longint'($urandom_range(60, 4));
+            misses.push_back(miss);
+          end else begin
+            st_rsp.status = CACHE_HIT;
+            stores[id].perform_cycle = cycle;
+            write_memory(id);
+          end
+        end
+      end
+    end
+
+    // Every store performed once, reported once, and memory holds the last value
+    foreach (stores[id]) begin
+      if (stores[id].perform_cycle < 0) fail($sformatf("store %0d never performed", id));
+      else if (!stores[id].reported) fail($sformatf("store %0d never reported", id));
+    end
+    for (int t = 0; t < Threads; t++) begin
+      for (int d = 0; d < PoolDwords; d++) begin
+        longint unsigned dword;
+        dword = thread_dword(t, d);
+        for (int b = 0; b < 8; b++) begin
+          int last;
+          last = -1;
+          foreach (thread_stores[t][k]) begin
+            if (stores[thread_stores[t][k]].dword == dword && stores[thread_stores[t][k]].mask[b])
+              last = thread_stores[t][k];
+          end
+          if (last >= 0 && memory[dword][b] != stores[last].data[8*b+:8])
+            fail($sformatf("memory byte %0d of %0h is stale", b, dword));
+        end
+      end
+      if (!empty[t]) fail($sformatf("thread %0d not empty after release", t));
+    end
+
+    $display("tb_sb seed %0d proof %0d: %0d stores, %0d checks, %0d stall cycles, %0d errors",
+             seed, Proof, stores.size(), checks, stall_cycles, errors);
+    if (errors != 0 || stores.size() < Cycles / 8) begin
+      $display("FAIL");
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
