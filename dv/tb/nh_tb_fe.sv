@@ -32,11 +32,13 @@ module nh_tb_fe
   longint unsigned fetch_pc[Threads];
   bit fetch_stop[Threads];
   bit running[Threads];
+  longint unsigned exit_pc[Threads];
   int taken_uops[Threads];
 
   // Test control
-  function automatic void start(int thread, longint unsigned pc);
+  function automatic void start(int thread, longint unsigned pc, longint unsigned exit_at);
     running[thread] = 1;
+    exit_pc[thread] = exit_at;
     fetch_pc[thread] = pc;
     fetch_stop[thread] = 0;
     buffer[thread].delete();
@@ -76,7 +78,8 @@ module nh_tb_fe
       7'h6F: item.payload.pred_next = pc + imm_j(insn);
       default: ;
     endcase
-    if (insn == InsnExitLoop || item.uop.fe_exc && insn[6:0] != 7'h73) fetch_stop[thread] = 1;
+    if (insn == InsnExitLoop || pc == exit_pc[thread] || item.uop.fe_exc && insn[6:0] != 7'h73)
+      fetch_stop[thread] = 1;
     fetch_pc[thread] = item.payload.pred_next;
     return item;
   endfunction
@@ -114,6 +117,9 @@ module nh_tb_fe
           fetch_stop[t] = 0;
           if (flush_i[f].kind == FLUSH_BRANCH) fetch_pc[t] = flush_i[f].target;
           else if (flush_i[f].reason == REASON_EXCEPTION) fetch_pc[t] = flush_tag_i[f] + 4;
+          if (flush_i[f].kind == FLUSH_THREAD && flush_i[f].reason == REASON_EXCEPTION &&
+              flush_tag_i[f] == exit_pc[t])
+            fetch_stop[t] = 1;
           else fetch_pc[t] = flush_tag_i[f];
         end
       end

@@ -12,6 +12,7 @@ package nh_tb_gen_pkg;
   localparam int RegLoop = 30;
   localparam int RegBase = 31;
   localparam int NumOperandRegs = 25;
+  localparam int RegExitCode = 17;
 
   function automatic logic [31:0] enc_r(int funct7, int rs2, int rs1, int funct3, int rd,
                                         int opcode);
@@ -327,7 +328,10 @@ package nh_tb_gen_pkg;
     function void gen_exc();
       choice = rand_range(0, 5);
       unique case (choice)
-        0: emit(InsnEcall);
+        0: begin
+          emit(enc_i(rand_range(0, 92), 0, 0, RegExitCode, 7'h13));
+          emit(InsnEcall);
+        end
         1: emit(32'h0000_0000);
         2: emit(enc_i(mem_offset(3) | 1, RegBase, 3, operand_dst(), 7'h03));
         3: emit(enc_s(mem_offset(3) | 2, operand_src(), RegBase, 2, 7'h23));
@@ -391,7 +395,10 @@ package nh_tb_gen_pkg;
     function void finish();
       if (in_region) emit(InsnMarkerEnd);
       in_region = 0;
+      emit(enc_i(0, 0, 0, 10, 7'h13));
+      emit(enc_i(93, 0, 0, RegExitCode, 7'h13));
       exit_pc = code_base + 64'(code.size() * 4);
+      emit(InsnEcall);
       emit(InsnExitLoop);
       foreach (code[i]) nh_tb_mem::write32(code_base + 64'(i * 4), code[i]);
       entry = code_base;

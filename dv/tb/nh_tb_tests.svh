@@ -244,6 +244,145 @@ task automatic run_mode_change(smt_mode_e from_mode, smt_mode_e to_mode);
   finish_check();
 endtask
 
+// In-order run of the generated programs on the testbench's own execute helpers,
+// compared with the reference. It checks the models and programs, not the design.
+task automatic run_model_crosscheck(int programs);
+  for (int n = 0; n < programs; n++) begin
+    bit used[Threads];
+    xdata_t xreg[32];
+    xdata_t freg[32];
+    longint unsigned pc;
+    int steps;
+    nh_tb_mem::clear();
+    mix(40, 5, 3, 15, 12, 8, 3, 6, 1, 2, 2, 2, 2);
+    gen[0].length = 400;
+    gen[0].gen_random(0);
+    for (int t = 0; t < Threads; t++) used[t] = 0;
+    start_programs(used);
+    ref_model.load_image(0, write_image(), gen[0].entry);
+    ref_model.set_strict(0, 1);
+    u_fe.stop_all();
+    foreach (xreg[r]) xreg[r] = 0;
+    foreach (freg[r]) freg[r] = 0;
+    pc = gen[0].entry;
+    steps = 0;
+    while (pc != gen[0].exit_pc && steps < 20000) begin
+      logic [31:0] insn;
+      nh_uop_t uop;
+      nh_tb_payload_t payload;
+      xdata_t a;
+      xdata_t b;
+      xdata_t result;
+      xdata_t next_pc;
+      bit trapped;
+      int cause;
+      bit store_now;
+      longint unsigned store_addr;
+      byte unsigned store_mask;
+      xdata_t store_data;
+      store_now = 0;
+      steps++;
+      insn = nh_tb_mem::read32(pc);
+      uop = nh_tb_decode(insn);
+      payload.insn = insn;
+      payload.pc = pc;
+      payload.pred_next = pc + 4;
+      a = uop.src1.valid ? (uop.src1.rclass == RC_FP ? freg[uop.src1.idx] : xreg[uop.src1.idx]) : '0;
+      b = uop.src2.valid ? (uop.src2.rclass == RC_FP ? freg[uop.src2.idx] : xreg[uop.src2.idx]) : '0;
+      trapped = uop.fe_exc;
+      cause = int'(uop.fe_cause);
+      next_pc = pc + 4;
+      result = '0;
+      if (!trapped && uop.op inside {OP_LOAD, OP_STORE, OP_AMO, OP_LR, OP_SC}) begin
+        longint unsigned addr;
+        bit is_store;
+        is_store = uop.op != OP_LOAD && uop.op != OP_LR;
+        addr = a + (uop.op == OP_LOAD ? imm_i(insn) : uop.op == OP_STORE ? imm_s(insn) : 64'd0);
+        if (addr % 64'(size_bytes(uop.size)) != 0) begin
+          trapped = 1;
+          cause = is_store ? CauseStoreMisaligned : CauseLoadMisaligned;
+        end else if (addr >= nh_tb_knobs::fault_lo && addr < nh_tb_knobs::fault_hi) begin
+          trapped = 1;
+          cause = is_store ? CauseStoreFault : CauseLoadFault;
+        end else begin
+          xdata_t old_value;
+          xdata_t new_value;
+          bit write;
+          old_value = load_extract(nh_tb_mem::read64(addr & ~64'd7), addr[2:0], uop.size,
+                                   uop.mem_unsigned);
+          write = 0;
+          new_value = b;
+          unique case (uop.op)
+            OP_LOAD: result = old_value;
+            OP_STORE: write = 1;
+            OP_LR: begin
+              result = old_value;
+              nh_tb_resv::valid[0] = 1;
+              nh_tb_resv::addr[0] = addr;
+            end
+            OP_SC: begin
+              write = nh_tb_resv::valid[0] && nh_tb_resv::addr[0] == addr;
+              result = write ? 0 : 1;
+              nh_tb_resv::valid[0] = 0;
+            end
+            default: begin
+              xdata_t sb;
+              result = old_value;
+              write = 1;
+              sb = uop.size == SIZE_W ? sext32(b[31:0]) : b;
+              unique case (insn[31:27])
+                5'b00000: new_value = old_value + b;
+                5'b00001: new_value = b;
+                5'b00100: new_value = old_value ^ b;
+                5'b01100: new_value = old_value & b;
+                5'b01000: new_value = old_value | b;
+                5'b10000: new_value = $signed(old_value) < $signed(sb) ? old_value : sb;
+                5'b10100: new_value = $signed(old_value) < $signed(sb) ? sb : old_value;
+                5'b11000: new_value = (uop.size == SIZE_W ? old_value[31:0] < sb[31:0] :
+                                       old_value < sb) ? old_value : sb;
+                default: new_value = (uop.size == SIZE_W ? old_value[31:0] < sb[31:0] :
+                                      old_value < sb) ? sb : old_value;
+              endcase
+            end
+          endcase
+          if (write) begin
+            byte unsigned mask;
+            xdata_t lanes;
+            mask = nh_byte_mask(uop.size, addr[2:0]);
+            lanes = new_value << (8 * addr[2:0]);
+            nh_tb_mem::write_masked(addr & ~64'd7, mask, lanes);
+            if (uop.op == OP_STORE) begin
+              store_addr = addr & ~64'd7;
+              store_mask = mask;
+              store_data = lanes;
+              store_now = 1;
+            end
+          end
+        end
+      end else if (!trapped) begin
+        nh_tb_execute(payload, a, b, result, next_pc);
+      end
+      if (trapped) begin
+        ref_model.check_trap(0, pc, cause);
+        pc = pc + 4;
+      end else begin
+        if (uop.dst.valid) begin
+          if (uop.dst.rclass == RC_FP) freg[uop.dst.idx] = result;
+          else xreg[uop.dst.idx] = result;
+        end
+        ref_model.check_commit(0, pc, uop.dst.valid, uop.dst.rclass == RC_FP, int'(uop.dst.idx),
+                               result);
+        if (store_now) ref_model.store_performed(0, store_addr, store_mask, store_data);
+        pc = next_pc;
+      end
+    end
+    if (pc != gen[0].exit_pc) nh_tb_log::error($sformatf("program %0d did not reach its exit", n));
+    ref_model.check_trap(0, pc, CauseEcall);
+    finish_check();
+    @(posedge clk);
+  end
+endtask
+
 task automatic run_test(string name);
   longint unsigned strict_stalls;
   longint unsigned region_stalls;
@@ -251,6 +390,7 @@ task automatic run_test(string name);
   window(256);
   unique case (name)
     "smoke": run_random(SMT1, 200);
+    "model_crosscheck": run_model_crosscheck(20);
     "dep_chain": begin
       bit used[Threads];
       for (int t = 0; t < Threads; t++) used[t] = t == 0;

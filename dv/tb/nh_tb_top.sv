@@ -194,7 +194,9 @@ module nh_tb_top;
           last_commit_cycle[t] = cycle;
           commits[t]++;
           committed_uops++;
-          if (t < Threads && thread_used[t] && commit_tag[s] == exit_pc[t]) thread_done[t] = 1;
+          if (t < Threads && thread_done[t])
+            nh_tb_log::error($sformatf("thread %0d committed %016h after its exit", t,
+                                       commit_tag[s]));
         end
       end
 
@@ -202,6 +204,8 @@ module nh_tb_top;
         if (flush[f].valid && flush[f].kind == FLUSH_THREAD && flush[f].reason == REASON_EXCEPTION) begin
           if (ref_model != null)
             ref_model.check_trap(int'(flush[f].thread), flush_tag[f], int'(flush[f].cause));
+          if (thread_used[flush[f].thread] && flush_tag[f] == exit_pc[flush[f].thread])
+            thread_done[flush[f].thread] = 1;
           if (commit_log != 0)
             $fdisplay(commit_log, "T %0d %0d %016h %08h %0d", cycle, flush[f].thread,
                       flush_tag[f], nh_tb_mem::read32(flush_tag[f]), flush[f].cause);
@@ -392,7 +396,7 @@ module nh_tb_top;
       end
     end
     ref_model.set_fault_range(nh_tb_knobs::fault_lo, nh_tb_knobs::fault_hi);
-    for (int t = 0; t < Threads; t++) if (used[t]) u_fe.start(t, start_pc[t]);
+    for (int t = 0; t < Threads; t++) if (used[t]) u_fe.start(t, start_pc[t], exit_pc[t]);
   endtask
 
   task automatic set_drain(int thread, drain_e policy);
