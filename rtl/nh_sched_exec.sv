@@ -51,6 +51,7 @@ module nh_sched_exec
   logic grant_d;
   logic grant_q;
   logic select_killed;
+  logic slot_wait;
 
   function automatic logic killed(thread_t thread, br_mask_t mask,
                                   nh_flush_t [NumFlushes-1:0] flush);
@@ -77,6 +78,10 @@ module nh_sched_exec
     return result;
   endfunction
 
+  // A waiting request holds back new bookings, so a steady stream of
+  // multiplies cannot keep every future cycle booked and starve a divide
+  assign slot_wait = slot_req_i.valid && !grant_q;
+
   // A request is not taken again in the cycle its grant is out
   assign grant_d = slot_req_i.valid && !grant_q && !booked_q[1];
   assign slot_gnt_o = grant_q;
@@ -84,8 +89,8 @@ module nh_sched_exec
   always_comb begin
     lat_ok_o = '0;
     lat_ok_o[LAT_1] = !booked_q[1] && !grant_d;
-    lat_ok_o[LAT_3] = !booked_q[3];
-    lat_ok_o[LAT_4] = 1'b1;
+    lat_ok_o[LAT_3] = !booked_q[3] && !slot_wait;
+    lat_ok_o[LAT_4] = !slot_wait;
     lat_ok_o[LAT_VAR] = 1'b1;
   end
 

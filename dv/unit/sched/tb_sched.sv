@@ -91,6 +91,7 @@ module tb_sched;
   int store_percent;
   int chain_percent;
   int reserve_percent;
+  int flush_gap;
   int errors;
 
   // Register state: cycle at the end of which a register was written
@@ -98,6 +99,8 @@ module tb_sched;
   int written_fp[Cfg.fp_pregs];
   int map_int[32];
   int map_fp[32];
+  int committed_int[32];
+  int committed_fp[32];
   int free_int[$];
   int free_fp[$];
 
@@ -109,6 +112,7 @@ module tb_sched;
     op_e op;
     lat_e lat;
     preg_ref_t dst;
+    int areg;
     int old_dst;
     int payload;
   } rob_entry_t;
@@ -312,6 +316,7 @@ module tb_sched;
               op: uop.op,
               lat: uop.lat,
               dst: uop.dst,
+              areg: int'(uop.dst_areg.idx),
               old_dst: int'(uop.old_dst),
               payload: rob_tail_idx
           };
@@ -415,7 +420,10 @@ module tb_sched;
       for (int p = 0; p < NumExecPorts; p++) begin
         if (slot_gnt[p]) begin
           var_op_t op;
-          if (var_queue[p].size() == 0) fail($sformatf("grant on port %0d with no request", p));
+          // A grant already decided when a flush emptied the queue goes unused
+          if (var_queue[p].size() == 0) begin
+            if (cycle != flush_cycle) fail($sformatf("grant on port %0d with no request", p));
+          end
           else begin
             op = var_queue[p].pop_front();
             book_result(p, cycle);
@@ -459,9 +467,14 @@ module tb_sched;
       for (int k = 0; k < CommitWidth; k++) begin
         if (rob_count == 0) break;
         if (!rob[rob_head_idx].issued || rob[rob_head_idx].complete_cycle > cycle) break;
-        if (rob[rob_head_idx].dst.valid && rob[rob_head_idx].old_dst != 0) begin
-          if (rob[rob_head_idx].dst.rclass == RC_INT) free_int.push_back(rob[rob_head_idx].old_dst);
-          else free_fp.push_back(rob[rob_head_idx].old_dst);
+        if (rob[rob_head_idx].dst.valid) begin
+          if (rob[rob_head_idx].dst.rclass == RC_INT) begin
+            committed_int[rob[rob_head_idx].areg] = int'(rob[rob_head_idx].dst.idx);
+            if (rob[rob_head_idx].old_dst != 0) free_int.push_back(rob[rob_head_idx].old_dst);
+          end else begin
+            committed_fp[rob[rob_head_idx].areg] = int'(rob[rob_head_idx].dst.idx);
+            if (rob[rob_head_idx].old_dst != 0) free_fp.push_back(rob[rob_head_idx].old_dst);
+          end
         end
         rob[rob_head_idx].valid = 1'b0;
         rob_head_idx = (rob_head_idx + 1) % RobSize;
@@ -472,13 +485,68 @@ module tb_sched;
     end
   endtask
 
+  // Thread flush in the next cycle: every uop in flight, the group at D and
+  // the group waiting for R2 are killed, and the map returns to the committed one
+  int flush_cycle;
+  int next_flush;
+  int killed_total;
+
+  function automatic void release_dst(preg_ref_t dst);
+    if (!dst.valid) return;
+    if (dst.rclass == RC_INT) free_int.push_back(int'(dst.idx));
+    else free_fp.push_back(int'(dst.idx));
+  endfunction
+
+  task automatic step_flush();
+    begin
+      if (flush_gap == 0 || cycle < next_flush) begin
+        flush <= '0;
+      end else begin
+        nh_flush_t event_next;
+        event_next = '0;
+        event_next.valid = 1'b1;
+        event_next.kind = FLUSH_THREAD;
+        event_next.reason = REASON_EXCEPTION;
+        flush <= '{event_next, nh_flush_t'('0)};
+        next_flush = cycle + $urandom_range(flush_gap / 4, flush_gap);
+        flush_cycle = cycle + 1;
+        while (rob_count > 0) begin
+          release_dst(rob[rob_head_idx].dst);
+          rob[rob_head_idx].valid = 1'b0;
+          rob_head_idx = (rob_head_idx + 1) % RobSize;
+          rob_count--;
+          killed_total++;
+        end
+        if (pending_valid) begin
+          for (int u = 0; u < GroupWidth; u++) begin
+            release_dst(pending_group[u].dst);
+            killed_total++;
+          end
+          pending_valid = 1'b0;
+        end
+        alloc <= '0;
+        map_int = committed_int;
+        map_fp = committed_fp;
+        last_chain_dst = 0;
+        for (int p = 0; p < NumExecPorts; p++) var_queue[p].delete();
+        foreach (outcome_at[c]) if (c > cycle) outcome_at.delete(c);
+        foreach (miss_wakeup_at[c]) if (c > cycle) miss_wakeup_at.delete(c);
+      end
+    end
+  endtask
+
   task automatic reset_state();
     for (int r = 0; r < Cfg.int_pregs; r++) written_int[r] = -1;
     for (int r = 0; r < Cfg.fp_pregs; r++) written_fp[r] = -1;
     for (int a = 0; a < 32; a++) begin
       map_int[a] = 0;
-      map_fp[a]  = 0;
+      map_fp[a] = 0;
+      committed_int[a] = 0;
+      committed_fp[a] = 0;
     end
+    killed_total = 0;
+    flush_cycle = -1;
+    next_flush = 100;
     free_int.delete();
     free_fp.delete();
     for (int r = 1; r < Cfg.int_pregs; r++) free_int.push_back(r);
@@ -505,6 +573,7 @@ module tb_sched;
       ld_outcome <= '0;
       ld_wakeup <= '0;
       ld_reserve <= '0;
+      flush <= '0;
       pending_valid = 1'b0;
     end else begin
       for (int p = 0; p < NumIssuePorts; p++) begin
@@ -513,8 +582,9 @@ module tb_sched;
       end
       step_execute();
       step_commit();
-      step_inputs();
       step_rename();
+      step_flush();
+      step_inputs();
       cycle++;
     end
   end
@@ -536,6 +606,7 @@ module tb_sched;
     fence_percent = 1;
     chain_percent = 40;
     reserve_percent = 5;
+    flush_gap = 0;
     stream_mode = 1'b0;
     if (test_name == "stream") begin
       stream_mode = 1'b1;
@@ -552,6 +623,17 @@ module tb_sched;
       fence_percent = 0;
       chain_percent = 100;
       reserve_percent = 0;
+    end else if (test_name == "muldiv") begin
+      groups_to_send = 1500;
+      load_percent = 0;
+      store_percent = 0;
+      mul_percent = 70;
+      var_percent = 10;
+      fp_percent = 0;
+      fence_percent = 0;
+      chain_percent = 0;
+    end else if (test_name == "flush") begin
+      flush_gap = 150;
     end else if (test_name != "random") begin
       $fatal(1, "unknown test %s", test_name);
     end
@@ -560,7 +642,6 @@ module tb_sched;
     live.smt_mode = SMT1;
     live.active = 4'b0001;
     live.cap_sched = '{default: cap_t'(64)};
-    flush = '0;
     resolve = '0;
     sb_drained = '1;
     rob_head = '0;
@@ -575,9 +656,12 @@ module tb_sched;
       timeout++;
     end
     if (timeout >= 200000) fail($sformatf("hang: %0d uops left in the ROB", rob_count));
-    if (committed_total != groups_to_send * GroupWidth) begin
-      fail($sformatf("committed %0d of %0d uops", committed_total, groups_to_send * GroupWidth));
+    if (committed_total + killed_total != groups_to_send * GroupWidth) begin
+      fail($sformatf("committed %0d and killed %0d of %0d uops", committed_total, killed_total,
+                     groups_to_send * GroupWidth));
     end
+    $display("%s: %0d committed, %0d killed in %0d cycles", test_name, committed_total,
+             killed_total, cycle);
 
     if (test_name == "stream") begin
       real rate;
