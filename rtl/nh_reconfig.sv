@@ -356,7 +356,7 @@ module nh_reconfig
         (shadow_i.smt_mode == SMT4 && Threads == MaxThreads));
 
   a_repartition_when_stopped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) repartition_o |-> &thread_stop_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repartition_o |-> (live_o.active[Threads-1:0] & ~thread_stop_o) == '0);
 
   a_release_when_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,0 +1,394 @@
+// Directed test of the register block and reconfiguration controller
+module tb_reconfig;
+  import nh_pkg::*;
+
+  localparam nh_cfg_t Cfg = NhCfgFull;
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned RebuildCycles = 40;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk = !clk;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  apb_addr_t paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  nh_regcfg_t shadow;
+  logic cfg_commit;
+  nh_live_t live;
+  logic busy;
+  logic done;
+  logic [Threads-1:0] thread_stop;
+  logic [Threads-1:0] quiesce_flush;
+  logic [Threads-1:0] sb_release;
+  logic [Threads-1:0] restart;
+  logic repartition;
+  nh_rebuild_t rebuild;
+  logic rebuild_done;
+  logic [Threads-1:0] rob_empty;
+  logic [Threads-1:0] rob_store_pending;
+  nh_commit_t [CommitWidth-1:0] commit;
+  logic [Threads-1:0] sb_drained;
+  logic [Threads-1:0] sb_empty;
+  logic [Threads-1:0][GroupCntW-1:0] commit_count;
+  logic [Threads-1:0] sb_stall;
+
+  nh_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .shadow_o      (shadow),
+      .commit_o      (cfg_commit),
+      .busy_i        (busy),
+      .done_i        (done),
+      .live_i        (live),
+      .commit_count_i(commit_count),
+      .sb_stall_i    (sb_stall)
+  );
+
+  nh_reconfig #(
+      .Cfg(Cfg)
+  ) u_reconfig (
+      .clk_i              (clk),
+      .rst_ni             (rst_ni),
+      .shadow_i           (shadow),
+      .cfg_commit_i       (cfg_commit),
+      .live_o             (live),
+      .busy_o             (busy),
+      .done_o             (done),
+      .thread_stop_o      (thread_stop),
+      .quiesce_flush_o    (quiesce_flush),
+      .sb_release_o       (sb_release),
+      .restart_o          (restart),
+      .repartition_o      (repartition),
+      .rebuild_o          (rebuild),
+      .rebuild_done_i     (rebuild_done),
+      .rob_empty_i        (rob_empty),
+      .rob_store_pending_i(rob_store_pending),
+      .commit_i           (commit),
+      .sb_drained_i       (sb_drained),
+      .sb_empty_i         (sb_empty),
+      .lq_empty_i         (rob_empty),
+      .sq_empty_i         (rob_empty)
+  );
+
+  // Thread model: a running thread keeps a few uops and stores in flight.
+  // Committed stores sit in the SB, perform after a delay and stay retained
+  // until released.
+  int rob_uops[Threads];
+  int rob_stores[Threads];
+  int sb_pending[Threads][$];
+  int sb_retained[Threads];
+  int rebuild_timer;
+  longint cycle;
+  int errors;
+  int restarts[Threads];
+  int repartitions;
+  int rebuilds;
+  bit ever_stopped[Threads];
+  longint last_perform;
+  longint commit_total[Threads];
+
+  function automatic void fail(string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      rob_empty[t] = rob_uops[t] == 0;
+      rob_store_pending[t] = rob_stores[t] != 0;
+      sb_drained[t] = sb_pending[t].size() == 0;
+      sb_empty[t] = sb_pending[t].size() == 0 && sb_retained[t] == 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_ni) begin
+      cycle++;
+      commit = '0;
+      commit_count = '0;
+      sb_stall = '0;
+      rebuild_done = 1'b0;
+      for (int t = 0; t < Threads; t++) begin
+        if (thread_stop[t]) ever_stopped[t] = 1'b1;
+        if (restart[t]) restarts[t]++;
+
+        // Fill while running
+        if (live.active[t] && !thread_stop[t] && rob_uops[t] < 12) begin
+          rob_uops[t] += 2;
+          if ($urandom_range(3) == 0) rob_stores[t]++;
+        end
+
+        // Commit one uop per cycle, a store whenever one is left
+        if (rob_uops[t] > 0 && $urandom_range(1) == 0) begin
+          commit[t].valid = 1'b1;
+          commit[t].thread = thread_t'(t);
+          commit[t].op = OP_ALU;
+          if (rob_stores[t] > 0 && rob_stores[t] >= rob_uops[t] / 2) begin
+            commit[t].op = OP_STORE;
+            commit[t].is_store = 1'b1;
+            rob_stores[t]--;
+            sb_pending[t].push_back(int'(cycle) + $urandom_range(150, 10));
+          end
+          rob_uops[t]--;
+          commit_count[t] = 1;
+          commit_total[t]++;
+        end
+        if (quiesce_flush[t]) begin
+          rob_uops[t]   = 0;
+          rob_stores[t] = 0;
+        end
+
+        // Stores perform, then stay retained until released
+        foreach (sb_pending[t][k]) begin
+          if (sb_pending[t][k] <= cycle) begin
+            sb_pending[t].delete(k);
+            sb_retained[t]++;
+            last_perform = cycle;
+            break;
+          end
+        end
+        if (sb_release[t] && sb_retained[t] > 0) sb_retained[t]--;
+      end
+
+      if (rebuild.start) begin
+        rebuilds++;
+        rebuild_timer = RebuildCycles;
+      end else if (rebuild_timer > 0) begin
+        rebuild_timer--;
+        if (rebuild_timer == 0) rebuild_done = 1'b1;
+      end
+      if (repartition) repartitions++;
+    end
+  end
+
+  // APB master
+  task automatic apb(input bit write, input apb_addr_t address, input logic [31:0] data,
+                     output logic [31:0] read_data, output logic error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    read_data = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_ok(apb_addr_t address, logic [31:0] data);
+    logic [31:0] unused_data;
+    logic error;
+    apb(1'b1, address, data, unused_data, error);
+    if (error) fail($sformatf("write to %0h refused", address));
+  endtask
+
+  task automatic write_refused(apb_addr_t address, logic [31:0] data);
+    logic [31:0] unused_data;
+    logic error;
+    apb(1'b1, address, data, unused_data, error);
+    if (!error) fail($sformatf("write of %0h to %0h accepted", data, address));
+  endtask
+
+  task automatic read_expect(apb_addr_t address, logic [31:0] expected);
+    logic [31:0] data;
+    logic error;
+    apb(1'b0, address, 0, data, error);
+    if (error) fail($sformatf("read of %0h refused", address));
+    if (data !== expected) fail($sformatf("read %0h: %0h, expected %0h", address, data, expected));
+  endtask
+
+  function automatic apb_addr_t thread_reg(int thread, apb_addr_t offset);
+    return NH_THREAD_BASE + apb_addr_t'(thread) * NH_THREAD_STRIDE + offset;
+  endfunction
+
+  // Wait for NH_STATUS.done by polling, as software does
+  task automatic wait_done(output longint took);
+    logic [31:0] status;
+    logic error;
+    longint start;
+    start = cycle;
+    do begin
+      apb(1'b0, NH_STATUS, 0, status, error);
+    end while (!status[StatusDoneBit] && cycle - start < 5000);
+    took = cycle - start;
+    if (!status[StatusDoneBit]) fail("change never finished");
+    if (status[StatusBusyBit]) fail("busy with done");
+  endtask
+
+  // Partition sizes and default caps from the specification table
+  task automatic check_live(smt_mode_e mode, int cap_rob[Threads], int cap_lq[Threads],
+                            int cap_sb[Threads]);
+    if (live.smt_mode != mode) fail($sformatf("live mode %0d, expected %0d", live.smt_mode, mode));
+    if (live.active != (mode == SMT1 ? 4'b0001 : mode == SMT2 ? 4'b0011 : 4'b1111))
+      fail("live active mask");
+    for (int t = 0; t < Threads; t++) begin
+      if (!live.active[t]) continue;
+      if (int'(live.cap_rob[t]) != cap_rob[t])
+        fail($sformatf("thread %0d ROB cap %0d, expected %0d", t, live.cap_rob[t], cap_rob[t]));
+      if (int'(live.cap_lq[t]) != cap_lq[t])
+        fail($sformatf("thread %0d LQ cap %0d, expected %0d", t, live.cap_lq[t], cap_lq[t]));
+      if (int'(live.cap_sb[t]) != cap_sb[t])
+        fail($sformatf("thread %0d SB cap %0d, expected %0d", t, live.cap_sb[t], cap_sb[t]));
+    end
+  endtask
+
+  initial begin
+    longint took;
+    logic [31:0] data;
+    logic error;
+    int cap_rob[Threads];
+    int cap_lq[Threads];
+    int cap_sb[Threads];
+
+    errors = 0;
+    cycle = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    commit = '0;
+    commit_count = '0;
+    sb_stall = '0;
+    rebuild_done = 1'b0;
+    rebuild_timer = 0;
+    repartitions = 0;
+    rebuilds = 0;
+    last_perform = 0;
+    for (int t = 0; t < Threads; t++) begin
+      rob_uops[t] = 0;
+      rob_stores[t] = 0;
+      sb_retained[t] = 0;
+      restarts[t] = 0;
+      ever_stopped[t] = 1'b0;
+      commit_total[t] = 0;
+    end
+
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+
+    // Reset build
+    wait_done(took);
+    if (rebuilds != 1 || repartitions != 1 || restarts[0] != 1 || restarts[1] != 0)
+      fail("reset build pulses");
+    cap_rob = '{192, 192, 192, 192};
+    cap_lq  = '{64, 64, 64, 64};
+    cap_sb  = '{16, 16, 16, 16};
+    check_live(SMT1, cap_rob, cap_lq, cap_sb);
+    read_expect(NH_SMT_MODE, 1);
+    read_expect(NH_STATUS, 32'h12);
+
+    // Refused accesses leave the shadows alone
+    write_refused(NH_SMT_MODE, 3);
+    write_refused(NH_SMT_MODE, 0);
+    write_refused(NH_STATUS, 0);
+    write_refused(thread_reg(1, NH_DRAIN_OFS), 3);
+    write_refused(NH_COUNTER_BASE, 5);
+    write_refused(12'h010, 1);
+    write_refused(thread_reg(0, 12'h018), 1);
+    apb(1'b0, 12'h7FC, 0, data, error);
+    if (!error) fail("read of an unmapped address accepted");
+    read_expect(NH_SMT_MODE, 1);
+    read_expect(thread_reg(1, NH_DRAIN_OFS), 0);
+    read_expect(NH_STATUS, 32'h16);
+
+    // SMT1 to SMT2 with clamped caps and a retained buffer
+    repeat (200) @(negedge clk);
+    write_ok(NH_SMT_MODE, 32'hFFFF_FF02);
+    write_ok(thread_reg(1, NH_CAP_ROB_OFS), 200);
+    write_ok(thread_reg(0, NH_CAP_LQ_OFS), 2);
+    write_ok(thread_reg(1, NH_CAP_SB_OFS), 12);
+    write_ok(thread_reg(1, NH_DRAIN_OFS), 2);
+    write_ok(NH_SCHED_POLICY, 1);
+    read_expect(thread_reg(1, NH_CAP_ROB_OFS), 200);
+    read_expect(thread_reg(1, NH_DRAIN_OFS), 2);
+    for (int t = 0; t < Threads; t++) restarts[t] = 0;
+    repartitions = 0;
+    write_ok(NH_COMMIT, 1);
+    write_refused(NH_COMMIT, 1);
+    write_ok(thread_reg(0, NH_CAP_ROB_OFS), 50);
+    wait_done(took);
+    if (took > 256 + 200) fail($sformatf("SMT1 to SMT2 took %0d cycles", took));
+    cap_rob = '{96, 96, 0, 0};
+    cap_lq  = '{4, 32, 0, 0};
+    cap_sb  = '{8, 12, 0, 0};
+    check_live(SMT2, cap_rob, cap_lq, cap_sb);
+    if (live.drain[1] != DRAIN_REGION_RETAIN || live.sched_policy != POLICY_OCCUPANCY)
+      fail("policies not applied");
+    if (restarts[0] != 0 || restarts[1] != 1 || repartitions != 1) fail("SMT2 restart pulses");
+    if (thread_stop != '0) fail("threads still stopped");
+    // The refused second NH_COMMIT has set the error bit again
+    read_expect(NH_STATUS, 32'h26);
+
+    // A cap change stops only its own thread, with no rebuild
+    repeat (200) @(negedge clk);
+    for (int t = 0; t < Threads; t++) ever_stopped[t] = 1'b0;
+    rebuilds = 0;
+    repartitions = 0;
+    write_ok(thread_reg(1, NH_CAP_ROB_OFS), 40);
+    write_ok(thread_reg(0, NH_CAP_ROB_OFS), 96);
+    write_ok(NH_COMMIT, 1);
+    wait_done(took);
+    if (ever_stopped[0] || !ever_stopped[1]) fail("cap change stopped the wrong threads");
+    if (rebuilds != 0 || repartitions != 0) fail("cap change rebuilt the partitions");
+    if (live.cap_rob[1] != 40) fail("thread 1 ROB cap not applied");
+
+    // SMT2 to SMT4 and back to SMT1
+    repeat (200) @(negedge clk);
+    write_ok(NH_SMT_MODE, 4);
+    write_ok(NH_COMMIT, 1);
+    wait_done(took);
+    cap_rob = '{48, 40, 48, 48};
+    cap_lq  = '{4, 16, 16, 16};
+    cap_sb  = '{4, 12, 4, 4};
+    check_live(SMT4, cap_rob, cap_lq, cap_sb);
+    repeat (300) @(negedge clk);
+    write_ok(NH_SMT_MODE, 1);
+    write_ok(NH_COMMIT, 1);
+    wait_done(took);
+    cap_rob = '{96, 0, 0, 0};
+    cap_lq  = '{4, 0, 0, 0};
+    cap_sb  = '{16, 0, 0, 0};
+    check_live(SMT1, cap_rob, cap_lq, cap_sb);
+    for (int t = 1; t < Threads; t++) begin
+      if (sb_retained[t] != 0 || sb_pending[t].size() != 0) fail("stopped thread left SB entries");
+    end
+
+    // Event counters
+    @(negedge clk);
+    apb(1'b0, NH_COUNTER_BASE + NH_CNT_COMMIT_OFS, 0, data, error);
+    if (error || longint'(data) > commit_total[0] || longint'(data) + 4 < commit_total[0])
+      fail($sformatf("commit counter %0d, model %0d", data, commit_total[0]));
+
+    $display("tb_reconfig: %0d errors", errors);
+    if (errors != 0) begin
+      $display("FAIL");
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
