@@ -376,9 +376,9 @@ module nh_lq
       complete_o[MissPort].thread = thread_q[esel(fill_idx)];
       complete_o[MissPort].rob_idx = rob_idx_q[esel(fill_idx)];
     end else begin
-      ld_wakeup_o.valid = wake_out && dst_q[esel(wake_idx)].valid;
+      ld_wakeup_o.valid = wake_out && !kill[esel(wake_idx)] && dst_q[esel(wake_idx)].valid;
       ld_wakeup_o.dst = dst_q[esel(wake_idx)];
-      complete_o[MissPort].valid = wake_out;
+      complete_o[MissPort].valid = wake_out && !kill[esel(wake_idx)];
       complete_o[MissPort].thread = thread_q[esel(wake_idx)];
       complete_o[MissPort].rob_idx = rob_idx_q[esel(wake_idx)];
     end

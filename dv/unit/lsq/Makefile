@@ -1,0 +1,23 @@
+# LQ and SQ unit test: make -C dv/unit/lsq [BUILD=dir] [SEEDS="1 2 3"]
+ROOT := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit_lsq
+SEEDS ?= 1 2 3
+VERILATOR ?= verilator
+RTL := $(addprefix $(ROOT)/rtl/,nh_pkg.sv nh_lq_ring.sv nh_lq_order.sv nh_lq_pipe.sv nh_lq.sv nh_sq.sv)
+BIN := $(BUILD)/Vnh_lsq_tb
+
+.PHONY: test
+test: $(BIN)
+	@for threads in 1 2 4; do for seed in $(SEEDS); do \
+	  $(BIN) +SEED=$$seed +THREADS=$$threads +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    >$(BUILD)/t$$threads.s$$seed.log 2>&1; \
+	  tail -3 $(BUILD)/t$$threads.s$$seed.log; \
+	  grep -q "^PASS nh_lsq_tb" $(BUILD)/t$$threads.s$$seed.log || exit 1; \
+	done; done
+
+$(BIN): $(RTL) nh_lsq_tb.sv
+	@mkdir -p $(BUILD)
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+	  -Wno-UNUSEDPARAM --x-assign unique --x-initial unique -O2 --top-module nh_lsq_tb \
+	  -Mdir $(BUILD)/obj -o $(BIN) $(RTL) nh_lsq_tb.sv >$(BUILD)/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/build.log; exit 1; }

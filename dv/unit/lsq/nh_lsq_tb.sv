@@ -1,0 +1,948 @@
+// Unit testbench of nh_lq and nh_sq against behavioural ROB, scheduler, cache and SB
+//
+// Every thread runs its own random program of loads, stores, ALU uops and
+// branches on a small private address window, so stores overlap loads often.
+// Commit is in program order, and each committed load must return the value
+// of memory as the older stores of its thread left it. Committed stores go
+// straight to memory, so the SB never forwards. The cache answers hit, miss or
+// retry at random, and miss data comes back out of order.
+module nh_lsq_tb;
+  import nh_pkg::*;
+
+  localparam nh_cfg_t Cfg = NhCfgFull;
+  localparam int Threads = Cfg.threads;
+  localparam int Window = 256;
+  localparam int MaxCycles = 400000;
+
+  // Uop kinds of the test programs
+  localparam int KindAlu = 0;
+  localparam int KindLoad = 1;
+  localparam int KindStore = 2;
+  localparam int KindBranch = 3;
+
+  logic clk;
+  logic rst_n = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Unit ports
+  nh_live_t live;
+  logic repartition;
+  nh_alloc_t alloc;
+  lq_idx_t [GroupWidth-1:0] alloc_lq_idx;
+  sq_idx_t [GroupWidth-1:0] alloc_sq_idx;
+  cap_t [Threads-1:0] lq_avail;
+  cap_t [Threads-1:0] sq_avail;
+  logic [Threads-1:0] lq_empty;
+  logic [Threads-1:0] sq_empty;
+  nh_ren_uop_t [GroupWidth-1:0] disp;
+  nh_addr_result_t [NumAddrPorts-1:0] addr;
+  nh_ld_req_t ld_req[NumLoadPipes];
+  nh_ld_rsp_t ld_rsp[NumLoadPipes];
+  nh_ld_fill_t fill;
+  nh_fwd_req_t [NumLoadPipes-1:0] fwd_req;
+  nh_fwd_rsp_t [NumLoadPipes-1:0] sq_fwd_rsp;
+  nh_fwd_rsp_t [NumLoadPipes-1:0] sb_fwd_rsp;
+  nh_sb_perform_t sb_perform;
+  nh_inval_t inval;
+  nh_atomic_wr_t atomic_wr;
+  logic [Threads-1:0] rob_ord_valid;
+  rob_idx_t [Threads-1:0] rob_ord_idx;
+  rob_idx_t [Threads-1:0] rob_head;
+  nh_prf_write_t [NumLoadResults-1:0] load_result;
+  nh_wakeup_t ld_wakeup;
+  nh_ld_outcome_t [NumLoadPipes-1:0] outcome;
+  logic [NumLoadPipes-1:0] reserve;
+  nh_complete_t [NumLoadResults-1:0] lq_complete;
+  nh_complete_t sq_complete;
+  logic [Cfg.lq_entries-1:0] redo;
+  nh_commit_t [CommitWidth-1:0] commit;
+  nh_sb_enq_t sb_enq;
+  nh_flush_t [NumFlushes-1:0] flush;
+
+  nh_lq #(
+      .Cfg(Cfg)
+  ) u_lq (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .live_i         (live),
+      .repartition_i  (repartition),
+      .alloc_i        (alloc),
+      .alloc_lq_idx_o (alloc_lq_idx),
+      .lq_avail_o     (lq_avail),
+      .lq_empty_o     (lq_empty),
+      .disp_uop_i     (disp),
+      .addr_result_i  (addr),
+      .ld_req_o       (ld_req),
+      .ld_rsp_i       (ld_rsp),
+      .ld_fill_i      (fill),
+      .fwd_req_o      (fwd_req),
+      .sq_fwd_rsp_i   (sq_fwd_rsp),
+      .sb_fwd_rsp_i   (sb_fwd_rsp),
+      .sb_perform_i   (sb_perform),
+      .inval_i        (inval),
+      .atomic_wr_i    (atomic_wr),
+      .rob_ord_valid_i(rob_ord_valid),
+      .rob_ord_idx_i  (rob_ord_idx),
+      .rob_head_i     (rob_head),
+      .load_result_o  (load_result),
+      .ld_wakeup_o    (ld_wakeup),
+      .ld_outcome_o   (outcome),
+      .ld_reserve_o   (reserve),
+      .complete_o     (lq_complete),
+      .redo_o         (redo),
+      .commit_i       (commit),
+      .flush_i        (flush)
+  );
+
+  nh_sq #(
+      .Cfg(Cfg)
+  ) u_sq (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .live_i        (live),
+      .repartition_i (repartition),
+      .alloc_i       (alloc),
+      .alloc_sq_idx_o(alloc_sq_idx),
+      .sq_avail_o    (sq_avail),
+      .sq_empty_o    (sq_empty),
+      .disp_uop_i    (disp),
+      .st_addr_i     (addr[NumAddrPorts-1]),
+      .complete_o    (sq_complete),
+      .fwd_req_i     (fwd_req),
+      .fwd_rsp_o     (sq_fwd_rsp),
+      .commit_i      (commit),
+      .sb_enq_o      (sb_enq),
+      .flush_i       (flush)
+  );
+
+  // Pipe events for the end-of-test counts
+  logic [NumLoadPipes-1:0] probe_first;
+  logic [NumLoadPipes-1:0] probe_event;
+  logic [NumLoadPipes-1:0] probe_full;
+  logic [NumLoadPipes-1:0] probe_fail;
+
+  for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_probe
+    assign probe_first[p] = u_lq.gen_pipe[p].u_pipe.s3_q.first;
+    assign probe_event[p] = u_lq.gen_pipe[p].u_pipe.s4_event_o;
+    assign probe_full[p]  = u_lq.gen_pipe[p].u_pipe.forward_full;
+    assign probe_fail[p]  = u_lq.gen_pipe[p].u_pipe.forward_fail;
+  end
+
+  // Programs
+  typedef struct {
+    int kind;
+    paddr_t paddr;
+    size_e size;
+    logic is_unsigned;
+    xdata_t data;
+    bit mispredict;
+    bit exc;
+  } prog_t;
+
+  prog_t prog[Threads][$];
+
+  // Uops in flight, in program order per thread
+  typedef struct {
+    int pc;
+    int kind;
+    rob_idx_t rob_idx;
+    lq_idx_t lq_idx;
+    sq_idx_t sq_idx;
+    int ckpt;
+    int age_cycle;
+    bit dispatched;
+    bit issued;
+    bit completed;
+    bit data_seen;
+    xdata_t data;
+    int done_at;
+  } uop_t;
+
+  uop_t rob_q[Threads][$];
+
+  int committed_store_pc;
+  int last_store_pc;
+
+  int unsigned seed;
+  int threads_used;
+  int prog_len;
+  int cycle;
+  int errors;
+  int fetch_pc[Threads];
+  int next_rob[Threads];
+  int rob_part;
+  int rob_base[Threads];
+  int rob_cap;
+  bit ckpt_busy[Cfg.ckpts];
+  byte unsigned mem[Threads][Window];
+  byte unsigned arch_mem[Threads][Window];
+
+  // Flush requests, taken in the cycle after they are raised
+  bit flush_pending[Threads];
+  flush_kind_e flush_kind[Threads];
+  int flush_ckpt[Threads];
+  int flush_pc[Threads];
+
+  // Load pipe timing and the cache
+  typedef struct {
+    int due;
+    int thread;
+    rob_idx_t rob_idx;
+    lq_idx_t lq_idx;
+    sq_idx_t sq_idx;
+    paddr_t paddr;
+    size_e size;
+    bit exc;
+  } addr_event_t;
+
+  typedef struct {
+    int due;
+    lq_idx_t lq_idx;
+    int thread;
+    paddr_t paddr;
+  } fill_event_t;
+
+  addr_event_t load_addr_q[NumLoadPipes][$];
+  int outcome_due[NumLoadPipes][$];
+  fill_event_t fill_q[$];
+  bit rsp_pending[NumLoadPipes];
+  nh_ld_rsp_t rsp_next[NumLoadPipes];
+  nh_sb_perform_t perform_next;
+  nh_ren_uop_t [GroupWidth-1:0] disp_next;
+
+  // Event counts, checked for a minimum at the end
+  int n_commit_load;
+  int n_commit_store;
+  int n_forward;
+  int n_fail_forward;
+  int n_miss;
+  int n_retry;
+  int n_stale_drop;
+  int n_redo_flush;
+  int n_branch_flush;
+  int n_resend;
+
+  function automatic int window_offset(paddr_t paddr);
+    return int'(paddr[7:0]);
+  endfunction
+
+  function automatic paddr_t thread_base(int thread);
+    return paddr_t'(40'h10_0000 + thread * 40'h1000);
+  endfunction
+
+  function automatic xdata_t mem_dword(int thread, paddr_t paddr);
+    xdata_t value;
+    int base;
+    base = window_offset(paddr) & ~7;
+    for (int b = 0; b < 8; b++) value[8*b+:8] = mem[thread][base+b];
+    return value;
+  endfunction
+
+  function automatic int size_bytes(size_e size);
+    return 1 << int'(size);
+  endfunction
+
+  function automatic xdata_t expected_load(int thread, prog_t op);
+    xdata_t value;
+    int bytes;
+    value = '0;
+    bytes = size_bytes(op.size);
+    for (int b = 0; b < bytes; b++) value[8*b+:8] = arch_mem[thread][window_offset(op.paddr)+b];
+    if (!op.is_unsigned && bytes < 8 && value[8*bytes-1]) begin
+      for (int b = bytes; b < 8; b++) value[8*b+:8] = 8'hFF;
+    end
+    return value;
+  endfunction
+
+  function automatic void make_program(int thread);
+    for (int i = 0; i < prog_len; i++) begin
+      prog_t op;
+      int roll;
+      roll = $urandom_range(99);
+      op.kind = roll < 35 ? KindLoad : roll < 60 ? KindStore : roll < 72 ? KindBranch : KindAlu;
+      op.size = size_e'($urandom_range(3));
+      op.paddr = thread_base(thread) + paddr_t'($urandom_range(31) * 8) +
+          paddr_t'((int'($urandom_range(7)) >> int'(op.size)) << int'(op.size));
+      op.is_unsigned = 1'($urandom_range(1));
+      op.data = {$urandom, $urandom};
+      op.mispredict = $urandom_range(99) < 15;
+      op.exc = (op.kind == KindLoad || op.kind == KindStore) && $urandom_range(199) == 0;
+      prog[thread].push_back(op);
+    end
+  endfunction
+
+  function automatic int find_uop(int thread, rob_idx_t rob_idx);
+    for (int i = 0; i < rob_q[thread].size(); i++) begin
+      if (rob_q[thread][i].rob_idx == rob_idx) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void error(string message);
+    $display("ERROR cycle %0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  // Remove every uop from position first on and refetch from pc
+  function automatic void kill_from(int thread, int first, int pc);
+    while (rob_q[thread].size() > first) begin
+      uop_t victim;
+      victim = rob_q[thread].pop_back();
+      if (victim.ckpt >= 0) ckpt_busy[victim.ckpt] = 1'b0;
+      next_rob[thread] = int'(victim.rob_idx);
+    end
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      for (int i = load_addr_q[p].size() - 1; i >= 0; i--) begin
+        if (load_addr_q[p][i].thread == thread && find_uop(
+                thread, load_addr_q[p][i].rob_idx
+            ) < 0) begin
+          load_addr_q[p].delete(i);
+        end
+      end
+    end
+    fetch_pc[thread] = pc;
+  endfunction
+
+  // Flush issue, cycle F
+  task automatic drive_flushes();
+    int slot;
+    flush = '0;
+    slot  = 0;
+    for (int t = 0; t < threads_used; t++) begin
+      if (flush_pending[t] && slot < NumFlushes) begin
+        flush[slot].valid  = 1'b1;
+        flush[slot].thread = thread_t'(t);
+        flush[slot].kind   = flush_kind[t];
+        flush[slot].ckpt   = ckpt_t'(flush_ckpt[t]);
+        if (flush_kind[t] == FLUSH_BRANCH) begin
+          for (int i = 0; i < rob_q[t].size(); i++) begin
+            if (rob_q[t][i].ckpt == flush_ckpt[t]) begin
+              // The branch survives and frees its checkpoint
+              ckpt_busy[flush_ckpt[t]] = 1'b0;
+              rob_q[t][i].ckpt = -1;
+              kill_from(t, i + 1, rob_q[t][i].pc + 1);
+              break;
+            end
+          end
+          n_branch_flush++;
+        end else begin
+          for (int i = 0; i < rob_q[t].size(); i++) begin
+            if (rob_q[t][i].pc == flush_pc[t]) begin
+              kill_from(t, i, flush_pc[t]);
+              break;
+            end
+          end
+        end
+        flush_pending[t] = 1'b0;
+        slot++;
+      end
+    end
+  endtask
+
+  // Commit in program order, at most four uops and one store per cycle
+  task automatic drive_commit(output int committed_store_thread);
+    int slot;
+    bit store_used;
+    int first;
+    commit = '0;
+    slot = 0;
+    store_used = 1'b0;
+    committed_store_thread = -1;
+    first = cycle % threads_used;
+    for (int k = 0; k < threads_used; k++) begin
+      int t;
+      t = (first + k) % threads_used;
+      if (flush_pending[t] || flush_thread_now(t)) continue;
+      while (slot < CommitWidth && rob_q[t].size() > 0 && rob_q[t][0].completed) begin
+        uop_t  head;
+        prog_t op;
+        head = rob_q[t][0];
+        op   = prog[t][head.pc];
+        if (head.kind == KindStore && store_used) break;
+        if ((head.kind == KindLoad || head.kind == KindStore) && op.exc) begin
+          prog[t][head.pc].exc = 1'b0;
+          raise_thread_flush(t, head.pc);
+          break;
+        end
+        if (head.kind == KindLoad && redo[head.lq_idx]) begin
+          raise_thread_flush(t, head.pc);
+          n_redo_flush++;
+          break;
+        end
+        if (head.kind == KindBranch && head.ckpt >= 0 && op.mispredict) break;
+        commit[slot].valid = 1'b1;
+        commit[slot].thread = thread_t'(t);
+        commit[slot].is_load = head.kind == KindLoad;
+        commit[slot].is_store = head.kind == KindStore;
+        commit[slot].lq_idx = head.lq_idx;
+        commit[slot].sq_idx = head.sq_idx;
+        commit[slot].op = head.kind == KindLoad ? OP_LOAD : head.kind == KindStore ? OP_STORE : OP_ALU;
+        if (head.kind == KindLoad) begin
+          xdata_t expected;
+          expected = expected_load(t, op);
+          if (!head.data_seen)
+            error($sformatf("thread %0d pc %0d load committed without data", t, head.pc));
+          else if (head.data != expected) begin
+            error($sformatf(
+                  "thread %0d pc %0d load %h size %0d got %h expected %h",
+                  t,
+                  head.pc,
+                  op.paddr,
+                  op.size,
+                  head.data,
+                  expected
+                  ));
+          end
+          n_commit_load++;
+        end
+        if (head.kind == KindStore) begin
+          last_store_pc = head.pc;
+          for (int b = 0; b < size_bytes(op.size); b++) begin
+            arch_mem[t][window_offset(op.paddr)+b] = op.data[8*b+:8];
+          end
+          store_used = 1'b1;
+          committed_store_thread = t;
+          if (sq_empty[t])
+            error($sformatf("thread %0d pc %0d store commits from an empty SQ", t, head.pc));
+          n_commit_store++;
+        end
+        if (head.ckpt >= 0) ckpt_busy[head.ckpt] = 1'b0;
+        void'(rob_q[t].pop_front());
+        slot++;
+      end
+    end
+  endtask
+
+  function automatic bit flush_thread_now(int thread);
+    for (int f = 0; f < NumFlushes; f++) begin
+      if (flush[f].valid && int'(flush[f].thread) == thread) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void raise_thread_flush(int thread, int pc);
+    flush_pending[thread] = 1'b1;
+    flush_kind[thread] = FLUSH_THREAD;
+    flush_pc[thread] = pc;
+  endfunction
+
+  // Allocation at R2, with the ROB, LQ, SQ and checkpoints as limits
+  task automatic drive_alloc(output nh_ren_uop_t [GroupWidth-1:0] group);
+    int t;
+    int loads;
+    int stores;
+    int count;
+    int ckpt;
+    int ckpt_slot;
+    alloc = '0;
+    group = '0;
+    #1;
+    t = $urandom_range(threads_used - 1);
+    if (flush_pending[t] || flush_thread_now(t) || fetch_pc[t] >= prog_len) return;
+    if (rob_q[t].size() + GroupWidth > rob_cap || $urandom_range(9) == 0) return;
+    loads = 0;
+    stores = 0;
+    count = 0;
+    ckpt = -1;
+    ckpt_slot = 0;
+    for (int i = 0; i < GroupWidth && fetch_pc[t] + i < prog_len; i++) begin
+      prog_t op;
+      op = prog[t][fetch_pc[t]+i];
+      if (op.kind == KindLoad && loads + 1 > int'(lq_avail[t])) break;
+      if (op.kind == KindStore && stores + 1 > int'(sq_avail[t])) break;
+      if (op.kind == KindBranch) begin
+        if (ckpt >= 0) break;
+        for (int c = 0; c < Cfg.ckpts; c++) begin
+          if (!ckpt_busy[c] && ckpt < 0) ckpt = c;
+        end
+        if (ckpt < 0) break;
+        ckpt_slot = i;
+      end
+      loads += op.kind == KindLoad;
+      stores += op.kind == KindStore;
+      count++;
+    end
+    if (count == 0) return;
+
+    alloc.valid  = 1'b1;
+    alloc.thread = thread_t'(t);
+    for (int i = 0; i < count; i++) begin
+      alloc.uop_valid[i] = 1'b1;
+      alloc.is_load[i]   = prog[t][fetch_pc[t]+i].kind == KindLoad;
+      alloc.is_store[i]  = prog[t][fetch_pc[t]+i].kind == KindStore;
+    end
+    alloc.ckpt_valid = ckpt >= 0;
+    alloc.ckpt = ckpt_t'(ckpt < 0 ? 0 : ckpt);
+    alloc.ckpt_slot = 2'(ckpt_slot);
+    #1;
+    for (int i = 0; i < count; i++) begin
+      uop_t  uop;
+      prog_t op;
+      op = prog[t][fetch_pc[t]+i];
+      uop = '{
+          pc: fetch_pc[t] + i,
+          kind: op.kind,
+          rob_idx: rob_idx_t'(next_rob[t]),
+          lq_idx: alloc_lq_idx[i],
+          sq_idx: alloc_sq_idx[i],
+          ckpt: (op.kind == KindBranch) ? ckpt : -1,
+          age_cycle: cycle,
+          dispatched: 1'b0,
+          issued: 1'b0,
+          completed: 1'b0,
+          data_seen: 1'b0,
+          data: '0,
+          done_at: cycle + 2 + $urandom_range(6)
+      };
+      if (op.kind == KindBranch) ckpt_busy[ckpt] = 1'b1;
+      rob_q[t].push_back(uop);
+      group[i].valid = 1'b1;
+      group[i].thread = thread_t'(t);
+      group[i].op = op.kind == KindLoad ? OP_LOAD : op.kind == KindStore ? OP_STORE :
+          op.kind == KindBranch ? OP_BRANCH : OP_ALU;
+      group[i].dst = '{valid: op.kind == KindLoad, rclass: RC_INT, idx: preg_t'(next_rob[t])};
+      group[i].size = op.size;
+      group[i].mem_unsigned = op.is_unsigned;
+      group[i].rob_idx = rob_idx_t'(next_rob[t]);
+      group[i].lq_idx = alloc_lq_idx[i];
+      group[i].sq_idx = alloc_sq_idx[i];
+      next_rob[t] = next_rob[t] + 1 == rob_base[t] + rob_part ? rob_base[t] : next_rob[t] + 1;
+    end
+    fetch_pc[t] += count;
+  endtask
+
+  // Select loads and stores whose dispatch is done, and ALU and branch results
+  task automatic drive_issue();
+    addr = '0;
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      if (load_addr_q[p].size() > 0 && load_addr_q[p][0].due == cycle) begin
+        addr_event_t event_now;
+        int position;
+        event_now = load_addr_q[p].pop_front();
+        position  = find_uop(event_now.thread, event_now.rob_idx);
+        if (position >= 0) begin
+          addr[p].valid = 1'b1;
+          addr[p].thread = thread_t'(event_now.thread);
+          addr[p].rob_idx = event_now.rob_idx;
+          addr[p].lq_idx = event_now.lq_idx;
+          addr[p].sq_idx = event_now.sq_idx;
+          addr[p].paddr = event_now.paddr;
+          addr[p].size = event_now.size;
+          addr[p].exc = event_now.exc;
+          outcome_due[p].push_back(cycle + 3);
+        end
+      end
+    end
+
+    // Loads selected now get their address in two cycles
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      if (reserve[p] || $urandom_range(3) == 0) continue;
+      for (int k = 0; k < threads_used; k++) begin
+        int t;
+        bit found;
+        t = (cycle + k + p) % threads_used;
+        found = 1'b0;
+        for (int i = 0; i < rob_q[t].size(); i++) begin
+          if (rob_q[t][i].kind == KindLoad && rob_q[t][i].dispatched && !rob_q[t][i].issued &&
+              cycle > rob_q[t][i].age_cycle &&
+              $urandom_range(
+                  2
+              ) != 0) begin
+            prog_t op;
+            op = prog[t][rob_q[t][i].pc];
+            rob_q[t][i].issued = 1'b1;
+            load_addr_q[p].push_back('{due: cycle + 2, thread: t, rob_idx: rob_q[t][i].rob_idx,
+                                     lq_idx: rob_q[t][i].lq_idx, sq_idx: rob_q[t][i].sq_idx,
+                                     paddr: op.paddr, size: op.size, exc: op.exc});
+            found = 1'b1;
+            break;
+          end
+        end
+        if (found) break;
+      end
+    end
+
+    // One store address per cycle, in any order
+    if ($urandom_range(2) != 0) begin
+      int t;
+      t = $urandom_range(threads_used - 1);
+      for (int i = 0; i < rob_q[t].size(); i++) begin
+        if (rob_q[t][i].kind == KindStore && rob_q[t][i].dispatched && !rob_q[t][i].issued &&
+            cycle > rob_q[t][i].age_cycle + 2 &&
+            $urandom_range(
+                3
+            ) == 0) begin
+          prog_t op;
+          op = prog[t][rob_q[t][i].pc];
+          rob_q[t][i].issued = 1'b1;
+          addr[2].valid = 1'b1;
+          addr[2].thread = thread_t'(t);
+          addr[2].rob_idx = rob_q[t][i].rob_idx;
+          addr[2].sq_idx = rob_q[t][i].sq_idx;
+          addr[2].paddr = op.paddr;
+          addr[2].size = op.size;
+          addr[2].data = op.data;
+          addr[2].exc = op.exc;
+          break;
+        end
+      end
+    end
+
+    for (int t = 0; t < threads_used; t++) begin
+      for (int i = 0; i < rob_q[t].size(); i++) begin
+        if ((rob_q[t][i].kind == KindAlu || rob_q[t][i].kind == KindBranch) &&
+            rob_q[t][i].dispatched && !rob_q[t][i].completed && rob_q[t][i].done_at <= cycle) begin
+          rob_q[t][i].completed = 1'b1;
+          if (rob_q[t][i].kind == KindBranch && rob_q[t][i].ckpt >= 0) begin
+            if (prog[t][rob_q[t][i].pc].mispredict && !flush_pending[t]) begin
+              flush_pending[t] = 1'b1;
+              flush_kind[t] = FLUSH_BRANCH;
+              flush_ckpt[t] = rob_q[t][i].ckpt;
+            end else if (!prog[t][rob_q[t][i].pc].mispredict) begin
+              ckpt_busy[rob_q[t][i].ckpt] = 1'b0;
+              rob_q[t][i].ckpt = -1;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // ROB head and the oldest incomplete load per thread
+  task automatic drive_rob_state();
+    for (int t = 0; t < Threads; t++) begin
+      rob_head[t] = rob_idx_t'(rob_q[t].size() > 0 ? int'(rob_q[t][0].rob_idx) : next_rob[t]);
+      rob_ord_valid[t] = 1'b0;
+      rob_ord_idx[t] = '0;
+      for (int i = 0; i < rob_q[t].size(); i++) begin
+        if (rob_q[t][i].kind == KindLoad && !rob_q[t][i].completed) begin
+          rob_ord_valid[t] = 1'b1;
+          rob_ord_idx[t]   = rob_q[t][i].rob_idx;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Cache: answer last cycle's requests, return miss data out of order
+  task automatic drive_cache();
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      ld_rsp[p] = rsp_pending[p] ? rsp_next[p] : '0;
+    end
+    fill = '0;
+    for (int i = 0; i < fill_q.size(); i++) begin
+      if (fill_q[i].due <= cycle) begin
+        fill.valid  = 1'b1;
+        fill.lq_idx = fill_q[i].lq_idx;
+        fill.data   = mem_dword(fill_q[i].thread, fill_q[i].paddr);
+        if (u_lq.stale_q[fill.lq_idx]) n_stale_drop++;
+        fill_q.delete(i);
+        break;
+      end
+    end
+    sb_perform = perform_next;
+    inval = '0;
+    if ($urandom_range(49) == 0) begin
+      inval.valid = 1'b1;
+      inval.line = line_t'(thread_base($urandom_range(threads_used - 1)) >> LineOffsetW) +
+          line_t'($urandom_range(3));
+    end
+  endtask
+
+  // Sample the outputs at the end of the cycle
+  task automatic sample_outputs(int committed_store_thread);
+    // Requests answered next cycle
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      rsp_pending[p] = ld_req[p].valid;
+      rsp_next[p] = '0;
+      if (ld_req[p].valid) begin
+        int roll;
+        int t;
+        t = int'(ld_req[p].thread);
+        roll = $urandom_range(99);
+        rsp_next[p].valid = 1'b1;
+        if (roll < 70) begin
+          rsp_next[p].status = CACHE_HIT;
+          rsp_next[p].data   = mem_dword(t, ld_req[p].paddr);
+        end else if (roll < 88) begin
+          rsp_next[p].status = CACHE_MISS;
+          fill_q.push_back('{due: cycle + 3 + $urandom_range(60), lq_idx: ld_req[p].lq_idx,
+                           thread: t, paddr: ld_req[p].paddr});
+          n_miss++;
+        end else begin
+          rsp_next[p].status = CACHE_RETRY;
+          n_retry++;
+        end
+        if (probe_first[p] == 1'b0) n_resend++;
+      end
+    end
+
+    // Forwarding answers seen this cycle
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      if (probe_event[p]) begin
+        if (probe_full[p]) n_forward++;
+        if (probe_fail[p]) n_fail_forward++;
+      end
+    end
+
+    // Committed store into the SB, performed at once
+    perform_next = '0;
+    if (committed_store_thread >= 0) begin
+      int t;
+      prog_t op;
+      byte_mask_t mask;
+      t = committed_store_thread;
+      op = prog[t][committed_store_pc];
+      mask = nh_byte_mask(op.size, op.paddr[2:0]);
+      if (!sb_enq.valid) error("store committed without an SB entry");
+      else if (int'(sb_enq.thread) != t || sb_enq.paddr != op.paddr || sb_enq.mask != mask ||
+               (sb_enq.data & byte_bits(
+              mask
+          )) != ((op.data << (8 * op.paddr[2:0])) & byte_bits(
+              mask
+          ))) begin
+        error($sformatf(
+              "thread %0d pc %0d SB entry %h %h %h, expected %h %h %h",
+              t,
+              committed_store_pc,
+              sb_enq.paddr,
+              sb_enq.mask,
+              sb_enq.data,
+              op.paddr,
+              mask,
+              op.data << (8 * op.paddr[2:0])
+              ));
+      end
+      for (int b = 0; b < size_bytes(op.size); b++)
+      mem[t][window_offset(op.paddr)+b] = op.data[8*b+:8];
+      perform_next.valid  = 1'b1;
+      perform_next.thread = thread_t'(t);
+      perform_next.line   = op.paddr[PaddrW-1:LineOffsetW];
+    end else if (sb_enq.valid) begin
+      error("SB entry without a committed store");
+    end
+
+    // Results, completions and wakeups
+    for (int r = 0; r < NumLoadResults; r++) begin
+      if (load_result[r].valid) begin
+        int found;
+        found = 0;
+        for (int t = 0; t < threads_used; t++) begin
+          int position;
+          position = find_uop(t, rob_idx_t'(load_result[r].dst.idx));
+          if (position >= 0 && rob_q[t][position].kind == KindLoad) begin
+            rob_q[t][position].data_seen = 1'b1;
+            rob_q[t][position].data = load_result[r].data;
+            found = 1;
+          end
+        end
+        if (found == 0)
+          error($sformatf("load result %0d for dead register %0d", r, load_result[r].dst.idx));
+      end
+    end
+    for (int r = 0; r < NumLoadResults; r++) begin
+      if (lq_complete[r].valid) begin
+        int t;
+        int position;
+        t = int'(lq_complete[r].thread);
+        position = find_uop(t, lq_complete[r].rob_idx);
+        if (position < 0 || rob_q[t][position].kind != KindLoad) begin
+          error($sformatf("completion %0d of unknown load rob %0d", r, lq_complete[r].rob_idx));
+        end else begin
+          if (rob_q[t][position].completed) error("load completed twice");
+          if (!lq_complete[r].exc && !rob_q[t][position].data_seen)
+            error("load completed without data");
+          if (lq_complete[r].exc != prog[t][rob_q[t][position].pc].exc)
+            error("load exception flag wrong");
+          rob_q[t][position].completed = 1'b1;
+          if (r == NumLoadResults - 1 && (!ld_wakeup.valid ||
+                                          ld_wakeup.dst.idx != preg_t'(lq_complete[r].rob_idx))) begin
+            error("non-speculative completion without its wakeup");
+          end
+        end
+      end
+    end
+    if (ld_wakeup.valid && !lq_complete[NumLoadResults-1].valid) error("wakeup without completion");
+    if (sq_complete.valid) begin
+      int t;
+      int position;
+      t = int'(sq_complete.thread);
+      position = find_uop(t, sq_complete.rob_idx);
+      if (position >= 0) begin
+        if (rob_q[t][position].kind != KindStore) error("store completion for a non-store");
+        rob_q[t][position].completed = 1'b1;
+      end
+    end
+
+    // Outcomes of loads from the scheduler, five cycles after select
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      bit expected;
+      expected = outcome_due[p].size() > 0 && outcome_due[p][0] == cycle;
+      if (expected) void'(outcome_due[p].pop_front());
+      if (outcome[p].valid != expected)
+        error($sformatf("pipe %0d outcome valid %0b, expected %0b", p, outcome[p].valid, expected));
+    end
+  endtask
+
+  function automatic xdata_t byte_bits(byte_mask_t mask);
+    xdata_t bits;
+    for (int b = 0; b < 8; b++) bits[8*b+:8] = {8{mask[b]}};
+    return bits;
+  endfunction
+
+
+  initial begin
+    int store_thread;
+    int idle;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("THREADS=%d", threads_used)) threads_used = 1;
+    if (!$value$plusargs("LEN=%d", prog_len)) prog_len = 3000;
+    void'($urandom(seed));
+    errors = 0;
+    $display("nh_lsq_tb seed %0d threads %0d length %0d", seed, threads_used, prog_len);
+
+    live = '0;
+    live.smt_mode = SMT1;
+    live.active = 4'b0001;
+    repartition = 1'b0;
+    alloc = '0;
+    disp = '0;
+    disp_next = '0;
+    addr = '0;
+    fill = '0;
+    sb_fwd_rsp = '0;
+    sb_perform = '0;
+    perform_next = '0;
+    inval = '0;
+    atomic_wr = '0;
+    rob_ord_valid = '0;
+    rob_ord_idx = '0;
+    rob_head = '0;
+    commit = '0;
+    flush = '0;
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      ld_rsp[p] = '0;
+      rsp_pending[p] = 1'b0;
+    end
+    for (int t = 0; t < Threads; t++) begin
+      flush_pending[t] = 1'b0;
+      fetch_pc[t] = 0;
+      for (int b = 0; b < Window; b++) begin
+        mem[t][b] = 8'($urandom);
+        arch_mem[t][b] = mem[t][b];
+      end
+    end
+    for (int c = 0; c < Cfg.ckpts; c++) ckpt_busy[c] = 1'b0;
+    for (int t = 0; t < threads_used; t++) make_program(t);
+
+    // Partitions and caps of the chosen mode
+    rob_part = Cfg.rob_entries / threads_used;
+    rob_cap  = rob_part;
+    for (int t = 0; t < Threads; t++) begin
+      rob_base[t] = t < threads_used ? t * rob_part : 0;
+      next_rob[t] = rob_base[t];
+    end
+
+    cycle = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    live.smt_mode = threads_used == 4 ? SMT4 : threads_used == 2 ? SMT2 : SMT1;
+    live.active   = nh_active_mask(live.smt_mode);
+    for (int t = 0; t < threads_used; t++) begin
+      live.cap_lq[t] = cap_t'($urandom_range(Cfg.lq_entries / threads_used, 4));
+      live.cap_sq[t] = cap_t'($urandom_range(Cfg.sq_entries / threads_used, 4));
+    end
+    repartition = 1'b1;
+    @(negedge clk);
+    repartition = 1'b0;
+
+    idle = 0;
+    while (cycle < MaxCycles) begin
+      int commits_before;
+      cycle++;
+      commits_before = n_commit_load + n_commit_store;
+      drive_flushes();
+      disp = disp_next;
+      for (int i = 0; i < GroupWidth; i++) begin
+        if (disp[i].valid) begin
+          int position;
+          position = find_uop(int'(disp[i].thread), disp[i].rob_idx);
+          if (position >= 0) begin
+            rob_q[int'(disp[i].thread)][position].dispatched = 1'b1;
+            rob_q[int'(disp[i].thread)][position].age_cycle  = cycle;
+          end
+        end
+      end
+      drive_rob_state();
+      drive_cache();
+      drive_issue();
+      committed_store_pc = -1;
+      drive_commit(store_thread);
+      if (store_thread >= 0) committed_store_pc = last_store_pc;
+      drive_alloc(disp_next);
+      #1;
+      sample_outputs(store_thread);
+      @(negedge clk);
+
+      if (n_commit_load + n_commit_store != commits_before) idle = 0;
+      else idle++;
+      if (idle > 3000) begin
+        error("no commit for 3000 cycles");
+        break;
+      end
+      begin
+        bit finished;
+        finished = 1'b1;
+        for (int t = 0; t < threads_used; t++) begin
+          if (fetch_pc[t] < prog_len || rob_q[t].size() > 0 || flush_pending[t]) finished = 1'b0;
+        end
+        if (finished) break;
+      end
+      if (errors > 20) break;
+    end
+
+    // Outstanding miss data drains and the queues end empty
+    commit = '0;
+    flush  = '0;
+    disp   = '0;
+    alloc  = '0;
+    addr   = '0;
+    while (fill_q.size() > 0 && cycle < MaxCycles) begin
+      cycle++;
+      disp   = '0;
+      commit = '0;
+      flush  = '0;
+      addr   = '0;
+      drive_cache();
+      drive_rob_state();
+      #1;
+      @(negedge clk);
+    end
+    fill = '0;
+    @(negedge clk);
+    for (int t = 0; t < threads_used; t++) begin
+      if (!lq_empty[t] || !sq_empty[t])
+        error($sformatf("thread %0d queues not empty at the end", t));
+    end
+    if (u_lq.stale_q != '0) error("stale bits left set after all miss data returned");
+
+    $display("cycles %0d loads %0d stores %0d forwards %0d fails %0d misses %0d retries %0d",
+             cycle, n_commit_load, n_commit_store, n_forward, n_fail_forward, n_miss, n_retry);
+    $display("stale drops %0d resends %0d order flushes %0d branch flushes %0d", n_stale_drop,
+             n_resend, n_redo_flush, n_branch_flush);
+    if (n_commit_load + n_commit_store < prog_len / 2 * threads_used) error("too few commits");
+    if (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 || n_resend == 0 ||
+        n_stale_drop == 0 || n_redo_flush == 0 || n_branch_flush == 0) begin
+      error("an event class never happened");
+    end
+    if (errors == 0) $display("PASS nh_lsq_tb");
+    else $display("FAIL nh_lsq_tb with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
