@@ -905,7 +905,9 @@ module nh_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ld_reserve_i[p] |-> !ld_select_o[p].valid);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        load_stage_q[p][LoadStages].valid |-> spec_wakeup_i[p].valid);
+        (load_stage_q[p][LoadStages].valid && !killed(
+        load_stage_q[p][LoadStages].thread, load_stage_q[p][LoadStages].mask, flush_i
+    )) |-> spec_wakeup_i[p].valid);
   end
 `endif
 
