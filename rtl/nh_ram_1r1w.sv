@@ -33,11 +33,41 @@ module nh_ram_1r1w #(
   localparam bit UseMacro = MacrosMapped && (Depth * Width > MacroMinBits);
 
   if (UseMacro) begin : g_macro
-    // Macro mapping point for ASAP7. The flow refuses flop arrays of this
-    // size, so elaboration stops here until a fakeram or fakeregfile
-    // instance with the same read timing is placed in this branch.
-    $error("nh_ram_1r1w: no ASAP7 macro mapped for %0d x %0d bits", Depth, Width);
-    assign rdata_o = '0;
+    // Tiles of the ASAP7 64x64 register file, side by side for width. The
+    // macro reads on rclk like the model below, so the wrapper timing holds.
+    localparam int unsigned TileDepth = 64;
+    localparam int unsigned TileWidth = 64;
+    localparam int unsigned Tiles = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned PaddedWidth = Tiles * TileWidth;
+
+    logic [PaddedWidth-1:0] wdata_padded;
+    logic [PaddedWidth-1:0] rdata_padded;
+    logic [5:0] waddr_tile;
+    logic [5:0] raddr_tile;
+
+    if (Depth > TileDepth) begin : g_too_deep
+      $error("nh_ram_1r1w: no ASAP7 macro mapped for depth %0d", Depth);
+    end
+
+    assign wdata_padded = PaddedWidth'(wdata_i);
+    assign waddr_tile   = 6'(waddr_i);
+    assign raddr_tile   = 6'(raddr_i);
+
+    for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
+      fakeregfile_64x64 u_macro (
+          .rclk     (clk_i),
+          .wclk     (clk_i),
+          .rdata_out(rdata_padded[tile*TileWidth+:TileWidth]),
+          .wen_in   (we_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_tile),
+          .waddr_in (waddr_tile),
+          .wdata_in (wdata_padded[tile*TileWidth+:TileWidth]),
+          .wmask_in ({TileWidth{1'b1}})
+      );
+    end
+
+    assign rdata_o = data_t'(rdata_padded[Width-1:0]);
   end else begin : g_model
     data_t mem_q[Depth];
     data_t rdata_q;

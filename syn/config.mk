@@ -1,0 +1,25 @@
+# OpenROAD flow configuration for nh_smt on ASAP7
+export PLATFORM = asap7
+export DESIGN_NAME ?= nh_smt
+export DESIGN_NICKNAME ?= nh_smt
+export NH_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES = $(addprefix $(NH_ROOT)/,$(shell cat $(NH_ROOT)/rtl/nh_smt.f)) $(NH_EXTRA_VERILOG)
+export VERILOG_DEFINES = -D SYNTHESIS -D NH_ASAP7_MACROS
+export SDC_FILE = $(NH_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
