@@ -8,7 +8,8 @@ TB_SRCS := dv/tb/nh_tb_pkg.sv dv/tb/nh_tb_gen_pkg.sv $(REF_PKG) \
 RTL_SRCS := $(shell cat $(RTL_F))
 HDR_DUMP := $(SIM_DIR)/nh_regs_dump.txt
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	--x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --top-module nh_tb_top \
+	--x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) \
+	-CFLAGS -O1 --output-split 4000 --top-module nh_tb_top \
 	-Idv/tb -Mdir $(SIM_DIR)/obj
 
 .PHONY: test sim-build
@@ -17,7 +18,7 @@ sim-build: $(SIM_BIN)
 
 $(SIM_BIN): $(TB_SRCS) dv/tb/nh_tb_tests.svh $(RTL_SRCS)
 	@mkdir -p $(SIM_DIR)
-	$(VERILATOR) $(SIM_FLAGS) $(RTL_SRCS) $(TB_SRCS) -o $(abspath $(SIM_BIN)) >$(SIM_DIR)/build.log 2>&1 \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(SIM_FLAGS) $(RTL_SRCS) $(TB_SRCS) -o $(abspath $(SIM_BIN)) >$(SIM_DIR)/build.log 2>&1 \
 		|| { tail -40 $(SIM_DIR)/build.log; exit 1; }
 
 # Register header values as the C compiler sees them

@@ -31,6 +31,7 @@ module nh_tb_fe
   fetched_t buffer[Threads][$];
   longint unsigned fetch_pc[Threads];
   bit fetch_stop[Threads];
+  // Written only by the test through start and stop_all
   bit running[Threads];
   longint unsigned exit_pc[Threads];
   int taken_uops[Threads];
@@ -88,7 +89,6 @@ module nh_tb_fe
     if (!rst_ni) begin
       for (int t = 0; t < Threads; t++) begin
         buffer[t].delete();
-        running[t] = 0;
         fetch_stop[t] = 0;
         taken_uops[t] = 0;
       end

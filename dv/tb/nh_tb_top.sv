@@ -228,6 +228,45 @@ module nh_tb_top;
     end
   end
 
+  // Per-cycle trace with +TRACE
+  bit trace;
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (cycle % 500 == 0)
+        $display("%0d status fe_valid %b active %b fe0 %0h", cycle, fe_valid, active,
+                 fe_tag[0][0]);
+      if (fe_take_valid)
+        $display("%0d take t%0d n%0d pc %0h", cycle, fe_take_thread, fe_take_count,
+                 fe_tag[fe_take_thread][0]);
+      for (int p = 0; p < NumIssuePorts; p++)
+        if (issue[p].valid)
+          $display("%0d issue p%0d t%0d rob %0d pc %0h", cycle, p, issue[p].thread,
+                   issue[p].rob_idx, issue_payload[p].pc);
+      for (int p = 0; p < NumExecPorts; p++)
+        if (exec_result[p].valid)
+          $display("%0d result p%0d t%0d rob %0d exc %0d br %0d/%0d", cycle, p,
+                   exec_result[p].thread, exec_result[p].rob_idx, exec_result[p].exc,
+                   exec_result[p].br_valid, exec_result[p].br_mispredict);
+      for (int k = 0; k < NumAddrPorts; k++)
+        if (addr_result[k].valid)
+          $display("%0d addr p%0d t%0d rob %0d addr %0h", cycle, k, addr_result[k].thread,
+                   addr_result[k].rob_idx, addr_result[k].paddr);
+      for (int s = 0; s < CommitWidth; s++)
+        if (commit[s].valid)
+          $display("%0d commit s%0d t%0d pc %0h", cycle, s, commit[s].thread, commit_tag[s]);
+      for (int f = 0; f < NumFlushes; f++)
+        if (flush[f].valid)
+          $display("%0d flush t%0d kind %0d reason %0d tag %0h target %0h", cycle, flush[f].thread,
+                   flush[f].kind, flush[f].reason, flush_tag[f], flush[f].target);
+      for (int p = 0; p < NumLoadPipes; p++)
+        if (ld_req[p].valid)
+          $display("%0d ldreq p%0d lq %0d addr %0h", cycle, p, ld_req[p].lq_idx, ld_req[p].paddr);
+      if (st_req.valid)
+        $display("%0d streq slot %0d addr %0h status %0d", cycle, st_req.slot, st_req.paddr,
+                 st_rsp.status);
+    end
+  end
+
   // Measurements from the issue ports
   longint unsigned load_issue_cycle[2][512];
   longint unsigned fill_cycle[2][512];
@@ -323,6 +362,7 @@ module nh_tb_top;
 
   // Reset
   task automatic apply_reset(int cycles);
+    u_fe.stop_all();
     rst_n <= 1'b0;
     psel <= 1'b0;
     penable <= 1'b0;
@@ -471,6 +511,7 @@ module nh_tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("WORKDIR=%s", work_dir)) work_dir = ".";
+    trace = $test$plusargs("TRACE");
     image_count = 0;
     for (int t = 0; t < Threads; t++) drain_policy[t] = DRAIN_STRICT;
     begin
