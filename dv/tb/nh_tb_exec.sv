@@ -80,6 +80,7 @@ module nh_tb_exec
   int unsigned req_slot[NumExecPorts];
   int unsigned req_shown_slot[NumExecPorts];
   longint unsigned cycle;
+  bit written_now[logic [PregW:0]];
 
   // Results of this cycle
   nh_exec_result_t result_now[NumExecPorts];
@@ -269,6 +270,7 @@ module nh_tb_exec
     end else begin
       cycle <= cycle + 1;
       atomic_now <= '0;
+      written_now.delete();
 
       for (int p = 0; p < NumExecPorts; p++) begin
         nh_issue_t iss;
@@ -406,7 +408,8 @@ module nh_tb_exec
     end
   end
 
-  // Never register 0, never past the class size
+  // Never register 0, never past the class size, one write per register and cycle
+
   task automatic prf_write(preg_ref_t dst, xdata_t data, string source);
     if (dst.idx == '0) begin
       nh_tb_log::error($sformatf("%s write to physical register 0 of class %0d", source,
@@ -417,6 +420,10 @@ module nh_tb_exec
       nh_tb_log::error($sformatf("%s write to register %0d out of range", source, dst.idx));
       return;
     end
+    if (written_now.exists({dst.rclass, dst.idx}))
+      nh_tb_log::error($sformatf("%s and another result write register %0d of class %0d in one cycle",
+                                 source, dst.idx, dst.rclass));
+    written_now[{dst.rclass, dst.idx}] = 1;
     prf[dst.rclass][dst.idx] <= data;
   endtask
 

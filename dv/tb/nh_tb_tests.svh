@@ -80,8 +80,7 @@ task automatic store_kernel_stalls(drain_e policy, output longint unsigned stall
   nh_tb_knobs::st_miss_lat = 150;
   if (policy != DRAIN_STRICT) begin
     set_drain(0, policy);
-    nh_cfg_write(NH_COMMIT, 1);
-    wait_config_done(200);
+    config_commit();
   end
   for (int t = 0; t < Threads; t++) used[t] = t == 0;
   gen[0].gen_store_kernel(0, 40, 10);
@@ -123,6 +122,7 @@ task automatic run_apb_access();
   if (!err) nh_tb_log::error("reserved drain policy 3 was not refused");
 
   // NH_COMMIT while busy is refused
+  wait_not_busy(200);
   nh_cfg_write(NH_COMMIT, 1);
   apb_transfer(1, NH_COMMIT, 32'd1, value, err);
   nh_cfg_read(NH_STATUS, value);
@@ -230,6 +230,7 @@ task automatic run_mode_change(smt_mode_e from_mode, smt_mode_e to_mode);
   start_programs(used);
   repeat (300) @(posedge clk);
   nh_cfg_write(NH_SMT_MODE, 32'(to_mode));
+  wait_not_busy(200);
   nh_cfg_write(NH_COMMIT, 1);
   begin_cycle = cycle;
   last_store = cycle;
@@ -488,8 +489,7 @@ task automatic run_test(string name);
       nh_tb_knobs::st_miss_pct = 30;
       set_drain(0, DRAIN_REGION);
       set_drain(1, DRAIN_REGION_RETAIN);
-      nh_cfg_write(NH_COMMIT, 1);
-      wait_config_done(200);
+      config_commit();
       mix(30, 0, 0, 20, 35, 5, 0, 0, 0, 0, 0, 8, 0);
       window(64);
       run_random(SMT2, 800);

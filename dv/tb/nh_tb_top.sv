@@ -261,6 +261,9 @@ module nh_tb_top;
       for (int p = 0; p < NumLoadPipes; p++)
         if (ld_req[p].valid)
           $display("%0d ldreq p%0d lq %0d addr %0h", cycle, p, ld_req[p].lq_idx, ld_req[p].paddr);
+      if (psel || penable)
+        $display("%0d apb sel %0d en %0d wr %0d addr %03h ready %0d err %0d", cycle, psel, penable,
+                 pwrite, paddr, pready, pslverr);
       if (st_req.valid)
         $display("%0d streq slot %0d addr %0h status %0d", cycle, st_req.slot, st_req.paddr,
                  st_rsp.status);
@@ -326,8 +329,12 @@ module nh_tb_top;
     do @(posedge clk); while (!pready);
     rdata = prdata;
     err = pslverr;
+
+    // Return to idle for a cycle. Two nonblocking writes to psel in one time step from
+    // this task were seen to commit out of order, so we never make them.
     psel <= 1'b0;
     penable <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic nh_cfg_write(input apb_addr_t addr, input logic [31:0] data);
@@ -354,10 +361,27 @@ module nh_tb_top;
     if (!status[StatusDoneBit]) nh_tb_log::error("NH_STATUS.done did not set");
   endtask
 
-  task automatic set_mode(smt_mode_e mode);
-    nh_cfg_write(NH_SMT_MODE, 32'(mode));
+  // NH_COMMIT is refused while a rebuild runs, the one after reset included
+  task automatic wait_not_busy(int limit);
+    logic [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      nh_cfg_read(NH_STATUS, status);
+      polls++;
+    end while (status[StatusBusyBit] && polls < limit);
+    if (status[StatusBusyBit]) nh_tb_log::error("NH_STATUS.busy did not clear");
+  endtask
+
+  task automatic config_commit();
+    wait_not_busy(200);
     nh_cfg_write(NH_COMMIT, 1);
     wait_config_done(200);
+  endtask
+
+  task automatic set_mode(smt_mode_e mode);
+    nh_cfg_write(NH_SMT_MODE, 32'(mode));
+    config_commit();
   endtask
 
   // Reset
