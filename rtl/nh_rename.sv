@@ -95,7 +95,8 @@ module nh_rename
   endfunction
 
   function automatic logic uop_half_a(op_e op, logic fe_exc, port_class_e port);
-    return uop_to_sched(op, fe_exc) && (port == PORT_BRANCH || port == PORT_STORE);
+    return uop_to_sched(op, fe_exc) &&
+        (port == PORT_BRANCH || port == PORT_STORE || op == OP_FENCE);
   endfunction
 
   // Integer x0 gets no destination
