@@ -116,11 +116,9 @@ module nh_tb_fe
           buffer[t].delete();
           fetch_stop[t] = 0;
           if (flush_i[f].kind == FLUSH_BRANCH) fetch_pc[t] = flush_i[f].target;
-          else if (flush_i[f].reason == REASON_EXCEPTION) fetch_pc[t] = flush_tag_i[f] + 4;
-          if (flush_i[f].kind == FLUSH_THREAD && flush_i[f].reason == REASON_EXCEPTION &&
-              flush_tag_i[f] == exit_pc[t])
-            fetch_stop[t] = 1;
-          else fetch_pc[t] = flush_tag_i[f];
+          else if (flush_i[f].reason != REASON_EXCEPTION) fetch_pc[t] = flush_tag_i[f];
+          else if (flush_tag_i[f] == exit_pc[t]) fetch_stop[t] = 1;
+          else fetch_pc[t] = flush_tag_i[f] + 4;
         end
       end
 
