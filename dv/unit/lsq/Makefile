@@ -2,17 +2,21 @@
 ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit_lsq
 SEEDS ?= 1 2 3
+# Threads and address window in doublewords per run
+CONFIGS ?= 1:32 2:32 4:32 1:4 4:4
 VERILATOR ?= verilator
 RTL := $(addprefix $(ROOT)/rtl/,nh_pkg.sv nh_lq_ring.sv nh_lq_order.sv nh_lq_pipe.sv nh_lq.sv nh_sq.sv)
 BIN := $(BUILD)/Vnh_lsq_tb
 
 .PHONY: test
 test: $(BIN)
-	@for threads in 1 2 4; do for seed in $(SEEDS); do \
-	  $(BIN) +SEED=$$seed +THREADS=$$threads +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    >$(BUILD)/t$$threads.s$$seed.log 2>&1; \
-	  tail -3 $(BUILD)/t$$threads.s$$seed.log; \
-	  grep -q "^PASS nh_lsq_tb" $(BUILD)/t$$threads.s$$seed.log || exit 1; \
+	@for config in $(CONFIGS); do for seed in $(SEEDS); do \
+	  threads=$${config%:*}; dwords=$${config#*:}; \
+	  log=$(BUILD)/t$$threads.w$$dwords.s$$seed.log; \
+	  $(BIN) +SEED=$$seed +THREADS=$$threads +DWORDS=$$dwords +verilator+seed+$$seed \
+	    +verilator+rand+reset+2 >$$log 2>&1; \
+	  grep -h "^nh_lsq_tb\|^PASS\|^FAIL" $$log; \
+	  grep -q "^PASS nh_lsq_tb" $$log || exit 1; \
 	done; done
 
 $(BIN): $(RTL) nh_lsq_tb.sv

@@ -212,6 +212,21 @@ module nh_lsq_tb;
   bit rsp_pending[NumLoadPipes];
   nh_ld_rsp_t rsp_next[NumLoadPipes];
   nh_sb_perform_t perform_next;
+  nh_fwd_rsp_t [NumLoadPipes-1:0] sb_rsp_next;
+
+  // Store buffer: entries perform in order after a random delay and may stay
+  // a few cycles after performing, so loads see performed entries as well
+  typedef struct {
+    paddr_t paddr;
+    byte_mask_t mask;
+    xdata_t data;
+    int perform_at;
+    int leave_at;
+    bit performed;
+  } sb_entry_t;
+
+  sb_entry_t sb_q[Threads][$];
+  int dwords;
   nh_ren_uop_t [GroupWidth-1:0] disp_next;
 
   // Event counts, checked for a minimum at the end
@@ -265,7 +280,7 @@ module nh_lsq_tb;
       roll = $urandom_range(99);
       op.kind = roll < 35 ? KindLoad : roll < 60 ? KindStore : roll < 72 ? KindBranch : KindAlu;
       op.size = size_e'($urandom_range(3));
-      op.paddr = thread_base(thread) + paddr_t'($urandom_range(31) * 8) +
+      op.paddr = thread_base(thread) + paddr_t'($urandom_range(dwords - 1) * 8) +
           paddr_t'((int'($urandom_range(7)) >> int'(op.size)) << int'(op.size));
       op.is_unsigned = 1'($urandom_range(1));
       op.data = {$urandom, $urandom};
@@ -645,6 +660,7 @@ module nh_lsq_tb;
       end
     end
     sb_perform = perform_next;
+    sb_fwd_rsp = sb_rsp_next;
     inval = '0;
     if ($urandom_range(49) == 0) begin
       inval.valid = 1'b1;
@@ -689,39 +705,79 @@ module nh_lsq_tb;
       end
     end
 
-    // Committed store into the SB, performed at once
+    // SB answers to this cycle's searches, seen next cycle
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      sb_rsp_next[p] = '0;
+      if (fwd_req[p].valid) begin
+        int t;
+        bit found;
+        t = int'(fwd_req[p].thread);
+        found = 1'b0;
+        sb_rsp_next[p].performed = 1'b1;
+        for (int i = sb_q[t].size() - 1; i >= 0; i--) begin
+          if (sb_q[t][i].paddr[PaddrW-1:3] == fwd_req[p].paddr[PaddrW-1:3] &&
+              |(sb_q[t][i].mask & fwd_req[p].mask)) begin
+            if (!found) begin
+              sb_rsp_next[p].overlap = 1'b1;
+              sb_rsp_next[p].full = (sb_q[t][i].mask & fwd_req[p].mask) == fwd_req[p].mask;
+              sb_rsp_next[p].data = sb_q[t][i].data;
+              found = 1'b1;
+            end
+            if (!sb_q[t][i].performed) sb_rsp_next[p].performed = 1'b0;
+          end
+        end
+      end
+    end
+
+    // One store performs per cycle, oldest first within its thread
     perform_next = '0;
+    for (int k = 0; k < threads_used && !perform_next.valid; k++) begin
+      int t;
+      t = (cycle + k) % threads_used;
+      for (int i = 0; i < sb_q[t].size(); i++) begin
+        if (!sb_q[t][i].performed) begin
+          if (sb_q[t][i].perform_at <= cycle) begin
+            for (int b = 0; b < 8; b++) begin
+              if (sb_q[t][i].mask[b]) begin
+                mem[t][(window_offset(sb_q[t][i].paddr) & ~7) + b] = sb_q[t][i].data[8*b+:8];
+              end
+            end
+            sb_q[t][i].performed = 1'b1;
+            sb_q[t][i].leave_at = cycle + $urandom_range(6);
+            perform_next.valid = 1'b1;
+            perform_next.thread = thread_t'(t);
+            perform_next.line = sb_q[t][i].paddr[PaddrW-1:LineOffsetW];
+          end
+          break;
+        end
+      end
+    end
+    for (int t = 0; t < threads_used; t++) begin
+      while (sb_q[t].size() > 0 && sb_q[t][0].performed && sb_q[t][0].leave_at <= cycle) begin
+        void'(sb_q[t].pop_front());
+      end
+    end
+
+    // Committed store into the SB
     if (committed_store_thread >= 0) begin
       int t;
       prog_t op;
       byte_mask_t mask;
+      xdata_t placed;
       t = committed_store_thread;
       op = prog[t][committed_store_pc];
       mask = nh_byte_mask(op.size, op.paddr[2:0]);
+      placed = op.data << (8 * op.paddr[2:0]);
       if (!sb_enq.valid) error("store committed without an SB entry");
       else if (int'(sb_enq.thread) != t || sb_enq.paddr != op.paddr || sb_enq.mask != mask ||
-               (sb_enq.data & byte_bits(
-              mask
-          )) != ((op.data << (8 * op.paddr[2:0])) & byte_bits(
-              mask
-          ))) begin
-        error($sformatf(
-              "thread %0d pc %0d SB entry %h %h %h, expected %h %h %h",
-              t,
-              committed_store_pc,
-              sb_enq.paddr,
-              sb_enq.mask,
-              sb_enq.data,
-              op.paddr,
-              mask,
-              op.data << (8 * op.paddr[2:0])
-              ));
+               (sb_enq.data & byte_bits(mask)) != (placed & byte_bits(mask))) begin
+        error($sformatf("thread %0d pc %0d SB entry %h %h %h, expected %h %h %h", t,
+                        committed_store_pc, sb_enq.paddr, sb_enq.mask, sb_enq.data, op.paddr, mask,
+                        placed));
       end
-      for (int b = 0; b < size_bytes(op.size); b++)
-      mem[t][window_offset(op.paddr)+b] = op.data[8*b+:8];
-      perform_next.valid  = 1'b1;
-      perform_next.thread = thread_t'(t);
-      perform_next.line   = op.paddr[PaddrW-1:LineOffsetW];
+      sb_q[t].push_back('{paddr: op.paddr, mask: mask, data: placed,
+                          perform_at: cycle + 1 + ($urandom_range(3) == 0 ? $urandom_range(40) : 0),
+                          leave_at: 0, performed: 1'b0});
     end else if (sb_enq.valid) begin
       error("SB entry without a committed store");
     end
@@ -788,6 +844,11 @@ module nh_lsq_tb;
     end
   endtask
 
+  function automatic bit sb_pending();
+    for (int t = 0; t < threads_used; t++) if (sb_q[t].size() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic xdata_t byte_bits(byte_mask_t mask);
     xdata_t bits;
     for (int b = 0; b < 8; b++) bits[8*b+:8] = {8{mask[b]}};
@@ -801,9 +862,11 @@ module nh_lsq_tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("THREADS=%d", threads_used)) threads_used = 1;
     if (!$value$plusargs("LEN=%d", prog_len)) prog_len = 3000;
+    if (!$value$plusargs("DWORDS=%d", dwords)) dwords = 32;
     void'($urandom(seed));
     errors = 0;
-    $display("nh_lsq_tb seed %0d threads %0d length %0d", seed, threads_used, prog_len);
+    $display("nh_lsq_tb seed %0d threads %0d length %0d dwords %0d", seed, threads_used, prog_len,
+             dwords);
 
     live = '0;
     live.smt_mode = SMT1;
@@ -817,6 +880,7 @@ module nh_lsq_tb;
     sb_fwd_rsp = '0;
     sb_perform = '0;
     perform_next = '0;
+    sb_rsp_next = '0;
     inval = '0;
     atomic_wr = '0;
     rob_ord_valid = '0;
@@ -912,7 +976,7 @@ module nh_lsq_tb;
     disp   = '0;
     alloc  = '0;
     addr   = '0;
-    while (fill_q.size() > 0 && cycle < MaxCycles) begin
+    while ((fill_q.size() > 0 || sb_pending()) && cycle < MaxCycles) begin
       cycle++;
       disp   = '0;
       commit = '0;
@@ -921,6 +985,7 @@ module nh_lsq_tb;
       drive_cache();
       drive_rob_state();
       #1;
+      sample_outputs(-1);
       @(negedge clk);
     end
     fill = '0;
