@@ -166,6 +166,8 @@ module tb_rob;
   int unsigned commits_total = 0;
   int unsigned flushes_branch = 0;
   int unsigned flushes_thread[5];
+  int unsigned cover_pending3 = 0;
+  int unsigned cover_branch_and_order = 0;
   int unsigned stuck[Threads];
   int unsigned committed_now[Threads];
   int unsigned exc_wait[Threads];
@@ -279,6 +281,7 @@ module tb_rob;
       if (!repartition) check_status();
       check_alloc();
       check_commits();
+      cover_flushes();
       check_flushes();
       check_resolves();
       apply_completions();
@@ -409,6 +412,17 @@ module tb_rob;
       check(commit_count[t] == counted[t], $sformatf("thread %0d commit count", t));
       committed_now[t] = counted[t];
     end
+  endtask
+
+  task automatic cover_flushes();
+    int unsigned pending = 0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (u_recover.pend_q[t].valid) pending++;
+    end
+    if (pending >= 3) cover_pending3++;
+    if (flush[0].valid && flush[1].valid && flush[0].kind != flush[1].kind &&
+        (flush[0].reason == REASON_ORDER || flush[1].reason == REASON_ORDER))
+      cover_branch_and_order++;
   endtask
 
   task automatic check_flushes();
@@ -780,7 +794,7 @@ module tb_rob;
     sb_drained <= next_drained;
 
     // Mark a random dispatched load for an order flush, and ask for quiesces
-    if (traffic_on && !perf_mode && $urandom_range(0, 49) == 0) begin
+    if (traffic_on && !perf_mode && $urandom_range(0, storm_mode ? 3 : 49) == 0) begin
       int unsigned t = $urandom_range(0, Threads - 1);
       if (live.active[t] && model[t].size() != 0) begin
         int i = $urandom_range(0, model[t].size() - 1);
@@ -790,6 +804,10 @@ module tb_rob;
     if (traffic_on && !perf_mode && $urandom_range(0, 299) == 0) begin
       int unsigned t = $urandom_range(0, Threads - 1);
       if (live.active[t]) quiesce[t] <= 1'b1;
+    end
+    // Every thread asks at once, so more flushes wait than two a cycle serve
+    if (traffic_on && !perf_mode && $urandom_range(0, 999) == 0) begin
+      quiesce <= live.active[Threads-1:0];
     end
     for (int unsigned t = 0; t < Threads; t++) begin
       if (quiesce[t] && model[t].size() == 0) quiesce[t] <= 1'b0;
@@ -909,7 +927,14 @@ module tb_rob;
     $display("commits %0d, branch flushes %0d, thread flushes exc %0d order %0d reconfig %0d",
              commits_total, flushes_branch, flushes_thread[REASON_EXCEPTION],
              flushes_thread[REASON_ORDER], flushes_thread[REASON_RECONFIG]);
+    $display("cover: three or more pending flushes %0d cycles, branch and order flush together %0d",
+             cover_pending3, cover_branch_and_order);
     check(commits_total > 1000, "too few commits");
+    // The meeting cases are only frequent enough to require at full size
+    if (!Proof) begin
+      check(cover_pending3 > 0, "three pending flushes never seen");
+      check(cover_branch_and_order > 0, "branch and order flush never met in one cycle");
+    end
     check(
         flushes_branch > 10 && flushes_thread[REASON_EXCEPTION] > 5 &&
               flushes_thread[REASON_ORDER] > 2 && flushes_thread[REASON_RECONFIG] > 2,
