@@ -160,6 +160,8 @@ module nh_lsq_tb;
     bit data_seen;
     xdata_t data;
     int done_at;
+    int read_cycle;
+    int last_snoop;
   } uop_t;
 
   uop_t rob_q[Threads][$];
@@ -240,6 +242,7 @@ module nh_lsq_tb;
   int n_redo_flush;
   int n_branch_flush;
   int n_resend;
+  int n_snoop_mark;
 
   function automatic int window_offset(paddr_t paddr);
     return int'(paddr[7:0]);
@@ -383,6 +386,14 @@ module nh_lsq_tb;
           raise_thread_flush(t, head.pc);
           break;
         end
+        if (head.kind == KindLoad && head.data_seen && head.last_snoop >= head.read_cycle) begin
+          n_snoop_mark++;
+        end
+        if (head.kind == KindLoad && head.data_seen && head.last_snoop >= head.read_cycle &&
+            !redo[head.lq_idx]) begin
+          error($sformatf("thread %0d pc %0d load read in cycle %0d missed the snoop of cycle %0d",
+                          t, head.pc, head.read_cycle, head.last_snoop));
+        end
         if (head.kind == KindLoad && redo[head.lq_idx]) begin
           raise_thread_flush(t, head.pc);
           n_redo_flush++;
@@ -511,7 +522,8 @@ module nh_lsq_tb;
           completed: 1'b0,
           data_seen: 1'b0,
           data: '0,
-          done_at: cycle + 2 + $urandom_range(6)
+          done_at: cycle + 2 + $urandom_range(6),
+              read_cycle: -1, last_snoop: -1
       };
       if (op.kind == KindBranch) ckpt_busy[ckpt] = 1'b1;
       rob_q[t].push_back(uop);
@@ -666,8 +678,27 @@ module nh_lsq_tb;
       inval.valid = 1'b1;
       inval.line = line_t'(thread_base($urandom_range(threads_used - 1)) >> LineOffsetW) +
           line_t'($urandom_range(3));
+      record_snoop(inval.line);
     end
   endtask
+
+  // An invalidation must mark every load on its line that has read, while an
+  // older load of its thread is incomplete. Whether it has read is known only
+  // later, so we keep the latest such cycle and judge at commit.
+  function automatic void record_snoop(line_t line);
+    for (int t = 0; t < threads_used; t++) begin
+      bit older_incomplete;
+      older_incomplete = 1'b0;
+      for (int i = 0; i < rob_q[t].size(); i++) begin
+        if (rob_q[t][i].kind == KindLoad) begin
+          if (older_incomplete && prog[t][rob_q[t][i].pc].paddr[PaddrW-1:LineOffsetW] == line) begin
+            rob_q[t][i].last_snoop = cycle;
+          end
+          if (!rob_q[t][i].completed) older_incomplete = 1'b1;
+        end
+      end
+    end
+  endfunction
 
   // Sample the outputs at the end of the cycle
   task automatic sample_outputs(int committed_store_thread);
@@ -791,6 +822,9 @@ module nh_lsq_tb;
           int position;
           position = find_uop(t, rob_idx_t'(load_result[r].dst.idx));
           if (position >= 0 && rob_q[t][position].kind == KindLoad) begin
+            // A pipe result read the cache in cycle 3 unless it forwarded
+            if (r == NumLoadResults - 1) rob_q[t][position].read_cycle = cycle - 1;
+            else rob_q[t][position].read_cycle = probe_full[r] ? cycle : cycle - 1;
             rob_q[t][position].data_seen = 1'b1;
             rob_q[t][position].data = load_result[r].data;
             found = 1;
@@ -998,11 +1032,11 @@ module nh_lsq_tb;
 
     $display("cycles %0d loads %0d stores %0d forwards %0d fails %0d misses %0d retries %0d",
              cycle, n_commit_load, n_commit_store, n_forward, n_fail_forward, n_miss, n_retry);
-    $display("stale drops %0d resends %0d order flushes %0d branch flushes %0d", n_stale_drop,
-             n_resend, n_redo_flush, n_branch_flush);
+    $display("stale drops %0d resends %0d order flushes %0d branch flushes %0d snoop marks %0d",
+             n_stale_drop, n_resend, n_redo_flush, n_branch_flush, n_snoop_mark);
     if (n_commit_load + n_commit_store < prog_len / 2 * threads_used) error("too few commits");
     if (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 || n_resend == 0 ||
-        n_stale_drop == 0 || n_redo_flush == 0 || n_branch_flush == 0) begin
+        n_stale_drop == 0 || n_redo_flush == 0 || n_branch_flush == 0 || n_snoop_mark == 0) begin
       error("an event class never happened");
     end
     if (errors == 0) $display("PASS nh_lsq_tb");
