@@ -164,6 +164,7 @@ module nh_tb_cache
       begin
         int ready[$];
         int pick;
+        ready.delete();
         foreach (load_misses[m]) if (load_misses[m].ready <= cycle) ready.push_back(m);
         if (ready.size() > 0) begin
           pick = nh_tb_knobs::fill_any_order ? ready[$urandom % ready.size()] : ready[0];

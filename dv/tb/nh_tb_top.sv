@@ -261,6 +261,22 @@ module nh_tb_top;
       for (int p = 0; p < NumLoadPipes; p++)
         if (ld_req[p].valid)
           $display("%0d ldreq p%0d lq %0d addr %0h", cycle, p, ld_req[p].lq_idx, ld_req[p].paddr);
+      for (int p = 0; p < NumLoadPipes; p++)
+        if (ld_rsp[p].valid)
+          $display("%0d ldrsp p%0d status %0d data %016h", cycle, p, ld_rsp[p].status,
+                   ld_rsp[p].data);
+      if (ld_fill.valid)
+        $display("%0d fill lq %0d data %016h", cycle, ld_fill.lq_idx, ld_fill.data);
+      for (int p = 0; p < NumLoadResults; p++)
+        if (load_result[p].valid)
+          $display("%0d ldresult %0d preg %0d/%0d data %016h", cycle, p, load_result[p].dst.rclass,
+                   load_result[p].dst.idx, load_result[p].data);
+      for (int p = 0; p < NumExecPorts; p++)
+        if (exec_slot_req[p].valid || exec_slot_gnt[p])
+          $display("%0d slot p%0d req %0d preg %0d gnt %0d", cycle, p, exec_slot_req[p].valid,
+                   exec_slot_req[p].dst.idx, exec_slot_gnt[p]);
+      if (st_done.valid) $display("%0d stdone slot %0d", cycle, st_done.slot);
+      if (inval.valid) $display("%0d inval line %0h", cycle, inval.line);
       if (psel || penable)
         $display("%0d apb sel %0d en %0d wr %0d addr %03h ready %0d err %0d", cycle, psel, penable,
                  pwrite, paddr, pready, pslverr);
