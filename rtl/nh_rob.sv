@@ -712,31 +712,68 @@ module nh_rob
 
   // Oldest incomplete load, fence or atomic. Computed from this cycle's state
   // and registered, so it can only show an entry older than the true one.
+  // Entries freed by a flush may keep stale candidate bits, but they sit past
+  // the tail, so the search from the head reaches every live entry first and
+  // a stale index always reads as younger than every live load.
+  typedef logic [Entries-1:0] entry_vec_t;
+  typedef logic [Rows-1:0] row_vec_t;
+
+  // Lowest set bit, by a parallel prefix over rows of four and a pick within
+  // the first row, to keep the depth logarithmic in the entry count
+  function automatic rob_idx_t first_set(entry_vec_t vec);
+    row_vec_t row_any;
+    row_vec_t prefix;
+    row_vec_t row_first;
+    logic [Banks-1:0] row_bits;
+    row_t row;
+    logic [1:0] pos;
+    for (int unsigned r = 0; r < Rows; r++) begin
+      row_any[r] = |vec[r*Banks+:Banks];
+    end
+    prefix = row_any;
+    for (int unsigned step = 1; step < Rows; step = step * 2) begin
+      prefix = prefix | (prefix << step);
+    end
+    row_first = row_any & ~(prefix << 1);
+    row_bits = '0;
+    row = '0;
+    for (int unsigned r = 0; r < Rows; r++) begin
+      row_bits = row_bits | ({Banks{row_first[r]}} & vec[r*Banks+:Banks]);
+      row = row | ({RowW{row_first[r]}} & row_t'(r));
+    end
+    pos = row_bits[0] ? 2'd0 : row_bits[1] ? 2'd1 : row_bits[2] ? 2'd2 : 2'd3;
+    return rob_idx_t'({row, pos});
+  endfunction
+
   logic [Threads-1:0] ord_valid_q;
   rob_idx_t [Threads-1:0] ord_idx_q;
   logic [Threads-1:0] ord_valid_next;
   rob_idx_t [Threads-1:0] ord_idx_next;
+  entry_vec_t [Threads-1:0] in_part;
+
+  // Partition membership by mode, from constants
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        unique case (mode_shift)
+          0: in_part[t][i] = t == 0;
+          1: in_part[t][i] = i / (Entries >> 1) == t;
+          default: in_part[t][i] = i / (Entries >> 2) == t;
+        endcase
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      automatic logic [Entries-1:0] cand = ordered_q & ~done_q & occupied[t];
-      automatic rob_idx_t head_global = part_base[t] + head_q[t];
-      automatic logic found_upper = 1'b0;
-      automatic logic found_any = 1'b0;
-      automatic rob_idx_t first_upper = '0;
-      automatic rob_idx_t first_any = '0;
+      automatic entry_vec_t cand = ordered_q & ~done_q & in_part[t];
+      automatic entry_vec_t upper = '0;
+      automatic rob_idx_t   head_global = part_base[t] + head_q[t];
       for (int unsigned i = 0; i < Entries; i++) begin
-        if (cand[i] && !found_any) begin
-          found_any = 1'b1;
-          first_any = rob_idx_t'(i);
-        end
-        if (cand[i] && i >= 32'(head_global) && !found_upper) begin
-          found_upper = 1'b1;
-          first_upper = rob_idx_t'(i);
-        end
+        upper[i] = i >= 32'(head_global);
       end
-      ord_valid_next[t] = found_any;
-      ord_idx_next[t]   = found_upper ? first_upper : first_any;
+      ord_valid_next[t] = |cand;
+      ord_idx_next[t]   = (|(cand & upper)) ? first_set(cand & upper) : first_set(cand);
     end
   end
 
