@@ -859,12 +859,16 @@ module nh_sched
           (disp_kind[u] == KIND_STORE || disp_kind[u] == KIND_BRANCH);
     end
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_q |-> (count_ones(
+  // Rename drops D-stage uops that a flush of the same cycle kills, so the
+  // counts are compared only in cycles without a flush.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_q && !flush_i[0].valid && !flush_i[1].valid |-> (count_ones(
       check_a_only
   ) == count_ones(
       alloc_a_only_q
   )));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_q |-> (count_ones(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_q && !flush_i[0].valid && !flush_i[1].valid |-> (count_ones(
       check_enters
   ) == count_ones(
       alloc_sched_q
