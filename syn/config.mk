@@ -9,7 +9,9 @@ export VERILOG_DEFINES = -D SYNTHESIS -D NH_ASAP7_MACROS
 export SDC_FILE = $(NH_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_MEMORY_MAX_BITS = 4096
+# The 16 x 288-bit checkpoint map arrays are meant as flops: a branch flush
+# restores a whole map in one cycle. Everything larger goes to macros.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
