@@ -2,8 +2,8 @@
 ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit_lsq
 SEEDS ?= 1 2 3
-# Threads and address window in doublewords per run
-CONFIGS ?= 1:32 2:32 4:32 1:4 4:4
+# Threads, address window in doublewords and invalidations per 1000 cycles
+CONFIGS ?= 1:32:20 2:32:20 4:32:20 1:4:20 4:4:20 1:16:250
 VERILATOR ?= verilator
 RTL := $(addprefix $(ROOT)/rtl/,nh_pkg.sv nh_lq_ring.sv nh_lq_order.sv nh_lq_pipe.sv nh_lq.sv nh_sq.sv)
 BIN := $(BUILD)/Vnh_lsq_tb
@@ -11,9 +11,9 @@ BIN := $(BUILD)/Vnh_lsq_tb
 .PHONY: test
 test: $(BIN)
 	@for config in $(CONFIGS); do for seed in $(SEEDS); do \
-	  threads=$${config%:*}; dwords=$${config#*:}; \
-	  log=$(BUILD)/t$$threads.w$$dwords.s$$seed.log; \
-	  $(BIN) +SEED=$$seed +THREADS=$$threads +DWORDS=$$dwords +verilator+seed+$$seed \
+	  set -- $$(echo $$config | tr : ' '); \
+	  log=$(BUILD)/t$$1.w$$2.i$$3.s$$seed.log; \
+	  $(BIN) +SEED=$$seed +THREADS=$$1 +DWORDS=$$2 +INVAL=$$3 +verilator+seed+$$seed \
 	    +verilator+rand+reset+2 >$$log 2>&1; \
 	  grep -h "^nh_lsq_tb\|^PASS\|^FAIL" $$log; \
 	  grep -q "^PASS nh_lsq_tb" $$log || exit 1; \

@@ -229,6 +229,7 @@ module nh_lsq_tb;
 
   sb_entry_t sb_q[Threads][$];
   int dwords;
+  int inval_permille;
   nh_ren_uop_t [GroupWidth-1:0] disp_next;
 
   // Event counts, checked for a minimum at the end
@@ -674,7 +675,7 @@ module nh_lsq_tb;
     sb_perform = perform_next;
     sb_fwd_rsp = sb_rsp_next;
     inval = '0;
-    if ($urandom_range(49) == 0) begin
+    if ($urandom_range(999) < inval_permille) begin
       inval.valid = 1'b1;
       inval.line = line_t'(thread_base($urandom_range(threads_used - 1)) >> LineOffsetW) +
           line_t'($urandom_range(3));
@@ -897,6 +898,7 @@ module nh_lsq_tb;
     if (!$value$plusargs("THREADS=%d", threads_used)) threads_used = 1;
     if (!$value$plusargs("LEN=%d", prog_len)) prog_len = 3000;
     if (!$value$plusargs("DWORDS=%d", dwords)) dwords = 32;
+    if (!$value$plusargs("INVAL=%d", inval_permille)) inval_permille = 20;
     void'($urandom(seed));
     errors = 0;
     $display("nh_lsq_tb seed %0d threads %0d length %0d dwords %0d", seed, threads_used, prog_len,
