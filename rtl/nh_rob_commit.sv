@@ -61,36 +61,79 @@ module nh_rob_commit
     end
   end
 
-  // Share the slots from the rotating first thread
+  // Share the slots from the rotating first thread. Every limit is computed
+  // for all threads at once from prefix ORs and sums over the rotated order,
+  // rather than thread by thread, to keep the cross-thread step shallow. A
+  // store or marker in an earlier thread's offer cuts the later threads even
+  // when that thread gets too few slots to commit it, which changes nothing
+  // because the slots are then used up anyway.
+  typedef logic [GroupCntW:0] sum_t;
+
+  count_t [Threads-1:0] order_prefix;
+  count_t [Threads-1:0] order_store_pos;
+  logic   [Threads-1:0] order_marker;
+  count_t [Threads-1:0] order_offer;
+  count_t [Threads-1:0] order_offset;
+  count_t [Threads-1:0] order_take;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Threads; k++) begin
+      automatic int unsigned t = (32'(first_i) + k) % Threads;
+      order_prefix[k] = prefix[t];
+      order_store_pos[k] = store_pos[t];
+      order_marker[k] = ends_with_marker[t];
+    end
+  end
+
+  count_t [Threads-1:0] order_cut;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Threads; k++) begin
+      automatic logic store_before = 1'b0;
+      order_cut[k] = order_prefix[k];
+      for (int unsigned j = 0; j < k; j++) begin
+        store_before = store_before || order_store_pos[j] < order_prefix[j];
+      end
+      if (store_before && order_store_pos[k] < order_prefix[k]) begin
+        order_cut[k] = order_store_pos[k];
+      end
+    end
+  end
+
+  // A marker halts the later threads only if the store cut left it in place
+  always_comb begin
+    for (int unsigned k = 0; k < Threads; k++) begin
+      automatic logic marker_before = 1'b0;
+      for (int unsigned j = 0; j < k; j++) begin
+        marker_before = marker_before ||
+            (order_marker[j] && order_prefix[j] != '0 && order_cut[j] == order_prefix[j]);
+      end
+      order_offer[k] = marker_before ? '0 : order_cut[k];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < Threads; k++) begin
+      automatic sum_t   used = '0;
+      automatic count_t room;
+      for (int unsigned j = 0; j < k; j++) begin
+        used = used + sum_t'(order_offer[j]);
+      end
+      order_offset[k] = (used > sum_t'(CommitWidth)) ? count_t'(CommitWidth) : count_t'(used);
+      room = count_t'(CommitWidth) - order_offset[k];
+      order_take[k] = (order_offer[k] < room) ? order_offer[k] : room;
+    end
+  end
+
   count_t [Threads-1:0] take;
   count_t [Threads-1:0] offset;
 
   always_comb begin
-    automatic count_t room = count_t'(CommitWidth);
-    automatic logic   store_used = 1'b0;
-    automatic logic   halt = 1'b0;
-    take = '0;
-    offset = '0;
-    sb_stall_o = '0;
-    for (int unsigned step = 0; step < Threads; step++) begin
-      automatic int unsigned t = (32'(first_i) + step) % Threads;
-      automatic count_t count = '0;
-      if (!halt) begin
-        count = (prefix[t] < room) ? prefix[t] : room;
-        if (store_used && count > store_pos[t]) begin
-          count = store_pos[t];
-        end
-      end
-      if (count > store_pos[t]) begin
-        store_used = 1'b1;
-      end
-      if (ends_with_marker[t] && count == prefix[t] && count != '0) begin
-        halt = 1'b1;
-      end
-      take[t] = count;
-      offset[t] = count_t'(CommitWidth) - room;
-      room = room - count;
-      sb_stall_o[t] = store_blocked[t] && count == prefix[t];
+    for (int unsigned k = 0; k < Threads; k++) begin
+      automatic int unsigned t = (32'(first_i) + k) % Threads;
+      take[t] = order_take[k];
+      offset[t] = order_offset[k];
+      sb_stall_o[t] = store_blocked[t] && order_take[k] == prefix[t];
     end
   end
 
