@@ -679,24 +679,43 @@ module nh_rob
     end
   end
 
-  // Occupancy of every entry by its own thread
+  // Occupancy of every entry by its own thread, comparing each constant
+  // index with the thread's global head and end
+  typedef logic [Entries-1:0] entry_vec_t;
+  typedef logic [Rows-1:0] row_vec_t;
+
+  entry_vec_t [Threads-1:0] in_part;
+
+  // Partition membership by mode, from constants
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if (mode_shift == 0) begin
+          in_part[t][i] = t == 0;
+        end else if (mode_shift == 1) begin
+          in_part[t][i] = i / (Entries >> 1) == t;
+        end else begin
+          in_part[t][i] = i / (Entries >> 2) == t;
+        end
+      end
+    end
+  end
+
   logic [Threads-1:0][Entries-1:0] occupied;
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      automatic dist_t end_offset = {1'b0, head_q[t]} + count_q[t];
+      automatic dist_t head_global = {1'b0, part_base[t]} + {1'b0, head_q[t]};
+      automatic dist_t end_global = head_global + count_q[t];
+      automatic dist_t part_end = {1'b0, part_base[t]} + part_size;
+      automatic logic  wraps = end_global > part_end;
+      automatic dist_t wrap_end = end_global - part_size;
       for (int unsigned i = 0; i < Entries; i++) begin
-        automatic dist_t offset = dist_t'(i) - dist_t'(part_base[t]);
+        automatic logic upper = dist_t'(i) >= head_global;
         automatic
         logic
-        in_part = i >= 32'(part_base[t]) && dist_t'(i) < dist_t'(part_base[t]) + part_size;
-        automatic logic in_range;
-        if (end_offset <= part_size) begin
-          in_range = offset >= {1'b0, head_q[t]} && offset < end_offset;
-        end else begin
-          in_range = offset >= {1'b0, head_q[t]} || offset < end_offset - part_size;
-        end
-        occupied[t][i] = thread_active[t] && in_part && in_range;
+        in_range = wraps ? (upper || dist_t'(i) < wrap_end) : (upper && dist_t'(i) < end_global);
+        occupied[t][i] = thread_active[t] && in_part[t][i] && in_range;
       end
     end
   end
@@ -715,8 +734,6 @@ module nh_rob
   // Entries freed by a flush may keep stale candidate bits, but they sit past
   // the tail, so the search from the head reaches every live entry first and
   // a stale index always reads as younger than every live load.
-  typedef logic [Entries-1:0] entry_vec_t;
-  typedef logic [Rows-1:0] row_vec_t;
 
   // Lowest set bit, by a parallel prefix over rows of four and a pick within
   // the first row, to keep the depth logarithmic in the entry count
@@ -749,20 +766,6 @@ module nh_rob
   rob_idx_t [Threads-1:0] ord_idx_q;
   logic [Threads-1:0] ord_valid_next;
   rob_idx_t [Threads-1:0] ord_idx_next;
-  entry_vec_t [Threads-1:0] in_part;
-
-  // Partition membership by mode, from constants
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned i = 0; i < Entries; i++) begin
-        unique case (mode_shift)
-          0: in_part[t][i] = t == 0;
-          1: in_part[t][i] = i / (Entries >> 1) == t;
-          default: in_part[t][i] = i / (Entries >> 2) == t;
-        endcase
-      end
-    end
-  end
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
