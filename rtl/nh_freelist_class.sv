@@ -52,7 +52,6 @@ module nh_freelist_class
   localparam int unsigned CkptIdxW = (Ckpts > 1) ? $clog2(Ckpts) : 1;
   localparam int unsigned MaxShift = (Threads > 1) ? $clog2(Threads) : 0;
   localparam int unsigned MinQuota = Slots >> MaxShift;
-  localparam int unsigned WindowSize = 2 * GroupWidth;
   // Integer x0 is never mapped, so it never takes a register from the quota
   localparam int unsigned MaxOwned = (Class == RC_INT) ? NumAregs - 1 : NumAregs;
 
@@ -62,8 +61,8 @@ module nh_freelist_class
   typedef logic [ThreadIdxW-1:0] tidx_t;
 
   // Sizes must leave every thread at least one group of free registers
-  // after its mapped ones, and the read window must fit in one list.
-  if (MinQuota < WindowSize || MinQuota < MaxOwned + GroupWidth) begin : g_size_check
+  // after its mapped ones.
+  if (MinQuota < MaxOwned + GroupWidth) begin : g_size_check
     $error("free-list partition too small for this configuration");
   end
 
@@ -417,37 +416,42 @@ module nh_freelist_class
     end
   end
 
-  // Read window: eight entries from the head, shifted past this cycle's pops
-  preg_t [WindowSize-1:0] window;
-  preg_t [GroupWidth-1:0] free_q;
-  logic [GroupCntW-1:0] rd_skip;
-  tidx_t rd_idx;
-
-  assign rd_idx  = rd_thread_i[ThreadIdxW-1:0];
-  assign rd_skip = (pop_idx == rd_idx) ? pop_total : '0;
-
-  always_comb begin
-    for (int unsigned j = 0; j < WindowSize; j++) begin
-      logic [SlotIdxW-1:0] position;
-      position  = SlotIdxW'(wrap_add(head_q[rd_idx], PregW'(j), limit_q[rd_idx], quota_q));
-      window[j] = list_q[position];
-    end
-  end
+  // The thread named in R1 is registered and its four head entries are read
+  // in R2, from positions kept ahead of time, so the late R1 select never
+  // reaches the list array.
+  preg_t [Threads-1:0][GroupWidth-1:0] head_ahead_q;
+  tidx_t rd_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q <= '0;
-    end else if (rd_valid_i) begin
-      for (int unsigned k = 0; k < GroupWidth; k++) free_q[k] <= window[32'(rd_skip)+k];
+      head_ahead_q <= '0;
+      rd_idx_q     <= '0;
+    end else begin
+      if (rd_valid_i) rd_idx_q <= rd_thread_i[ThreadIdxW-1:0];
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned k = 0; k < GroupWidth; k++) begin
+          if (walk_start_i) head_ahead_q[t][k] <= base_q[t] + owned_count_q[t] + PregW'(k);
+          else head_ahead_q[t][k] <= wrap_add(head_d[t], PregW'(k), limit_q[t], quota_q);
+        end
+      end
     end
   end
 
-  assign free_o = free_q;
+  always_comb begin
+    for (int unsigned k = 0; k < GroupWidth; k++)
+    free_o[k] = list_q[SlotIdxW'(head_ahead_q[rd_idx_q][k])];
+  end
+
+  // The count of pop bits is taken even when pop_valid_i is low. That only
+  // happens when the R2 group is flushed, and a flushed thread is not taken
+  // in R1 in the same cycle, so it keeps the flush off the R1 select path.
+  logic [GroupCntW-1:0] pop_bits;
+  assign pop_bits = count_ones(pop_i);
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       avail_o[t] = '0;
-      if (built_i) avail_o[t] = count_q[t] - ((pop_idx == tidx_t'(t)) ? PregW'(pop_total) : '0);
+      if (built_i) avail_o[t] = count_q[t] - ((pop_idx == tidx_t'(t)) ? PregW'(pop_bits) : '0);
     end
   end
 

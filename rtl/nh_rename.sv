@@ -465,8 +465,8 @@ module nh_rename
 
   assign fl_pop_valid_o  = r2_live;
   assign fl_pop_thread_o = r2_thread_q;
-  assign fl_pop_int_o    = r2_live ? pop_int : '0;
-  assign fl_pop_fp_o     = r2_live ? pop_fp : '0;
+  assign fl_pop_int_o    = pop_int;
+  assign fl_pop_fp_o     = pop_fp;
 
   always_comb begin
     alloc_o            = '0;
