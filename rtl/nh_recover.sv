@@ -42,15 +42,16 @@ module nh_recover
   typedef logic [DistW-1:0] dist_t;
 
   // Partition size and age within a thread
-  int unsigned mode_shift;
   dist_t part_size;
 
   always_comb begin
-    mode_shift = nh_mode_shift(live_i.smt_mode);
-    if (mode_shift > MaxShift) begin
-      mode_shift = MaxShift;
+    if (nh_mode_shift(live_i.smt_mode) == 0) begin
+      part_size = dist_t'(Cfg.rob_entries);
+    end else if (nh_mode_shift(live_i.smt_mode) == 1 || MaxShift < 2) begin
+      part_size = dist_t'(Cfg.rob_entries >> 1);
+    end else begin
+      part_size = dist_t'(Cfg.rob_entries >> 2);
     end
-    part_size = dist_t'(Cfg.rob_entries >> mode_shift);
   end
 
   function automatic dist_t age_of(rob_idx_t idx, rob_idx_t head, dist_t size);

@@ -91,22 +91,42 @@ module nh_rob
     logic marker_begin;
   } payload_t;
 
-  // Partition geometry
-  int unsigned mode_shift;
+  // Partition geometry, selected among constants by mode
+  logic [1:0] mode_shift;
   dist_t part_size;
   rob_idx_t [Threads-1:0] part_base;
   logic [Threads-1:0] thread_active;
 
   always_comb begin
-    mode_shift = nh_mode_shift(live_i.smt_mode);
-    if (mode_shift > MaxShift) begin
-      mode_shift = MaxShift;
+    mode_shift = 2'(nh_mode_shift(live_i.smt_mode));
+    if (32'(mode_shift) > MaxShift) begin
+      mode_shift = 2'(MaxShift);
     end
-    part_size = dist_t'(Entries >> mode_shift);
     for (int unsigned t = 0; t < Threads; t++) begin
-      part_base[t] = rob_idx_t'(t * (Entries >> mode_shift));
-      thread_active[t] = live_i.active[t] && (t < (32'd1 << mode_shift));
+      thread_active[t] = live_i.active[t];
+      part_base[t] = '0;
     end
+    case (mode_shift)
+      2'd0: begin
+        part_size = dist_t'(Entries);
+        thread_active[Threads-1:1] = '0;
+      end
+      2'd1: begin
+        part_size = dist_t'(Entries >> 1);
+        for (int unsigned t = 2; t < Threads; t++) begin
+          thread_active[t] = 1'b0;
+        end
+        for (int unsigned t = 1; t < Threads; t++) begin
+          part_base[t] = (t < 2) ? rob_idx_t'(t * (Entries >> 1)) : '0;
+        end
+      end
+      default: begin
+        part_size = dist_t'(Entries >> 2);
+        for (int unsigned t = 0; t < Threads; t++) begin
+          part_base[t] = rob_idx_t'(t * (Entries >> 2));
+        end
+      end
+    endcase
   end
 
   // Offset plus a step below one partition, wrapped into the partition
@@ -690,9 +710,9 @@ module nh_rob
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       for (int unsigned i = 0; i < Entries; i++) begin
-        if (mode_shift == 0) begin
+        if (mode_shift == 2'd0) begin
           in_part[t][i] = t == 0;
-        end else if (mode_shift == 1) begin
+        end else if (mode_shift == 2'd1) begin
           in_part[t][i] = i / (Entries >> 1) == t;
         end else begin
           in_part[t][i] = i / (Entries >> 2) == t;
