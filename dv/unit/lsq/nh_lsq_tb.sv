@@ -387,13 +387,20 @@ module nh_lsq_tb;
           raise_thread_flush(t, head.pc);
           break;
         end
-        if (head.kind == KindLoad && head.data_seen && head.last_snoop >= head.read_cycle) begin
+        if (head.kind == KindLoad && head.data_seen && head.last_snoop >= head.read_cycle &&
+            head.last_snoop < cycle) begin
           n_snoop_mark++;
         end
         if (head.kind == KindLoad && head.data_seen && head.last_snoop >= head.read_cycle &&
+            head.last_snoop < cycle &&
             !redo[head.lq_idx]) begin
-          error($sformatf("thread %0d pc %0d load read in cycle %0d missed the snoop of cycle %0d",
-                          t, head.pc, head.read_cycle, head.last_snoop));
+          error($sformatf(
+                "thread %0d pc %0d load read in cycle %0d missed the snoop of cycle %0d",
+                t,
+                head.pc,
+                head.read_cycle,
+                head.last_snoop
+                ));
         end
         if (head.kind == KindLoad && redo[head.lq_idx]) begin
           raise_thread_flush(t, head.pc);
@@ -524,7 +531,8 @@ module nh_lsq_tb;
           data_seen: 1'b0,
           data: '0,
           done_at: cycle + 2 + $urandom_range(6),
-              read_cycle: -1, last_snoop: -1
+          read_cycle: -1,
+          last_snoop: -1
       };
       if (op.kind == KindBranch) ckpt_busy[ckpt] = 1'b1;
       rob_q[t].push_back(uop);
@@ -679,20 +687,32 @@ module nh_lsq_tb;
       inval.valid = 1'b1;
       inval.line = line_t'(thread_base($urandom_range(threads_used - 1)) >> LineOffsetW) +
           line_t'($urandom_range(3));
-      record_snoop(inval.line);
+      record_snoop(inval.line, -1);
+    end
+
+    // An AMO or SC write acts on other threads like an invalidation and marks
+    // the loads of its own thread on that line outright
+    atomic_wr = '0;
+    if ($urandom_range(999) < inval_permille / 2) begin
+      atomic_wr.valid = 1'b1;
+      atomic_wr.thread = thread_t'($urandom_range(threads_used - 1));
+      atomic_wr.line = line_t'(thread_base($urandom_range(threads_used - 1)) >> LineOffsetW) +
+          line_t'($urandom_range(3));
+      record_snoop(atomic_wr.line, int'(atomic_wr.thread));
     end
   endtask
 
   // An invalidation must mark every load on its line that has read, while an
   // older load of its thread is incomplete. Whether it has read is known only
   // later, so we keep the latest such cycle and judge at commit.
-  function automatic void record_snoop(line_t line);
+  function automatic void record_snoop(line_t line, int own_thread);
     for (int t = 0; t < threads_used; t++) begin
       bit older_incomplete;
       older_incomplete = 1'b0;
       for (int i = 0; i < rob_q[t].size(); i++) begin
         if (rob_q[t][i].kind == KindLoad) begin
-          if (older_incomplete && prog[t][rob_q[t][i].pc].paddr[PaddrW-1:LineOffsetW] == line) begin
+          if ((older_incomplete || t == own_thread) &&
+              prog[t][rob_q[t][i].pc].paddr[PaddrW-1:LineOffsetW] == line) begin
             rob_q[t][i].last_snoop = cycle;
           end
           if (!rob_q[t][i].completed) older_incomplete = 1'b1;
@@ -771,7 +791,7 @@ module nh_lsq_tb;
           if (sb_q[t][i].perform_at <= cycle) begin
             for (int b = 0; b < 8; b++) begin
               if (sb_q[t][i].mask[b]) begin
-                mem[t][(window_offset(sb_q[t][i].paddr) & ~7) + b] = sb_q[t][i].data[8*b+:8];
+                mem[t][(window_offset(sb_q[t][i].paddr)&~7)+b] = sb_q[t][i].data[8*b+:8];
               end
             end
             sb_q[t][i].performed = 1'b1;
@@ -802,14 +822,26 @@ module nh_lsq_tb;
       placed = op.data << (8 * op.paddr[2:0]);
       if (!sb_enq.valid) error("store committed without an SB entry");
       else if (int'(sb_enq.thread) != t || sb_enq.paddr != op.paddr || sb_enq.mask != mask ||
-               (sb_enq.data & byte_bits(mask)) != (placed & byte_bits(mask))) begin
-        error($sformatf("thread %0d pc %0d SB entry %h %h %h, expected %h %h %h", t,
-                        committed_store_pc, sb_enq.paddr, sb_enq.mask, sb_enq.data, op.paddr, mask,
-                        placed));
+               (sb_enq.data & byte_bits(
+              mask
+          )) != (placed & byte_bits(
+              mask
+          ))) begin
+        error($sformatf(
+              "thread %0d pc %0d SB entry %h %h %h, expected %h %h %h",
+              t,
+              committed_store_pc,
+              sb_enq.paddr,
+              sb_enq.mask,
+              sb_enq.data,
+              op.paddr,
+              mask,
+              placed
+              ));
       end
       sb_q[t].push_back('{paddr: op.paddr, mask: mask, data: placed,
-                          perform_at: cycle + 1 + ($urandom_range(3) == 0 ? $urandom_range(40) : 0),
-                          leave_at: 0, performed: 1'b0});
+                        perform_at: cycle + 1 + ($urandom_range(3) == 0 ? $urandom_range(40) : 0),
+                        leave_at: 0, performed: 1'b0});
     end else if (sb_enq.valid) begin
       error("SB entry without a committed store");
     end
