@@ -7,12 +7,15 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all ci lint lint-verilator lint-slang elab test formal model coverage mutants synth pnr clean
+.PHONY: all ci refcheck lint lint-verilator lint-slang elab test formal model coverage mutants synth pnr clean
 
 all: ci
 
 # The CI set, in the order the README gives
-ci: lint elab test
+ci: lint elab test unit refcheck
+
+# Reference model against Spike, and the memory-order checker on its own cases
+refcheck: rv64-refcheck tso-selftest
 
 lint: lint-verilator lint-slang
 
@@ -31,6 +34,8 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/proof.log -c syn/elab.tcl -- nh_smt_proof $(RTL_F) $(PROOF_TOP)
 
 -include dv/sim.mk
+include dv/unit/unit.mk
+include dv/tests/cases/rv64/rv64.mk
 -include formal/formal.mk
 -include syn/syn.mk
 

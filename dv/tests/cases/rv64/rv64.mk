@@ -76,6 +76,7 @@ RV64_REFCHECK_FAULTS := \
 	memcpy:drop_store:3 memcpy:delay_store:5 region:delay_store:0 sort:value:2000
 
 $(RV64_REFCHECK_BIN): dv/tb/nh_ref_pkg.sv dv/tb/nh_ref_selftest.sv
+	@mkdir -p $(RV64_REFCHECK_DIR)
 	verilator --binary -Wall --top-module nh_ref_selftest $^ -Mdir $(RV64_REFCHECK_DIR) \
 		-o nh_ref_selftest >$(RV64_REFCHECK_DIR).build.log 2>&1 || \
 		{ cat $(RV64_REFCHECK_DIR).build.log; exit 1; }
@@ -116,6 +117,7 @@ TSO_SELFTEST_DIR := $(BUILD)/tsocheck
 TSO_SELFTEST_BIN := $(TSO_SELFTEST_DIR)/nh_tso_selftest
 
 $(TSO_SELFTEST_BIN): dv/tb/nh_tso_checker.sv dv/tb/nh_tso_selftest.sv
+	@mkdir -p $(TSO_SELFTEST_DIR)
 	verilator --binary -Wall --top-module nh_tso_selftest $^ -Mdir $(TSO_SELFTEST_DIR) \
 		-o nh_tso_selftest >$(TSO_SELFTEST_DIR).build.log 2>&1 || \
 		{ cat $(TSO_SELFTEST_DIR).build.log; exit 1; }

@@ -1,0 +1,53 @@
+# Unit testbenches of the hardest units, included by the top Makefile
+UNIT_DIR := $(abspath $(BUILD))/unit
+UNIT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
+	--x-assign unique --x-initial unique
+
+UNIT_ROB_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_rob_commit.sv rtl/nh_rob.sv \
+	rtl/nh_recover.sv dv/unit/rob/tb_rob.sv
+UNIT_SCHED_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_age_matrix.sv rtl/nh_sched_ready.sv \
+	rtl/nh_sched_half.sv rtl/nh_sched_exec.sv rtl/nh_sched.sv rtl/nh_replay.sv \
+	dv/unit/sched/tb_sched.sv
+UNIT_SEEDS ?= 1 2 3
+
+.PHONY: unit unit-rename unit-rob unit-sched unit-lsq unit-sb
+
+unit: unit-rename unit-rob unit-sched unit-lsq unit-sb
+
+unit-rename:
+	SEEDS="$(UNIT_SEEDS)" dv/unit/rename/run.sh $(UNIT_DIR)/rename
+
+$(UNIT_DIR)/rob/full/tb: $(UNIT_ROB_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_rob -Mdir $(@D) $^ -o tb >$(@D)/build.log 2>&1 \
+		|| { tail -30 $(@D)/build.log; exit 1; }
+
+$(UNIT_DIR)/rob/proof/tb: $(UNIT_ROB_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_rob -GProof=1 -Mdir $(@D) $^ -o tb >$(@D)/build.log 2>&1 \
+		|| { tail -30 $(@D)/build.log; exit 1; }
+
+unit-rob: $(UNIT_DIR)/rob/full/tb $(UNIT_DIR)/rob/proof/tb
+	@for size in full proof; do for seed in $(UNIT_SEEDS); do \
+	  $(UNIT_DIR)/rob/$$size/tb +SEED=$$seed >$(UNIT_DIR)/rob/$$size.$$seed.log 2>&1; \
+	  grep -q "^PASS" $(UNIT_DIR)/rob/$$size.$$seed.log || { echo "FAIL unit rob $$size seed $$seed"; exit 1; }; \
+	  echo "PASS unit rob $$size seed $$seed"; \
+	done; done
+
+$(UNIT_DIR)/sched/tb: $(UNIT_SCHED_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_sched -Mdir $(@D) $^ -o tb >$(@D)/build.log 2>&1 \
+		|| { tail -30 $(@D)/build.log; exit 1; }
+
+unit-sched: $(UNIT_DIR)/sched/tb
+	@for test in chain stream random muldiv flush; do for seed in $(UNIT_SEEDS); do \
+	  $(UNIT_DIR)/sched/tb +TEST=$$test +SEED=$$seed >$(UNIT_DIR)/sched/$$test.$$seed.log 2>&1; \
+	  grep -q "^PASS" $(UNIT_DIR)/sched/$$test.$$seed.log || { echo "FAIL unit sched $$test seed $$seed"; exit 1; }; \
+	  echo "PASS unit sched $$test seed $$seed"; \
+	done; done
+
+unit-lsq:
+	$(MAKE) -C dv/unit/lsq BUILD=$(UNIT_DIR)/lsq SEEDS="$(UNIT_SEEDS)"
+
+unit-sb:
+	$(MAKE) -C dv/unit/sb BUILD=$(UNIT_DIR)/sb SEEDS="$(UNIT_SEEDS)"
