@@ -3,7 +3,8 @@ SIM_DIR := $(BUILD)/sim
 SIM_BIN := $(SIM_DIR)/Vnh_tb_top
 SIM_JOBS ?= 2
 REF_PKG ?= dv/tb/nh_ref_pkg.sv
-TB_SRCS := dv/tb/nh_tb_pkg.sv dv/tb/nh_tb_gen_pkg.sv $(REF_PKG) \
+TSO_PKG ?= dv/tb/nh_tso_checker.sv
+TB_SRCS := dv/tb/nh_tb_pkg.sv dv/tb/nh_tb_gen_pkg.sv $(REF_PKG) $(TSO_PKG) \
 	dv/tb/nh_tb_fe.sv dv/tb/nh_tb_exec.sv dv/tb/nh_tb_cache.sv dv/tb/nh_tb_top.sv
 RTL_SRCS := $(shell cat $(RTL_F))
 HDR_DUMP := $(SIM_DIR)/nh_regs_dump.txt

@@ -23,7 +23,7 @@ module nh_tb_exec
 
   localparam int unsigned MaxPregs = Cfg.int_pregs > Cfg.fp_pregs ? Cfg.int_pregs : Cfg.fp_pregs;
   localparam int unsigned PipeDepth = 4;
-  localparam int unsigned VarDepth = 8;
+  localparam int unsigned VarDepth = 32;
   localparam logic [63:0] UnwrittenValue = 64'hBAD0_BAD0_BAD0_BAD0;
 
   typedef struct packed {

@@ -99,7 +99,9 @@ module nh_tb_fe
         int count;
         t = int'(fe_take_thread_i);
         count = int'(fe_take_count_i);
-        if (t >= Threads || !fe_valid_o[t] || count == 0 || count > GroupWidth ||
+        // A thread that the test has just stopped drops the take of its last group
+        if (t < Threads && !running[t]) begin
+        end else if (t >= Threads || !fe_valid_o[t] || count == 0 || count > GroupWidth ||
             count > buffer[t].size())
           nh_tb_log::error($sformatf("front end: bad take of %0d uops from thread %0d", count, t));
         else begin

@@ -198,6 +198,7 @@ task automatic run_reset_midtraffic();
   repeat (150 + $urandom % 200) @(posedge clk);
 
   ref_model = null;
+  tso = null;
   u_fe.stop_all();
   rst_n <= 1'b0;
   repeat (3) @(posedge clk);
@@ -233,13 +234,14 @@ task automatic run_mode_change(smt_mode_e from_mode, smt_mode_e to_mode);
   wait_not_busy(200);
   nh_cfg_write(NH_COMMIT, 1);
   begin_cycle = cycle;
-  last_store = cycle;
   do begin
     nh_cfg_read(NH_STATUS, status);
-    foreach (nh_tb_log::performed[i]) if (nh_tb_log::performed[i].cycle > last_store)
-      last_store = nh_tb_log::performed[i].cycle;
   end while (!status[StatusDoneBit] && cycle - begin_cycle < 20000);
   if (!status[StatusDoneBit]) nh_tb_log::error("mode change did not finish");
+
+  // Every thread is affected by a mode change, so the bound counts from the later of
+  // NH_COMMIT and the last store performed before done
+  last_store = last_perform_cycle > begin_cycle ? last_perform_cycle : begin_cycle;
   target_max("mode_change_cycles", real'(cycle - last_store), 256.0);
   wait_programs(200000);
   finish_check();
@@ -546,6 +548,7 @@ task automatic run_test(string name);
     "sb_stall_region": begin
       store_kernel_stalls(DRAIN_STRICT, strict_stalls);
       ref_model = null;
+      tso = null;
       u_fe.stop_all();
       apply_reset(3);
       nh_tb_mem::clear();
@@ -557,7 +560,7 @@ task automatic run_test(string name);
       target_max("sb_full_stall_ratio", real'(region_stalls) / real'(strict_stalls > 0 ?
                                                                       strict_stalls : 1), 0.5);
     end
-    "mode_change": run_mode_change(SMT4, SMT2);
+    "mode_change": run_mode_change(SMT2, SMT4);
     "commit_gap": begin
       bit used[Threads];
       set_mode(SMT2);

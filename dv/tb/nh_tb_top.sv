@@ -4,6 +4,7 @@ module nh_tb_top;
   import nh_tb_pkg::*;
   import nh_tb_gen_pkg::*;
   import nh_ref_pkg::*;
+  import nh_tso_checker_pkg::*;
 
   localparam nh_cfg_t Cfg = NhCfgFull;
   localparam int Threads = Cfg.threads;
@@ -147,6 +148,7 @@ module nh_tb_top;
 
   // Run state
   nh_ref_model ref_model;
+  nh_tso_checker tso;
   longint unsigned cycle;
   longint unsigned exit_pc[Threads];
   longint unsigned start_pc[Threads];
@@ -158,6 +160,7 @@ module nh_tb_top;
   longint unsigned renamed_uops;
   longint unsigned committed_uops;
   longint unsigned idle_cycles;
+  longint unsigned last_perform_cycle;
   string test_name;
   int seed;
   int commit_log;
@@ -170,12 +173,26 @@ module nh_tb_top;
     if (rst_n) begin
       if (fe_take_valid) renamed_uops += longint'(fe_take_count);
 
+      for (int k = 0; k < NumAddrPorts; k++) begin
+        if (addr_result[k].valid && !addr_result[k].exc) begin
+          if (k < NumLoadPipes) begin
+            mem_ld_addr[addr_result[k].lq_idx] = 64'(addr_result[k].paddr);
+            mem_ld_size[addr_result[k].lq_idx] = addr_result[k].size;
+          end else begin
+            mem_st_addr[addr_result[k].sq_idx] = 64'(addr_result[k].paddr);
+            mem_st_size[addr_result[k].sq_idx] = addr_result[k].size;
+            mem_st_data[addr_result[k].sq_idx] = addr_result[k].data;
+          end
+        end
+      end
+
       for (int s = 0; s < CommitWidth; s++) begin
         if (commit[s].valid) begin
           int t;
           xdata_t value;
           t = int'(commit[s].thread);
           value = commit[s].dst.valid ? u_exec.prf[commit[s].dst.rclass][commit[s].dst.idx] : '0;
+          if (tso != null) tso_commit(commit[s], value);
           if (ref_model != null)
             ref_model.check_commit(t, commit_tag[s], commit[s].dst_areg.valid,
                                    commit[s].dst_areg.rclass == RC_FP,
@@ -204,6 +221,7 @@ module nh_tb_top;
         if (flush[f].valid && flush[f].kind == FLUSH_THREAD && flush[f].reason == REASON_EXCEPTION) begin
           if (ref_model != null)
             ref_model.check_trap(int'(flush[f].thread), flush_tag[f], int'(flush[f].cause));
+          if (tso != null) tso.barrier(int'(flush[f].thread), longint'(cycle));
           if (thread_used[flush[f].thread] && flush_tag[f] == exit_pc[flush[f].thread])
             thread_done[flush[f].thread] = 1;
           if (commit_log != 0)
@@ -215,6 +233,13 @@ module nh_tb_top;
       while (nh_tb_log::performed.size() > 0) begin
         nh_tb_store_t store;
         store = nh_tb_log::performed.pop_front();
+        if (store.thread >= 0) last_perform_cycle = store.cycle;
+        if (tso != null) begin
+          if (store.thread < 0 || store.atomic)
+            tso.other_write(store.thread, store.addr, store.mask, store.data, longint'(store.cycle));
+          else tso.store_perform(store.thread, store.addr, store.mask, store.data,
+                                 longint'(store.cycle));
+        end
         if (store.thread < 0 || store.atomic) continue;
         if (ref_model != null)
           ref_model.store_performed(store.thread, store.addr, store.mask, store.data);
@@ -227,6 +252,42 @@ module nh_tb_top;
       else idle_cycles <= idle_cycles + 1;
     end
   end
+
+  // Addresses of loads and stores in flight, for the memory-order checker
+  longint unsigned mem_ld_addr[64];
+  size_e mem_ld_size[64];
+  longint unsigned mem_st_addr[64];
+  size_e mem_st_size[64];
+  xdata_t mem_st_data[64];
+
+  function automatic xdata_t lanes_of(byte unsigned mask, xdata_t data);
+    xdata_t lanes;
+    for (int i = 0; i < 8; i++) lanes[8*i+:8] = mask[i] ? data[8*i+:8] : 8'h00;
+    return lanes;
+  endfunction
+
+  function automatic void tso_commit(nh_commit_t slot, xdata_t value);
+    int t;
+    longint unsigned addr;
+    byte unsigned mask;
+    t = int'(slot.thread);
+    if (slot.op == OP_LOAD && slot.dst.valid) begin
+      addr = mem_ld_addr[slot.lq_idx];
+      mask = nh_byte_mask(mem_ld_size[slot.lq_idx], addr[2:0]);
+      tso.load_commit(t, addr & ~64'd7, mask, lanes_of(mask, value << (8 * addr[2:0])), -1,
+                      longint'(cycle));
+    end else if (slot.is_store) begin
+      addr = mem_st_addr[slot.sq_idx];
+      mask = nh_byte_mask(mem_st_size[slot.sq_idx], addr[2:0]);
+      tso.store_commit(t, addr & ~64'd7, mask,
+                       lanes_of(mask, mem_st_data[slot.sq_idx] << (8 * addr[2:0])),
+                       longint'(cycle));
+    end else if (slot.op == OP_MARKER) begin
+      tso.marker(t, slot.marker_begin, longint'(cycle));
+    end else if (slot.op inside {OP_FENCE, OP_AMO, OP_LR, OP_SC}) begin
+      tso.barrier(t, longint'(cycle));
+    end
+  endfunction
 
   // Per-cycle trace with +TRACE
   bit trace;
@@ -476,6 +537,9 @@ module nh_tb_top;
       end
     end
     ref_model.set_fault_range(nh_tb_knobs::fault_lo, nh_tb_knobs::fault_hi);
+    tso = new(Threads);
+    tso.load_image(image);
+    for (int t = 0; t < Threads; t++) tso.set_drain(t, int'(drain_policy[t]));
     for (int t = 0; t < Threads; t++) if (used[t]) u_fe.start(t, start_pc[t], exit_pc[t]);
   endtask
 
@@ -523,6 +587,10 @@ module nh_tb_top;
       ref_model.final_check();
       nh_tb_log::errors += ref_model.errors();
     end
+    if (tso != null) begin
+      tso.final_check();
+      nh_tb_log::errors += tso.errors();
+    end
   endtask
 
   function automatic void measure(string name, real value);
@@ -544,6 +612,7 @@ module nh_tb_top;
   initial begin
     int max_cycles;
     commit_log = 0;
+    tso = null;
     cycle = 0;
     idle_cycles = 0;
     ref_model = null;
