@@ -100,6 +100,9 @@ module nh_lq
     xdata_t data;
   } fill_slot_t;
 
+  // Array selects use only the low bits of an index field at reduced sizes
+
+  // Array selects use only the low bits of an index field at reduced sizes
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ThreadSelW-1:0] tsel(thread_t thread);
     return thread[ThreadSelW-1:0];

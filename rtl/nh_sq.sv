@@ -31,6 +31,7 @@ module nh_sq
     input  nh_ren_uop_t [ GroupWidth-1:0] disp_uop_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // The LQ index of a store address result is not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  nh_addr_result_t st_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -52,6 +53,9 @@ module nh_sq
   typedef logic [Entries-1:0] entry_vec_t;
   typedef logic [SqIdxW:0] count_t;
 
+  // Array selects use only the low bits of an index field at reduced sizes
+
+  // Array selects use only the low bits of an index field at reduced sizes
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ThreadSelW-1:0] tsel(thread_t thread);
     return thread[ThreadSelW-1:0];
