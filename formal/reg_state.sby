@@ -1,0 +1,18 @@
+[options]
+mode bmc
+depth 8
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL nh_pkg.sv nh_rename_map.sv nh_rename.sv nh_freelist_class.sv nh_freelist.sv nh_fv_regs.sv --top nh_fv_regs
+prep -top nh_fv_regs
+
+[files]
+../rtl/nh_pkg.sv
+../rtl/nh_rename_map.sv
+../rtl/nh_rename.sv
+../rtl/nh_freelist_class.sv
+../rtl/nh_freelist.sv
+nh_fv_regs.sv
