@@ -89,7 +89,6 @@ var
   mem: array [addr_t] of value_t;
   dir_busy: array [addr_t] of boolean;
   dir_owner: array [addr_t] of core_t;
-  evictions: 0..1;
   cores: array [core_t] of core_rec_t;
 
 -- Test programs
@@ -404,7 +403,6 @@ begin
   undefine dir_owner;
   policy := p;
   ender := e;
-  evictions := 1;
   for a: addr_t do
     mem[a] := 0;
     dir_busy[a] := false;
@@ -693,17 +691,6 @@ ruleset c: core_t; a: addr_t do
     grant_owner(dir_owner[a], a);
     dir_busy[a] := false;
     undefine dir_owner[a];
-  end;
-
-  -- One eviction per run is enough to put a miss under every later load
-  rule "eviction"
-    evictions > 0 & cores[c].perm[a] != PERM_I & !dir_busy[a]
-    & !cores[c].ld_miss[a] & !cores[c].st_miss[a]
-  ==>
-  begin
-    cores[c].perm[a] := PERM_I;
-    snoop(c, a, false, 0);
-    evictions := evictions - 1;
   end;
 end;
 

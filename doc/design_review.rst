@@ -1,0 +1,210 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by reviewers who saw only the
+requirements and the plan. Each finding below comes with the case that breaks
+the plan. All of them were accepted and fixed in the plan, and the
+specification describes the fixed design. A second review of the fixed plan
+found six more cases (R2-1 to R2-6), which the design also adopts.
+
+"Covered by" names the test or the run that exercises the failing case.
+``make model`` runs the two rumur models, and ``make -C model
+counterexamples`` shows that each model check fails with its fix turned off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 10 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - DR-1
+     - SMT4 to SMT1 with a full buffer of retained entries. Rename of the
+       quiesced thread is stopped, so no committing store and no region end can
+       ever release its entries, and NH_STATUS.done never sets.
+     - hang
+     - The quiesce waits until every SB entry of the thread has performed (not
+       left) and then releases the thread's retained entries.
+     - nh_sb_pipe model (quiesce check); top-level test not yet covered
+   * - DR-2
+     - A thread stopped inside a region and restarted later still has its
+       region flag set. Its plain ``sd data; sd flag`` then enter as region
+       stores, and the flag store can perform before the data store that
+       misses.
+     - data corruption
+     - The rebuild clears the region flag of every thread it starts and applies
+       the thread's pending drain policy. Threads that continue keep their
+       flag.
+     - not yet covered
+   * - DR-3
+     - ``ld flag`` misses and ``ld data`` reads the cache in pipe cycles 3 to
+       5, or has its miss data in the return register. An invalidation of the
+       data line in that window was not compared, so the load kept old data
+       while the flag load later returned the new flag.
+     - data corruption
+     - A load has read memory from its cache request or from the arrival of
+       its miss data. The snoop covers pipe cycles 3 to 5 and the miss-return
+       register, and the cache orders an invalidation after every load read in
+       the same cycle.
+     - not yet covered
+   * - DR-4
+     - Stores and branches can use only half A of the scheduler. In SMT2 or
+       SMT4, threads whose stores wait on misses fill half A, and another
+       thread with ready work goes about 140 cycles without a commit.
+     - bound missed
+     - Besides its cap, a thread holds at most 32 divided by the number of
+       active threads entries in each half.
+     - not yet covered
+   * - DR-5
+     - A load killed with a 150-cycle miss outstanding leaves its LQ index,
+       which is reused twice before the data returns. A generation count
+       wraps, and the old data is written to the live load.
+     - data corruption
+     - One stale bit per LQ index. A request at that index is held until the
+       stale return has been dropped. The bits survive a rebuild.
+     - not yet covered
+   * - DR-6
+     - The ready table had one bit per register. A uop dispatched after its
+       source was woken speculatively read "ready" without the load's shadow
+       and escaped poison. A consumer in D in the cycle of its producer's
+       broadcast was never woken.
+     - data corruption, hang
+     - The ready table keeps shadow bits beside the ready bit, and dispatch
+       merges the wakeups, confirms and poisons of its own cycle.
+     - not yet covered
+   * - DR-7
+     - A load forwarded from an SB entry that had already performed was not
+       snooped. Another core then wrote the address, an older load of the
+       thread saw that core's later store, and TSO was broken.
+     - data corruption
+     - Forwarding from a performed entry counts as a memory read and is
+       snooped. R2-3 widens this to every forward.
+     - nh_drain model
+   * - DR-8
+     - A multiply (latency 3) and an add (latency 1) issued two cycles apart
+       on int2 finish in the same cycle on one result port. A divide can
+       finish in any cycle.
+     - hang or data corruption
+     - Each port books the result cycle of every uop it issues, and select
+       skips a uop that would clash. A variable-latency unit requests a slot
+       and is granted the next free cycle.
+     - not yet covered
+   * - DR-9
+     - Two branch ports and commit raise flushes on three or four threads in
+       one cycle. Only two could be serviced, the third was lost, and its
+       thread committed the wrong path.
+     - data corruption
+     - One pending-flush register per thread, two serviced per cycle. The ROB
+       does not commit a mispredicted branch or a marked load until its flush
+       has been taken.
+     - not yet covered
+   * - DR-10
+     - With 4 SB slots per thread in SMT4 and a miss on every fifth store, a
+       thread can never have two misses outstanding, so REGION saves about 1%
+       of the stall cycles against a 50% target.
+     - target missed
+     - The SB is one pool of 16 slots with per-thread caps. The target is
+       measured in SMT1. In SMT4 a store-heavy thread needs an SB cap of at
+       least 6.
+     - not yet covered
+   * - DR-11
+     - The 256-cycle reconfiguration bound, counted from the last store,
+       cannot be met when a chain of missing loads follows the last store or a
+       killed miss with a long latency is outstanding.
+     - bound missed
+     - The uncommitted rest of the thread is flushed and refetched (see
+       R2-5). Killed misses are left to the stale bits. The bound counts from
+       the later of NH_COMMIT and the last affected store performing.
+     - not yet covered
+   * - DR-12
+     - Three integer ports cannot take four integer uops per cycle, and three
+       replayed dependents on one port cannot all issue by R+3.
+     - target missed
+     - The throughput kernel has at most three integer uops per group, with
+       the rest loads that hit and at most one store. The replay bound is
+       measured on the oldest ready uop of its port.
+     - not yet covered
+   * - DR-13
+     - A store that carried the region-end flag copied the still-set region
+       flag, so a following flag store could pass the data store.
+     - data corruption
+     - A region marker is a uop of its own with no register or memory effect.
+     - not yet covered
+   * - DR-14
+     - A load answered with retry had no path back to the cache and waited
+       forever for a miss return.
+     - hang
+     - A retried load is sent again through the slot that the LQ reserves.
+     - not yet covered
+   * - DR-15
+     - SMT2 leaves one integer register over as well as one FP register, and
+       a register in the reserve was in none of the three register states.
+     - minor
+     - The text was corrected, and reserve registers count as free.
+     - not yet covered
+   * - R2-1
+     - A load misses in pipe cycle 3 but forwards from the SQ in cycle 4. Its
+       miss data returns much later, when the LQ index holds a new load that
+       has sent its own request, and the old data is taken as the answer.
+       The same happens after a failed forward that is resent.
+     - data corruption
+     - The stale bit of the index is set whenever a load with a missed cache
+       request forwards, fails to forward or is killed. Any later request at
+       that index, a resend included, is held until the stale data has been
+       dropped.
+     - not yet covered
+   * - R2-2
+     - An AMO or SC writes a line inside the shared L1 without going through
+       the SB. Another thread's younger load of that line that completed
+       ahead of an older load is not compared, and keeps the old value. A
+       younger load of the AMO's own thread that read the line early is not
+       marked either.
+     - data corruption
+     - The cache reports each AMO or SC write (thread and line) on an
+       atomic-write port. It is compared with other threads' loads like an SB
+       store, and marks the younger loads of its own thread on that line.
+     - not yet covered
+   * - R2-3
+     - ``ld B; ld D`` where ``ld D`` forwards from an older ``sd D`` still in
+       the SQ while ``ld B`` misses. The store performs, another thread writes
+       D and then B, and ``ld B`` returns the new B while ``ld D`` keeps the
+       forwarded value, because the plan snooped only forwards from performed
+       SB entries.
+     - data corruption
+     - Every forwarded load counts as having read memory from the cycle it
+       forwards, whether its store is in the SQ or the SB, performed or not.
+     - nh_drain model (FWD_SNOOP counterexample)
+   * - R2-4
+     - REGION_RETAIN: ``begin; sd D`` (miss) ``; end; sd F``. The region end
+       finds D unperformed and releases nothing. D performs after the region
+       ended and then stays retained, so it can forward stale data after
+       another thread has written D, and a drain or quiesce waits forever for
+       it to leave.
+     - data corruption, hang
+     - Each SB slot has a retain bit, set on entry in a region under
+       REGION_RETAIN and cleared in all the thread's slots at region end.
+       Without it a performed entry leaves as soon as it is oldest.
+     - nh_drain model (RETAIN_BIT counterexample), nh_sb_pipe model
+   * - R2-5
+     - The quiesce let commit run until the thread's youngest store had
+       committed. A store waiting on a long chain of misses can hold that past
+       the bound, and flushing an AMO or SC that the cache has already
+       executed would execute it twice.
+     - bound missed, data corruption
+     - Once every SB entry of the thread has performed and no store has
+       committed for 16 cycles, the thread is flushed from its ROB head,
+       uncommitted stores included, and refetched. An AMO or SC that has
+       already issued completes first.
+     - not yet covered
+   * - R2-6
+     - ``begin; sd A`` (miss) ``; ld X`` (page fault). The flush and redirect
+       run the trap handler while the region store A is still invisible, so
+       the handler can act on the assumption that the region has ended with
+       its stores visible.
+     - data corruption
+     - An exception at the ROB head holds the thread flush and redirect until
+       every SB entry of that thread has performed. Memory-order flushes need
+       no wait.
+     - nh_drain model (TRAP_WAIT counterexample)

@@ -1,0 +1,674 @@
+Newhaven-SMT microarchitecture specification
+============================================
+
+Newhaven-SMT is the rename, schedule, replay and load-store part of a 64-bit
+RISC-V out-of-order core that runs one, two or four hardware threads under total
+store order (TSO). Decoded micro-ops (uops) arrive from the front end in groups
+of four. We rename them onto shared physical registers, hold them in a 64-entry
+scheduler, issue them on seven ports to execution units outside the block, and
+commit them in order per thread from a 192-entry reorder buffer (ROB). Loads
+and stores are tracked in a 64-entry load queue (LQ) and a 48-entry store queue
+(SQ). Committed stores drain to the L1 data cache through a 16-entry store
+buffer (SB), which lets stores inside data-race-free regions perform out of
+order.
+
+The block has one clock (``clk_i``, 360 MHz in ASAP7) and one asynchronous
+active-low reset (``rst_ni``). Every mode, cap and policy is set at run time
+through a 32-bit APB3 port. The front end, the execution units, the physical
+register file (PRF) and the L1 data cache are outside the block. The ports and
+registers are specified in *Newhaven-SMT interface*.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Unit
+     - Holds
+     - Talks to
+   * - nh_rename
+     - thread select, speculative and committed map tables per thread,
+       intra-group bypass, 16 branch checkpoints
+     - front end, nh_freelist, nh_rob, nh_sched, nh_recover
+   * - nh_freelist
+     - integer and FP free lists with per-thread partitions, release at commit
+     - nh_rename, nh_rob, nh_reconfig
+   * - nh_rob
+     - 192 entries in per-thread partitions, completion, commit of up to four
+       uops per cycle, precise exceptions
+     - nh_rename, execution results, nh_sq, nh_sb, nh_recover
+   * - nh_sched
+     - two 32-entry halves with age matrices, ready table, payload, port
+       binding, result-cycle booking, seven issue ports
+     - nh_rename, nh_replay, execution units
+   * - nh_replay
+     - load shadows, speculative wakeup, confirm and poison
+     - nh_sched, nh_lq
+   * - nh_lq
+     - 64 entries, both load pipes, cache load port, forward merge, miss
+       return, stale bits, ordering checks and snoop
+     - nh_sq, nh_sb, nh_replay, nh_rob, cache
+   * - nh_sq
+     - 48 uncommitted stores, byte-granular forwarding search, partial-overlap
+       detection
+     - nh_lq, nh_rob, nh_sb
+   * - nh_sb
+     - 16 committed stores in one shared pool, region flag, retain bits and
+       drain policy per thread, cache store port, forwarding search
+     - nh_sq, nh_lq, nh_rob, nh_reconfig, cache
+   * - nh_recover
+     - one pending-flush register per thread, two flushes per cycle, redirect
+     - every unit, front end
+   * - nh_reconfig
+     - post-reset build, quiesce, drain, repartition and restart
+     - nh_regs and every partitioned unit
+   * - nh_regs
+     - APB3 slave, shadow configuration, status and event counters
+     - nh_reconfig
+
+The top is ``nh_smt``. Shared types, the configuration struct ``nh_cfg_t`` and
+the register map live in ``nh_pkg``. The front-end payload and tag, and the cache
+request and response types, are type parameters of the top.
+
+A uop's life looks like this. The front end offers a group per thread. Rename
+picks one thread, maps the group in R1 and R2, and allocates ROB, LQ, SQ and
+scheduler entries. Dispatch (D) writes them. The scheduler wakes the uop when
+its sources are ready and issues it on its bound port. The execution unit
+reports completion on a result port (or, for loads and stores, an address
+result). The ROB commits it, which releases the old mapping and, for a store,
+moves the store from the SQ head into the SB. The SB later performs it in the
+cache.
+
+Threads, partitions and caps
+----------------------------
+
+SMT1 runs thread 0, SMT2 threads 0 and 1, SMT4 all four. The ROB, LQ and SQ are
+split into equal per-thread partitions. Each partition is a circular buffer with
+its own head, tail and wrap bit, so age within a thread is an index compare.
+The scheduler and the SB are shared pools ordered by age matrices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Total
+     - SMT1
+     - SMT2
+     - SMT4
+   * - ROB partition
+     - 192
+     - 192
+     - 96
+     - 48
+   * - LQ partition
+     - 64
+     - 64
+     - 32
+     - 16
+   * - SQ partition
+     - 48
+     - 48
+     - 24
+     - 12
+   * - SB, default cap
+     - 16 shared
+     - 16
+     - 8
+     - 4
+   * - Branch checkpoints
+     - 16
+     - 16
+     - 8
+     - 4
+   * - Integer register quota
+     - 287 usable
+     - 287
+     - 143
+     - 71
+   * - FP register quota
+     - 223 usable
+     - 223
+     - 111
+     - 55
+   * - Scheduler, default cap
+     - 64 shared
+     - 64
+     - 32
+     - 16
+   * - Scheduler entries per half per thread
+     - 32
+     - 32
+     - 16
+     - 8
+
+A cap limits a thread's occupancy below its partition or pool. A cap of 0
+selects the mode default in the table. ROB, LQ, SQ and scheduler caps are
+clamped to at least 4 (one group) and at most the partition or pool. An SB cap
+is clamped to 1 to 16. The per-half limit applies besides the scheduler cap, so
+one thread's stores and branches, which use only half A, can never fill it.
+
+Physical register 0 of each class holds zero, is never allocated or freed, and
+is the initial mapping of every architectural register of a started thread.
+Integer ``x0`` is never renamed. Each thread owns exactly its quota (registers in
+its free list, in flight, or committed mappings other than register 0), so no
+thread can starve another of registers. What is left over by the division (1
+integer and 1 FP register in SMT2, 3 of each in SMT4) stays in a reserve and
+counts as free.
+
+Rename pipeline
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - R1
+     - thread select by policy, map and free-list read, checkpoint and
+       resource checks
+   * - R2
+     - intra-group bypass, map write, checkpoint save, ROB, LQ, SQ and
+       scheduler entries allocated
+   * - D
+     - ROB, scheduler, LQ and SQ written, ready bits read from the ready table
+   * - S
+     - wakeup and oldest-ready select per port
+   * - I
+     - issue on the port
+
+The map read of a group sees the writes of the group renamed in the cycle
+before. A uop written in D can be selected in the next cycle. Rename takes a
+whole group from one thread per cycle or stalls it. The only partial take is the
+checkpoint cut: a group is cut before its second uop that needs a checkpoint.
+
+Thread select is round robin over threads with a group and room
+(ROUND_ROBIN), or picks the thread with the fewest uops in the scheduler
+(OCCUPANCY), with ties broken round robin.
+
+Rename, free lists and checkpoints
+----------------------------------
+
+Each thread has a speculative map table and a committed map table (RMT), both
+in flops. The free list of each register class is one array split into a
+circular list per thread. Rename pops up to four registers per class from the
+head, and commit pushes the superseded mapping to the tail (never register 0).
+Each thread also keeps a committed head that advances as destinations commit.
+
+A uop marked needs-checkpoint (a conditional branch or an indirect jump) takes a
+checkpoint in R2, at most one per cycle and within the thread's checkpoint
+quota. The checkpoint holds the map table after the branch, the free-list heads
+and the ROB, LQ and SQ tails. Every uop carries a 16-bit branch mask of the
+checkpoints it depends on. A correctly resolved branch clears its bit
+everywhere and frees the checkpoint. A mispredicted branch restores its
+checkpoint, and every structure kills the entries whose mask has the bit set.
+
+For example, ``beq; add x5; beq; sub x6`` from one thread is cut after the
+``add``. The first ``beq`` takes checkpoint 3, and the ``add`` gets mask bit 3.
+The second group starts with the second ``beq``.
+
+Scheduling, wakeup and replay
+-----------------------------
+
+Every uop is bound to one port at dispatch, balanced by per-port counts. Half A
+serves int0, int1, ld0 and st, and half B serves int2, fp and ld1. Branches go to
+int0 or int1, multiply and divide to int2. A store issues once, when both its
+base and data registers are ready, and its address result carries the data. Each
+port selects the oldest ready uop bound to it through the 32x32 age matrix of
+its half.
+
+Each port books the result cycle of every uop it issues, and select skips a uop
+whose result would land on a booked cycle. A variable-latency unit (divide, FP
+divide, AMO, LR, SC) raises a slot request when its result is ready and is
+granted the next cycle that no issued uop has booked. Select leaves that cycle
+free, so a booked result and a granted one never collide.
+
+The ready table holds, for each physical register, a ready bit and the shadow
+bits of the loads its value depends on. A speculative wakeup sets both, a
+confirm clears the shadow bit, and a poison resets the entry. Dispatch merges
+the wakeups, confirms and poisons of its own cycle into the entries it writes,
+so a consumer dispatched in the cycle its producer broadcasts is never missed.
+
+nh_replay gives each load in flight a shadow bit (12 shadows cover two loads per
+cycle over the six-cycle window). The load pipe, counted from the load's select
+in cycle 0, is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Load pipe
+   * - 0
+     - select. nh_replay opens the shadow and schedules the speculative wakeup
+   * - 1
+     - issue on ld0 or ld1
+   * - 2
+     - address result arrives
+   * - 3
+     - cache request, SQ and SB searched in the same cycle
+   * - 4
+     - cache answer, forward merge, load result written. Dependents woken
+       speculatively are selected now
+   * - 5
+     - hit and forward outcome known. Poisoned uops selected in cycle 4 are
+       suppressed at issue, and no poisoned uop is selected
+
+Nothing poisoned leaves the block, so the execution units never see a replay
+kill. Poison clears the ready bit of every source that holds the shadow, returns
+issued entries that hold it to waiting, and marks their destinations not ready.
+Entries leave the scheduler only once issued with all shadows clear.
+
+A load that misses waits in the LQ. Its data comes back in cycle R on the
+miss-return channel, and the load result and a non-speculative wakeup go out in
+cycle R+1. A dependent that is then the oldest ready uop on its port issues no
+later than R+3. A load that fails to forward waits for the blocking store to
+perform, and a load answered retry waits a few cycles. Either is then sent again
+to the cache in a slot that the LQ reserves ahead, with priority over the
+scheduler.
+
+Variable-latency uops are not selected while any source is still speculative.
+
+Loads and stores
+----------------
+
+Forwarding
+~~~~~~~~~~
+
+Both load pipes search the SQ and the SB of the load's own thread in pipe cycle
+3. Among the stores older than the load, in the SQ first and then the SB, the
+youngest whose byte mask overlaps the load is chosen. If it covers every byte of
+the load, its data is forwarded, whether it has performed or not. Otherwise, if
+any overlapping older store has not performed, the load fails to forward and
+waits. Otherwise the load takes the cache data.
+
+For example, after ``sd x1, 0(a0)`` and ``sb x2, 3(a0)``, a ``lw`` of ``0(a0)``
+overlaps both. The youngest is the byte store, which does not cover the word, so
+the load fails to forward until both stores have performed and then reads the
+cache.
+
+A store address that arrives in the same cycle as a load's search is compared
+with that load by exactly one of two paths: the load's search sees the store if
+its address was written before the search, and otherwise the store's
+violation check sees the load. A store moving from the SQ head to the SB in the
+search cycle is found in one of the two structures, never in neither.
+
+Violation check
+~~~~~~~~~~~~~~~
+
+When a store's address arrives, nh_lq checks the younger loads of its thread
+that have already searched. A load that overlaps it and did not take its data
+from this store or a younger one is marked. The ROB does not commit a marked
+load. When it reaches the head, nh_recover flushes the thread from that load and
+it is fetched again.
+
+Snoop and the TSO rule
+~~~~~~~~~~~~~~~~~~~~~~
+
+A load has read memory from the first of these events:
+
+* its cache request in pipe cycle 3, when the cache answers hit;
+* the cycle R its miss data arrives;
+* the cycle it forwards, from any store in the SQ or the SB, performed or not.
+
+Three kinds of event are compared with the line of every load that has read
+memory and has not committed, including loads in pipe cycles 3 to 5 and in the
+miss-return register:
+
+* an invalidation from the cache;
+* a store that the SB performs for another thread;
+* an AMO or SC write reported on the atomic-write port by another thread.
+
+A hit marks the load for a flush at commit if an older load, fence or atomic of
+its thread has not yet completed. Otherwise the order is already TSO and nothing
+is done. This covers a completed load whose older store is still queued, since
+TSO lets a load pass an older store.
+
+An atomic write of the load's own thread marks the thread's younger loads on
+that line, because they read the line before the atomic wrote it.
+
+For example, thread 1 runs ``ld flag; ld data``. The flag load misses, and the
+data load hits and completes. Thread 0 on another core writes data and then
+flag. The invalidation of the data line arrives while the flag load is still
+missing, so the data load is marked. The flag load returns the new flag, the
+data load is flushed at the head and reads the new data.
+
+The forwarding case matters too. Thread 0 runs ``sd D; ...; ld B; ld D``, and
+``ld D`` forwards from ``sd D`` while ``ld B`` misses. The store performs, and
+another thread then writes D and B. Because the forwarding counts as a read,
+the write to D marks ``ld D``, and it is flushed rather than committing the old
+value next to the new B.
+
+Stale LQ indices
+~~~~~~~~~~~~~~~~
+
+Each LQ index has a stale bit. It is set whenever a load with a missed cache
+request forwards, fails to forward or is killed by a flush, since the miss data
+will still come back. Any later cache request at that index, a resend included,
+is held until the stale return has arrived and been dropped. The stale bits are
+not cleared by a flush or a rebuild.
+
+Store buffer
+------------
+
+The SB is one pool of 16 slots shared by the threads. Each slot holds its
+thread, address, data, byte mask, a mode bit (sync or region), its state
+(waiting, sent as a miss, performed) and a retain bit. A 16x16 age matrix gives
+program order among a thread's slots. Stores enter at commit, one per cycle,
+into any free slot while the thread is under its SB cap, and leave in program
+order per thread.
+
+Each thread has a committed region flag. The begin marker sets it at commit,
+and the end marker, a fence, AMO, LR, SC or a trap clears it. On entry a store
+copies the flag into its mode bit, forced to sync when the thread's drain
+policy is DRAIN_STRICT. Under DRAIN_REGION_RETAIN a region store also gets its
+retain bit set on entry. Region end clears the retain bit in every slot of the
+thread, performed or not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rule
+     - Behaviour
+   * - Sync entry
+     - sent once every older entry of its thread has performed
+   * - Region entry
+     - sent once no older entry of its thread is an unperformed sync entry or
+       an unperformed entry whose bytes overlap it
+   * - Store port
+     - one request per cycle. Threads take turns round robin, and the oldest
+       eligible entry of the chosen thread goes first
+   * - Answer
+     - in the same cycle. Hit performs the store. Miss hands it to the cache,
+       which performs it later and reports done by slot. Retry leaves it
+       waiting
+   * - Leaving
+     - at the end of every cycle, each performed entry without its retain bit
+       whose older entries of its thread are all performed and without retain
+       bits leaves, all together
+   * - Retained entry
+     - stays as a forwarding source until its region ends, a committing store
+       needs its slot, or its thread is quiesced
+   * - Fence, AMO, LR, SC
+     - commit, or are selected, only when every SB entry of the thread has
+       performed
+   * - Trap
+     - the flush and redirect wait until every SB entry of the thread has
+       performed
+   * - Policy change
+     - applied to a thread in a cycle in which it is outside a region and
+       commits no begin marker
+
+The send logic reads the state at the start of the cycle. So an entry that
+enters in cycle N can be sent in N+1, and a hit or a done in cycle N makes a
+younger sync entry eligible in N+1. A performed entry leaves at the end of the
+cycle after it performed.
+
+A committing store that finds no room (its thread at its cap, or the pool full)
+releases one retained entry. If the thread is at its cap, that is its own oldest
+entry when retained and performed. If the pool is full, it is the oldest
+retained, performed entry of any thread. The released entry leaves at the end of
+that cycle and the store enters in the next. A thread's commit stalls on a full
+SB only when it finds no free or releasable slot. That event is what the
+SB-stall counter counts.
+
+A store and a marker of one thread can commit in the same cycle, the marker
+last. The store takes the flag as it was before the marker. A region end in the
+same cycle also clears the new store's retain bit.
+
+An example under DRAIN_REGION. Thread 0 commits ``begin; sd A; sd B; sd A';
+end; sd F``, where A misses and B hits. A is sent and answered miss. B, a region
+store to another line, is sent next and performs. A', which overlaps A, waits.
+The end marker clears the flag. F, a sync store, waits for everything. When A's
+done arrives, A and B leave in the same cycle, A' is sent, and after it F.
+Another core that sees F therefore sees A', B and A.
+
+The same program under DRAIN_REGION_RETAIN keeps B after it performs, because
+its retain bit is set. A load of B's line forwards from it. The end marker
+clears every retain bit of the thread, including A's, so A leaves as soon as it
+performs, even though it performs after the region has ended.
+
+Commit
+------
+
+Commit looks at the oldest four entries of every active thread and takes up to
+four completed uops per cycle, filling from a rotating first thread. At most one
+store and one region marker commit per cycle, and a marker is the last uop
+committed in its cycle. A commit releases the old mapping, writes the RMT, frees
+the ROB and LQ entries and moves a store from the SQ head into the SB. A store
+that finds no SB room stops its thread's commit for that cycle.
+
+AMO, LR and SC are executed by the execution model in the shared L1 as
+variable-latency uops on int2. They are serializing: they are selected only when
+they are the oldest uop of their thread and every SB entry of the thread has
+performed. The cache reports each AMO or SC write on the atomic-write port.
+
+Recovery
+--------
+
+nh_recover takes mispredicts from the two branch ports and thread flushes from
+the ROB head (exception, memory-order violation, snoop) and from nh_reconfig. It
+keeps one pending-flush register per thread, holding that thread's oldest
+request, and services two of them per cycle on different threads, lowest
+pending thread first after a rotating pointer. A thread flush replaces a pending
+branch flush of the same thread. The ROB does not commit a mispredicted branch or
+a marked load until its flush has been taken.
+
+A branch flush restores the checkpoint. A thread flush copies the RMT into the
+map table, sets the free-list head to the committed head, empties the thread's
+ROB, LQ and SQ, frees its checkpoints and clears its shadows. SB entries are
+never flushed. A memory-order flush is taken as soon as it is serviced. An
+exception at the ROB head holds the thread flush and redirect until every SB
+entry of that thread has performed, because a trap ends the region and the
+handler must see the region's stores performed.
+
+For example, mispredicts on threads 0, 1 and 2 and a violation on thread 3 in
+one cycle are all latched. Two of them are serviced in that cycle and the other
+two in the next, and none of the four threads commits past its flush point in
+between.
+
+Reconfiguration
+---------------
+
+APB writes land in shadow registers. A write of 1 to NH_COMMIT starts
+nh_reconfig, which compares the shadow with the live configuration. A change of
+SMT mode affects every thread active before or after. A cap change affects only
+its thread. A scheduling-policy change applies at once, and a drain-policy
+change is handed to nh_sb, which applies it at the thread's next region
+boundary.
+
+For each affected thread, nh_reconfig stops rename and lets commit run. Once
+every SB entry of the thread has performed and no store has committed for 16
+cycles, the thread is flushed from its ROB head, uncommitted stores included, and
+its front end is redirected to the oldest flushed uop. An AMO or SC that has
+already issued completes before the flush. nh_reconfig then waits until every
+SB entry of the thread has performed again and releases its retained entries.
+
+It then rebuilds partitions and caps and, on a mode change, the free lists from
+the surviving RMTs at four registers per class per cycle (72 cycles for 287
+registers). It resets the maps of started threads to register 0, clears their
+region flags and applies their pending drain policy, and restarts the threads.
+Continuing threads keep their region flag. Unaffected threads rename and commit
+throughout. NH_STATUS shows busy from NH_COMMIT until the restart, then done.
+
+The whole change must end within 256 cycles of the later of NH_COMMIT and the
+last affected store performing.
+
+For example, SMT4 to SMT2 with thread 2 inside a retaining region that fills its
+four slots: threads 0 and 1 keep running. Threads 2 and 3 stop renaming and are
+flushed after their stores stop committing. Thread 2's retained entries are
+released once all have performed, the free lists are rebuilt for two threads,
+and threads 0 and 1 continue in their new partitions.
+
+Reset
+-----
+
+``rst_ni`` is asynchronous on assertion and must be released synchronously to
+``clk_i`` by the integration. There is one clock domain, so a reset always
+resets the whole block. It clears every valid bit, pointer, flag, counter and
+state machine, puts the shadow registers at their reset values (SMT1,
+DRAIN_STRICT for every thread, ROUND_ROBIN, caps 0), and leaves RAM contents
+undefined because nothing reads an entry whose valid bit is clear.
+
+After reset the same rebuild as for a reconfiguration runs for the default
+configuration. While ``rst_ni`` is low and during that build, no port accepts a
+transfer: no group is taken, nothing issues, no commit, flush, load request or
+store request is driven, and results, fills, dones, invalidations and atomic
+writes are ignored. NH_STATUS reads busy during the build. The APB port answers
+with PREADY high throughout, but while the build runs a write to NH_COMMIT is
+refused like any commit while busy.
+
+The first cycle after the build ends, dispatch may take a group, and an APB
+access in the first cycle after ``rst_ni`` rises completes normally: a read
+returns the reset value and a write to a shadow register is stored.
+
+Targets
+-------
+
+The requirements set these targets. Each is measured by ``make test``, which
+reports the measured figure beside the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Target
+     - Condition
+   * - 4 renames and 4 commits per cycle on one thread
+     - independent integer streams, no misses, at most three integer uops
+       per group
+   * - at least 3.6 commits per cycle in aggregate
+     - SMT4, same streams on every thread
+   * - at least 50% fewer SB-full stall cycles in DRAIN_REGION than in
+       DRAIN_STRICT
+     - SMT1, store kernels in regions, one store in five missing for 150
+       cycles
+   * - mode change within 256 cycles of the last affected store performing
+     - any reconfiguration
+   * - no unaffected thread with ready work goes 32 cycles without a commit
+     - during a reconfiguration and under a store-miss load on other threads
+   * - a replayed dependent reissues no later than R+3
+     - the dependent is the oldest ready uop on its port
+
+Drain-rule models
+-----------------
+
+Before the SB's region logic was written, we model-checked the drain rules in
+rumur with two models, run by ``make model`` (``make -C model``). Each must
+finish within five minutes, and a run that times out fails.
+
+``nh_drain`` is the protocol model. It has two cores of two threads each, three
+addresses (data D, flag F and a back flag B), a three-slot SB per core with a
+per-thread cap of two, per-core caches with invalid, shared and modified lines,
+a directory, and invalidation and done messages. A message that its receiver
+does not expect (a done for a slot not sent as a miss, an invalidation outside
+a transaction) is an error. Thread 0 of core 0 runs ``begin; sd D=3; sd D=1; sd
+B=2; region end; sd F=1; ld B; ld D``, where the region end is an end marker, a
+fence or a trap. Thread 1 of core 0 runs ``ld F; ld D`` and, if it saw F=1,
+``sd D=2; sd B=1``. Thread 0 of core 1 runs ``ld F; ld D``. Loads execute out of
+order, forward from the SQ and the SB, and are snooped. It checks:
+
+* ownership: at most one core holds a line modified, and a store performs only
+  with the line modified;
+* data: a thread that sees F=1 sees the region's final D, and a thread that
+  sees B=1 sees D=2;
+* order: a sync store performs after every older store of its thread,
+  overlapping stores perform in program order, and a fence or trap waits for
+  every older store (checked against a program-order history, not the SB);
+* no store is lost or performed twice, and no entry leaves unperformed;
+* retained entries exist only inside a region of their thread;
+* deadlock: every state can go on until all programs end with the SB empty.
+
+``nh_sb_pipe`` is the cycle model of the SB. One rule is one clock, with the
+slot table, age matrix, cache holding table, round-robin pointer, region flags,
+retain bits, pending drain policies and quiesce state as registers. Each clock
+chooses a committing store and its line, a marker, the cache answer (hit, miss or
+retry) to that cycle's send, and one done. Thread 0 runs ``begin; sd; sd;
+region end; sd`` and thread 1 two plain stores, with one drain-policy write and
+one quiesce per run. It checks the same order rules, that the cache and the SB
+agree on which slots are held, that an eligible thread is never passed over
+twice, that a drain policy never changes inside a region, that a quiesce ends
+with no entry of the thread left, and that the SB always drains.
+
+What they leave out
+~~~~~~~~~~~~~~~~~~~
+
+Both models were cut down until they finished in time on a loaded machine.
+
+* Thread 1 of core 1 in ``nh_drain`` runs no program. It only added
+  interleavings of loads that core 0 thread 1 already covers.
+* No AMO, LR or SC, so the atomic-write port is not modeled.
+* Every access is a whole word, so partial overlap and failed forwards are not
+  modeled.
+* The caches never evict, and the directory handles a request and its data in
+  one step. Because of that, the model cannot show what the stale bits guard
+  against, and that rule is left to directed tests.
+* The cache answers retry to a store whose line has a miss outstanding, and a
+  retry changes nothing, so it is not a transition of ``nh_drain``.
+* Reconfiguration appears only as the quiesce of ``nh_sb_pipe``, which has one
+  core, three slots, two lines and no loads.
+
+What they found and what we decided
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three review fixes were confirmed by switching them off (``make -C model
+counterexamples``). Without the per-slot retain bit, a store that performs after
+its region ended stays retained. Without snooping every forward, a load that
+forwarded from an unperformed store commits old data. Without the trap wait, a
+trap redirects ahead of a missing region store.
+
+Writing the models also forced these decisions, which the RTL follows:
+
+* Performed entries leave all together at the end of the cycle, not one per
+  cycle. A performed entry that lingered after the sync store behind it had
+  performed could forward data that another core has since overwritten.
+* A committing store with no room releases a retained entry as described
+  above, including another thread's when the pool is full. Otherwise a thread
+  in a long region could hold slots that another thread needs.
+* A retried entry goes back in line, and the round-robin pointer still moves
+  to the other thread. When its thread is served again, the oldest eligible
+  entry, usually the same one, goes first.
+* A quiesce waits for every entry performed, clears the thread's retain bits
+  in the next cycle, and reports done once the entries have left.
+
+Directed tests from the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample the models produced is a directed test for the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - sb_retain_late_perform
+     - DRAIN_REGION_RETAIN. ``begin; sd D`` (miss) ``; end; sd F=1``, done for
+       D after the end marker commits. Another thread then writes D=2 and
+       B=1, and this thread runs ``ld B; ld D``.
+     - D leaves in the cycle after it performs. ``ld D`` returns 2 whenever
+       ``ld B`` returns 1. No entry of the thread remains once F has performed.
+   * - lq_forward_snoop
+     - ``sd D=1; ...; ld B`` (miss) ``; ld D`` with ``ld D`` forwarding from
+       the SQ. The store performs, another thread on the same core writes D=2
+       and then B=1, and then B's miss returns.
+     - ``ld D`` is marked when D=2 performs, flushed at the head and commits
+       2.
+   * - sb_trap_waits
+     - ``begin; sd D`` (miss) ``;`` then a load that faults
+     - The flush and redirect come only after D's done. No store of the thread
+       performs after the redirect.
+   * - sb_leave_together
+     - DRAIN_REGION. ``begin; sd X`` (miss) ``; sd D`` (hit) ``; end; sd F``,
+       done for X 20 cycles later
+     - X and D leave in the same cycle, and F is sent no earlier than the next
+       cycle.
+   * - sb_release_other_thread
+     - SMT2, SB caps of 12 for both threads. Thread 0 fills 12 retained
+       slots inside a region, then thread 1 commits 8 plain stores.
+     - Thread 1's first four stores take the free slots. Each of the last four
+       releases thread 0's oldest retained entry and enters one cycle later.
