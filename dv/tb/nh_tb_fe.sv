@@ -33,6 +33,7 @@ module nh_tb_fe
   bit fetch_stop[Threads];
   // Written only by the test through start and stop_all
   bit running[Threads];
+  bit drop_buffer[Threads];
   longint unsigned exit_pc[Threads];
   int taken_uops[Threads];
 
@@ -42,13 +43,16 @@ module nh_tb_fe
     exit_pc[thread] = exit_at;
     fetch_pc[thread] = pc;
     fetch_stop[thread] = 0;
+    drop_buffer[thread] = 0;
     buffer[thread].delete();
   endfunction
 
+  // The test calls this at a clock edge, possibly ahead of the take of that edge, so the
+  // clocked block empties the buffers once it has popped the last taken group
   function automatic void stop_all();
     for (int t = 0; t < Threads; t++) begin
       running[t] = 0;
-      buffer[t].delete();
+      drop_buffer[t] = 1;
     end
   endfunction
 
@@ -90,6 +94,7 @@ module nh_tb_fe
       for (int t = 0; t < Threads; t++) begin
         buffer[t].delete();
         fetch_stop[t] = 0;
+        drop_buffer[t] = 0;
         taken_uops[t] = 0;
       end
     end else begin
@@ -99,15 +104,19 @@ module nh_tb_fe
         int count;
         t = int'(fe_take_thread_i);
         count = int'(fe_take_count_i);
-        // A thread that the test has just stopped drops the take of its last group
-        if (t < Threads && !running[t]) begin
-        end else if (t >= Threads || !fe_valid_o[t] || count == 0 || count > GroupWidth ||
+        if (t >= Threads || !fe_valid_o[t] || count == 0 || count > GroupWidth ||
             count > buffer[t].size())
           nh_tb_log::error($sformatf("front end: bad take of %0d uops from thread %0d", count, t));
         else begin
           for (int i = 0; i < count; i++) void'(buffer[t].pop_front());
           taken_uops[t] += count;
         end
+      end
+
+      // Buffers of stopped threads, emptied after the take of this edge
+      for (int t = 0; t < Threads; t++) begin
+        if (drop_buffer[t]) buffer[t].delete();
+        drop_buffer[t] = 0;
       end
 
       // Redirect
