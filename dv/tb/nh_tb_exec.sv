@@ -23,7 +23,9 @@ module nh_tb_exec
 
   localparam int unsigned MaxPregs = Cfg.int_pregs > Cfg.fp_pregs ? Cfg.int_pregs : Cfg.fp_pregs;
   localparam int unsigned PipeDepth = 4;
-  localparam int unsigned VarDepth = 32;
+  // Nothing in the issue contract limits variable-latency uops in flight on a port
+  // except the ROB, so the queue holds one per ROB entry
+  localparam int unsigned VarDepth = Cfg.rob_entries;
   localparam logic [63:0] UnwrittenValue = 64'hBAD0_BAD0_BAD0_BAD0;
 
   typedef struct packed {
