@@ -1,0 +1,385 @@
+Newhaven-SMT interface
+======================
+
+This is what the outside sees of ``nh_smt``: its ports, their timing and
+handshakes, and the outcome wherever two requests meet on one address or
+resource. The registers behind the APB3 port are specified in *Newhaven-SMT
+registers*. The microarchitecture behind the ports is in *Newhaven-SMT
+microarchitecture specification*.
+
+Every port is synchronous to the rising edge of ``clk_i``. "Cycle N" means the
+cycle that ends at edge N. An input valid in cycle N is taken at that edge, and
+an output valid in cycle N is meant to be taken by the receiver at the same
+edge. A port named with ``[T]`` has one copy per thread (``T`` =
+``Cfg.threads``). Types and field widths are those of ``nh_pkg``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Cfg``
+     - ``NhCfgFull``
+     - sizes (``nh_cfg_t``). ``NhCfgProof`` is the two-thread proof size
+   * - ``payload_t``
+     - ``logic [63:0]``
+     - front-end payload, carried from dispatch to issue unchanged
+   * - ``fe_tag_t``
+     - ``logic [31:0]``
+     - front-end tag, returned at commit and flush
+   * - ``ld_req_t``, ``ld_rsp_t``
+     - ``nh_ld_req_t``, ``nh_ld_rsp_t``
+     - cache load request and answer
+   * - ``st_req_t``, ``st_rsp_t``
+     - ``nh_st_req_t``, ``nh_st_rsp_t``
+     - cache store request and answer
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 30 42
+
+   * - Port
+     - Dir
+     - Type, width
+     - Timing and handshake
+   * - ``clk_i``
+     - in
+     - 1
+     - 360 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous assert, synchronous release, active low
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB3. Setup phase then one access phase
+   * - ``paddr_i``
+     - in
+     - ``apb_addr_t``, 12
+     - byte address, word aligned
+   * - ``pwdata_i``
+     - in
+     - 32
+     - write data
+   * - ``prdata_o``
+     - out
+     - 32
+     - read data in the access phase, 0 when refused
+   * - ``pready_o``
+     - out
+     - 1
+     - always 1. Every access completes in its first access cycle
+   * - ``pslverr_o``
+     - out
+     - 1
+     - 1 in the access phase of a refused access
+   * - ``fe_valid_i[T]``
+     - in
+     - 1 per thread
+     - the thread offers a group. Held with the same group until taken or
+       flushed
+   * - ``fe_uop_i[T][4]``
+     - in
+     - ``nh_uop_t``
+     - the group, lane 0 oldest. ``valid`` marks used lanes, which are
+       contiguous from lane 0
+   * - ``fe_payload_i[T][4]``, ``fe_tag_i[T][4]``
+     - in
+     - ``payload_t``, ``fe_tag_t``
+     - beside each uop
+   * - ``fe_take_valid_o``
+     - out
+     - 1
+     - a group is taken this cycle
+   * - ``fe_take_thread_o``
+     - out
+     - ``thread_t``, 2
+     - the thread whose group is taken
+   * - ``fe_take_count_o``
+     - out
+     - 3
+     - how many uops of it, 1 to 4. Fewer than offered only at the
+       checkpoint cut. The front end offers the rest as a new group from the
+       next cycle
+   * - ``active_o[T]``
+     - out
+     - 1 per thread
+     - live active-thread mask. The front end offers groups only for active
+       threads
+   * - ``issue_o[7]``
+     - out
+     - ``nh_issue_t``
+     - one uop per port per cycle, ports int0, int1, int2, fp, ld0, ld1, st
+       (``issue_port_e``). No handshake: the unit must take it
+   * - ``issue_payload_o[7]``
+     - out
+     - ``payload_t``
+     - beside each issue
+   * - ``exec_result_i[4]``
+     - in
+     - ``nh_exec_result_t``
+     - int0, int1, int2, fp. Completion, exception and branch outcome of
+       every uop issued on the port, at the cycle its latency class gives
+   * - ``exec_slot_req_i[4]``
+     - in
+     - ``nh_slot_req_t``
+     - a variable-latency result is ready, with its destination. Held until
+       granted
+   * - ``exec_slot_gnt_o[4]``
+     - out
+     - 1 per port
+     - grant. The unit drives the result on ``exec_result_i`` in the cycle of
+       the grant
+   * - ``addr_result_i[3]``
+     - in
+     - ``nh_addr_result_t``
+     - ld0, ld1, st, in pipe cycle 2 of a load (one cycle after issue).
+       Stores carry their data
+   * - ``load_result_o[3]``
+     - out
+     - ``nh_prf_write_t``
+     - PRF writes from ld0 and ld1 in pipe cycle 4, and from the miss return
+       in cycle R+1
+   * - ``commit_o[4]``
+     - out
+     - ``nh_commit_t``
+     - up to four commits per cycle, any threads, in order within a thread
+       and lowest slot oldest
+   * - ``commit_tag_o[4]``
+     - out
+     - ``fe_tag_t``
+     - beside each commit
+   * - ``flush_o[2]``
+     - out
+     - ``nh_flush_t``
+     - up to two flushes per cycle, on different threads
+   * - ``flush_tag_o[2]``
+     - out
+     - ``fe_tag_t``
+     - tag of the oldest killed uop
+   * - ``resolve_o[2]``
+     - out
+     - ``nh_resolve_t``
+     - correctly resolved branches. The checkpoint is free from the next
+       cycle
+   * - ``ld_req_o[2]``
+     - out
+     - ``ld_req_t``
+     - cache read with LQ index, pipe cycle 3 or a reserved resend slot
+   * - ``ld_rsp_i[2]``
+     - in
+     - ``ld_rsp_t``
+     - answer in the next cycle: hit with data, miss or retry
+   * - ``ld_fill_i``
+     - in
+     - ``nh_ld_fill_t``
+     - miss data by LQ index, any order, one per cycle
+   * - ``st_req_o``
+     - out
+     - ``st_req_t``
+     - store with SB slot, address, data and byte mask
+   * - ``st_rsp_i``
+     - in
+     - ``st_rsp_t``
+     - answer in the same cycle as the request: hit, miss or retry
+   * - ``st_done_i``
+     - in
+     - ``nh_st_done_t``
+     - a store answered miss has performed, by slot, one per cycle
+   * - ``inval_i``
+     - in
+     - ``nh_inval_t``
+     - line taken away by another core
+   * - ``atomic_wr_i``
+     - in
+     - ``nh_atomic_wr_t``
+     - line written by an AMO or SC of the given thread, in the cycle of the
+       write
+
+Port types
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Type
+     - Fields (widths)
+   * - ``nh_uop_t``
+     - valid, op (``op_e``, 4), lat (``lat_e``, 2), port (``port_class_e``,
+       3), src1, src2, dst (valid, rclass, 5-bit index), needs_ckpt, size (2),
+       mem_unsigned, marker_begin, fe_exc, fe_cause (6)
+   * - ``nh_issue_t``
+     - valid, thread (2), op, lat, rob_idx (8), br_mask (16), ckpt_valid, ckpt
+       (4), src1, src2, dst (valid, rclass, 9-bit index), lq_idx (6), sq_idx
+       (6), size, mem_unsigned
+   * - ``nh_exec_result_t``
+     - valid, thread, rob_idx, exc, cause, br_valid, br_mispredict, ckpt,
+       br_target (64)
+   * - ``nh_slot_req_t``
+     - valid, dst
+   * - ``nh_addr_result_t``
+     - valid, thread, rob_idx, lq_idx, sq_idx, paddr (40), size, data (64),
+       exc, cause
+   * - ``nh_prf_write_t``
+     - valid, dst, data (64)
+   * - ``nh_commit_t``
+     - valid, thread, op, dst_areg, dst, old_dst, is_store, is_load, lq_idx,
+       sq_idx, marker_begin
+   * - ``nh_flush_t``
+     - valid, thread, kind (``FLUSH_BRANCH``, ``FLUSH_THREAD``), reason
+       (``flush_reason_e``, 3), cause, ckpt, rob_idx, target (64)
+   * - ``nh_resolve_t``
+     - valid, thread, ckpt
+   * - ``nh_ld_req_t``
+     - valid, thread, lq_idx, paddr, size
+   * - ``nh_ld_rsp_t``
+     - valid, status (``CACHE_HIT``, ``CACHE_MISS``, ``CACHE_RETRY``), data
+   * - ``nh_ld_fill_t``
+     - valid, lq_idx, data
+   * - ``nh_st_req_t``
+     - valid, thread, slot (4), paddr, mask (8), data
+   * - ``nh_st_rsp_t``
+     - status, meaningful only in a cycle with a request
+   * - ``nh_st_done_t``
+     - valid, slot
+   * - ``nh_inval_t``
+     - valid, line (34)
+   * - ``nh_atomic_wr_t``
+     - valid, thread, line
+
+A region marker is a uop with ``op = OP_MARKER``. ``marker_begin`` is 1 for a
+region begin and 0 for a region end. It has no register or memory effect.
+
+Dispatch and commit
+-------------------
+
+A group is taken whole or, at the checkpoint cut, in part. Taken uops are
+renamed in R1 and R2 and can issue at the earliest four cycles after the take.
+Each taken uop commits exactly once or is killed by a flush. Commit slots are
+filled oldest first from a rotating first thread. At most one store and one
+region marker commit per cycle, and a marker is the last uop of its thread in
+that cycle.
+
+Execution results
+-----------------
+
+The execution units must honour each uop's latency class exactly: a uop of
+latency L selected in cycle S lets its dependents be selected in S+L. They drop
+every in-flight uop that a flush kills (branch mask bit of a flushed
+checkpoint, or the thread of a thread flush) from the cycle after the flush.
+
+A load's ``addr_result_i`` must arrive exactly one cycle after its issue. A
+store's arrives whenever its unit has it, and carries the data.
+
+Cache ports
+-----------
+
+Load requests come from pipe cycle 3 of ld0 and ld1, or from the LQ's reserved
+resend slot. The answer is due on ``ld_rsp_i`` of the same pipe in the next
+cycle. A load read in cycle N sees no invalidation delivered in cycle N or
+later. After a miss, the data comes on ``ld_fill_i`` by LQ index, in any order
+and at any later time.
+
+A store request gets its answer on ``st_rsp_i`` in the same cycle. Hit means
+the store has performed. Miss means the cache has taken it and will perform it
+when the line arrives, reporting ``st_done_i`` with the slot. Retry means it was
+not taken and will be sent again. The cache must never send a done for a slot
+that it does not hold.
+
+``inval_i`` is ordered after every load read in the same cycle or earlier.
+``atomic_wr_i`` is reported in the cycle the AMO or SC writes the line.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A load's SQ search and an older store's address in the same cycle
+     - The search does not see the store. The store's violation check does
+       see the load and marks it if the bytes overlap, so the load is flushed
+       at the head.
+   * - A store moving from the SQ to the SB in a load's search cycle
+     - The search finds it in the SQ. It is never missed by both.
+   * - Invalidation in the cycle of a load's cache read (pipe cycle 3)
+     - The load has the old data and counts as having read in that cycle. It
+       is compared with the invalidation and marked if an older load, fence or
+       atomic of its thread is incomplete.
+   * - Invalidation in the cycle of a load's miss return
+     - The same: the load counts as having read in cycle R, is compared, and
+       is marked under the same condition.
+   * - Invalidation and an SB perform or atomic write on the same line in one
+     cycle
+     - Each is compared on its own. A load is marked once.
+   * - Two flush requests for one thread in one cycle
+     - The older one is kept. A thread flush from the ROB head is always
+       older than a branch flush of the same thread and replaces it.
+   * - Three or four flush requests for different threads in one cycle
+     - All are latched. Two are serviced in that cycle, taken from a rotating
+       priority, and the rest in the next. No thread commits past its flush
+       point in between.
+   * - A flush and a dispatch of the same thread in one cycle
+     - No group of that thread is taken in the cycle of its flush. Groups
+       already taken and younger than the flush point are killed.
+   * - A flush and a commit of the same thread in one cycle
+     - Uops older than the flush point may commit in that cycle. No uop at or
+       after it commits, except the mispredicted branch itself, which
+       commits after its flush has been taken.
+   * - A slot request and a booked result cycle on one port
+     - No grant in a booked cycle. The request stays until the next unbooked
+       cycle, in which it is granted and select books nothing.
+   * - Slot requests on the same port from one unit in consecutive cycles
+     - One grant per cycle. The unit keeps its request until granted.
+   * - An APB shadow write and NH_COMMIT
+     - APB takes one access at a time, so they are never in one cycle.
+       nh_reconfig samples the shadow in the cycle after the accepted
+       NH_COMMIT, and the next access can complete no earlier than the cycle
+       after that. Every write before NH_COMMIT is included, every write after
+       it waits for the next NH_COMMIT.
+   * - NH_COMMIT while busy
+     - Refused with PSLVERR. The shadows and the change in progress are
+       unchanged, and NH_STATUS.error is set.
+   * - A shadow write while busy
+     - Accepted and held for the next NH_COMMIT.
+   * - A store answered retry while a younger store of its thread is eligible
+     - The retried store stays waiting. The port goes to the next thread with
+       an eligible entry. When the thread is served again its oldest eligible
+       entry, normally the retried store, goes first, so the younger one is not
+       sent ahead of it.
+   * - A store done and a new store request in one cycle
+     - Both are taken. The done slot counts as performed from the next cycle.
+   * - A miss return for a stale LQ index
+     - Dropped: no PRF write and no wakeup. The stale bit clears, and a
+       request held at that index can go from the next cycle.
+   * - A miss return in the cycle its load is killed by a flush
+     - Dropped, and the stale bit is not set because the return has arrived.
+   * - A miss return and a pipe load result in one cycle
+     - Both are written, on separate ``load_result_o`` ports.
+   * - Two load pipes requesting the same line in one cycle
+     - The order is free. Each gets its own answer.
+
+Reset
+-----
+
+While ``rst_ni`` is low, and during the build that follows it, no port accepts
+a transfer: ``fe_take_valid_o``, ``issue_o``, ``commit_o``, ``flush_o``,
+``resolve_o``, ``ld_req_o``, ``st_req_o``, ``load_result_o`` and
+``exec_slot_gnt_o`` are all idle, and results, fills, dones, invalidations and
+atomic writes are ignored. The testbench must not drive a fill or a done that
+belongs to a request from before the reset. The APB port keeps answering: in
+the first cycle after ``rst_ni`` rises, a read returns the reset value and a
+write to a shadow register is stored. NH_STATUS.busy is set during the build,
+and a group offered in the first cycle after the build is taken.

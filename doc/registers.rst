@@ -1,0 +1,156 @@
+Newhaven-SMT registers
+======================
+
+Software sees the block through a 32-bit APB3 slave with a 12-bit byte address.
+Every register is one word at a word-aligned address. Writes land in shadow
+registers and change nothing until a write of 1 to NH_COMMIT, after which
+nh_reconfig applies the difference between shadow and live configuration. The C
+header ``sw/include/nh_regs.h`` gives the same names and values as ``nh_pkg``.
+
+Register map
+------------
+
+``t`` is the thread number, 0 to 3. Threads above the configured thread count
+are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 8 12 42
+
+   * - Name
+     - Address
+     - Access
+     - Reset
+     - Content
+   * - NH_SMT_MODE
+     - 0x000
+     - RW
+     - 1 (SMT1)
+     - bits 2:0, SMT mode: 1 (SMT1), 2 (SMT2), 4 (SMT4)
+   * - NH_SCHED_POLICY
+     - 0x004
+     - RW
+     - 0
+     - bit 0, rename thread select: 0 (ROUND_ROBIN), 1 (OCCUPANCY)
+   * - NH_COMMIT
+     - 0x008
+     - W
+     - 0
+     - bit 0, write 1 to apply the shadow registers. Writing 0 does nothing.
+       Reads return 0
+   * - NH_STATUS
+     - 0x00C
+     - R
+     - see below
+     - bit 0 busy, bit 1 done, bit 2 error, bits 6:4 live SMT mode
+   * - NH_CAP_ROB(t)
+     - 0x100 + 0x20 t
+     - RW
+     - 0
+     - bits 7:0, ROB cap
+   * - NH_CAP_LQ(t)
+     - 0x104 + 0x20 t
+     - RW
+     - 0
+     - bits 7:0, LQ cap
+   * - NH_CAP_SQ(t)
+     - 0x108 + 0x20 t
+     - RW
+     - 0
+     - bits 7:0, SQ cap
+   * - NH_CAP_SCHED(t)
+     - 0x10C + 0x20 t
+     - RW
+     - 0
+     - bits 7:0, scheduler cap
+   * - NH_CAP_SB(t)
+     - 0x110 + 0x20 t
+     - RW
+     - 0
+     - bits 7:0, SB cap
+   * - NH_DRAIN(t)
+     - 0x114 + 0x20 t
+     - RW
+     - 0
+     - bits 1:0, drain policy: 0 (STRICT), 1 (REGION), 2 (REGION_RETAIN)
+   * - NH_CNT_COMMIT(t)
+     - 0x200 + 0x10 t
+     - R
+     - 0
+     - committed uops of the thread, 32 bits, wrapping
+   * - NH_CNT_SB_STALL(t)
+     - 0x204 + 0x10 t
+     - R
+     - 0
+     - cycles in which the thread's commit stalled on a full SB, 32 bits,
+       wrapping
+
+Reads of a shadow register return the shadow value, not the live one, so
+software reads back what it wrote even before NH_COMMIT. Bits above a field
+read as 0 and are ignored on write.
+
+Caps
+----
+
+A cap of 0 selects the mode default (the thread's whole partition, or for the
+scheduler and the SB the pool divided by the thread count). Any other value is
+accepted by the register and clamped when applied: ROB, LQ, SQ and scheduler
+caps to at least 4 and at most the partition or pool, SB caps to 1 to 16. For
+example, NH_CAP_ROB(2) = 40 in SMT4 gives thread 2 at most 40 of its 48 ROB
+entries, and NH_CAP_SB(0) = 200 gives thread 0 all 16 SB slots.
+
+NH_STATUS
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - busy
+     - set from an accepted NH_COMMIT, and during the build after reset, until
+       every affected thread has restarted
+   * - 1
+     - done
+     - set when a change completes. Cleared by the next accepted NH_COMMIT
+   * - 2
+     - error
+     - set by any access answered with PSLVERR. Cleared by the next accepted
+       NH_COMMIT
+   * - 6:4
+     - mode
+     - the live SMT mode, in the encoding of NH_SMT_MODE
+   * - others
+     - 0
+     -
+
+Refused accesses
+----------------
+
+These accesses are answered with PSLVERR, leave every shadow register
+unchanged and set NH_STATUS.error:
+
+* any access to an unmapped address;
+* a write to NH_STATUS or a counter;
+* a write of a reserved value: NH_SMT_MODE other than 1, 2 or 4 (or 4 when the
+  block is built with fewer than four threads), or NH_DRAIN(t) = 3;
+* a write to NH_COMMIT while NH_STATUS.busy is set. The change in progress
+  continues.
+
+A refused read returns 0. NH_SCHED_POLICY and the caps have no reserved values.
+
+Software sequence
+-----------------
+
+.. code-block:: c
+
+   nh_cfg_write(NH_SMT_MODE, SMT4);
+   nh_cfg_write(NH_CAP_ROB(2), 40);
+   nh_cfg_write(NH_DRAIN(1), DRAIN_REGION_RETAIN);
+   nh_cfg_write(NH_SCHED_POLICY, OCCUPANCY);
+   nh_cfg_write(NH_COMMIT, NH_COMMIT_GO);
+   while (!(nh_cfg_read(NH_STATUS) & NH_STATUS_DONE))
+     ;
