@@ -6,10 +6,13 @@
 // of memory as the older stores of its thread left it. Committed stores go
 // straight to memory, so the SB never forwards. The cache answers hit, miss or
 // retry at random, and miss data comes back out of order.
-module nh_lsq_tb;
+module nh_lsq_tb
   import nh_pkg::*;
+#(
+    parameter bit Proof = 1'b0
+);
 
-  localparam nh_cfg_t Cfg = NhCfgFull;
+  localparam nh_cfg_t Cfg = Proof ? NhCfgProof : NhCfgFull;
   localparam int Threads = Cfg.threads;
   localparam int Window = 256;
   localparam int MaxCycles = 400000;
