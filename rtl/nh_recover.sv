@@ -19,7 +19,7 @@ module nh_recover
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the mode, the active mask and the two branch ports are used here
+    // Only the active mask and the two branch ports are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input nh_live_t                           live_i,
     input nh_exec_result_t [NumExecPorts-1:0] exec_result_i,
@@ -34,33 +34,19 @@ module nh_recover
 );
 
   localparam int unsigned Threads = Cfg.threads;
-  localparam int unsigned MaxShift = (Threads >= 4) ? 2 : (Threads >= 2) ? 1 : 0;
   localparam int unsigned BranchPorts = 2;
-  localparam int unsigned DistW = RobIdxW + 1;
   localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
 
-  typedef logic [DistW-1:0] dist_t;
+  typedef logic [ThreadIdxW-1:0] thread_sel_t;
 
-  // Partition size and age within a thread
-  dist_t part_size;
-
-  always_comb begin
-    if (nh_mode_shift(live_i.smt_mode) == 0) begin
-      part_size = dist_t'(Cfg.rob_entries);
-    end else if (nh_mode_shift(live_i.smt_mode) == 1 || MaxShift < 2) begin
-      part_size = dist_t'(Cfg.rob_entries >> 1);
-    end else begin
-      part_size = dist_t'(Cfg.rob_entries >> 2);
-    end
-  end
-
-  function automatic dist_t age_of(rob_idx_t idx, rob_idx_t head, dist_t size);
-    dist_t diff;
-    diff = {1'b0, idx} - {1'b0, head};
-    if (idx < head) begin
-      diff = diff + size;
-    end
-    return diff;
+  // Age order within a partition from raw indices: an index below the head
+  // has wrapped and is younger than every index at or above it.
+  function automatic logic younger(rob_idx_t idx, rob_idx_t than, rob_idx_t head);
+    logic idx_upper;
+    logic than_upper;
+    idx_upper  = idx >= head;
+    than_upper = than >= head;
+    return (idx_upper == than_upper) ? idx > than : !idx_upper;
   endfunction
 
   // Outgoing and pending state
@@ -117,22 +103,26 @@ module nh_recover
     end
   end
 
-  // Kill test against the flushes out now and the ones going out next
-  function automatic logic flush_kills(logic valid, thread_t flush_thread, flush_kind_e kind,
-                                       rob_idx_t flush_idx, thread_t thread, rob_idx_t idx,
-                                       rob_idx_t head, dist_t size);
-    logic kill;
-    kill = 1'b0;
-    if (valid && flush_thread == thread) begin
-      if (kind == FLUSH_THREAD) begin
-        kill = 1'b1;
-      end else if (age_of(idx, head, size) > age_of(flush_idx, head, size)) begin
-        kill = 1'b1;
-      end
-    end
-    return kill;
-  endfunction
+  // Heads of the threads the results and outgoing flushes belong to
+  rob_idx_t [BranchPorts-1:0] br_head;
+  rob_idx_t [NumFlushes-1:0] out_head;
+  logic [BranchPorts-1:0] br_known;
 
+  always_comb begin
+    for (int unsigned p = 0; p < BranchPorts; p++) begin
+      automatic thread_t thread = exec_result_i[p].thread;
+      br_known[p] = 32'(thread) < Threads;
+      br_head[p]  = br_known[p] ? rob_head_i[thread[ThreadIdxW-1:0]] : '0;
+    end
+    for (int unsigned s = 0; s < NumFlushes; s++) begin
+      out_head[s] = rob_head_i[flush_q[s].thread[ThreadIdxW-1:0]];
+    end
+  end
+
+  // A result is dropped when the flush out now kills it, or when its thread
+  // already holds a thread flush or an older branch flush. In the last case
+  // the pending flush either goes out next cycle and kills the result, or
+  // stays and wins as the older one, so the selection need not be known.
   logic [BranchPorts-1:0] br_killed;
   logic [BranchPorts-1:0] br_mispredict;
   logic [BranchPorts-1:0] br_correct;
@@ -140,36 +130,27 @@ module nh_recover
   always_comb begin
     for (int unsigned p = 0; p < BranchPorts; p++) begin
       automatic thread_t thread = exec_result_i[p].thread;
-      automatic logic known = 32'(thread) < Threads;
-      automatic rob_idx_t head = known ? rob_head_i[thread[ThreadIdxW-1:0]] : '0;
+      automatic thread_sel_t sel = thread[ThreadIdxW-1:0];
       br_killed[p] = 1'b0;
       for (int unsigned s = 0; s < NumFlushes; s++) begin
-        if (flush_kills(
-                flush_q[s].valid,
-                flush_q[s].thread,
-                flush_q[s].kind,
-                flush_q[s].rob_idx,
-                thread,
-                exec_result_i[p].rob_idx,
-                head,
-                part_size
-            ) || flush_kills(
-                flush_next[s].valid,
-                flush_next[s].thread,
-                flush_next[s].kind,
-                flush_next[s].rob_idx,
-                thread,
-                exec_result_i[p].rob_idx,
-                head,
-                part_size
-            )) begin
+        if (flush_q[s].valid && flush_q[s].thread == thread &&
+            (flush_q[s].kind == FLUSH_THREAD ||
+             younger(
+                exec_result_i[p].rob_idx, flush_q[s].rob_idx, out_head[s]
+            ))) begin
           br_killed[p] = 1'b1;
         end
       end
+      if (br_known[p] && pend_q[sel].valid && (pend_q[sel].kind == FLUSH_THREAD || younger(
+              exec_result_i[p].rob_idx, pend_q[sel].rob_idx, br_head[p]
+          ))) begin
+        br_killed[p] = 1'b1;
+      end
       br_mispredict[p] = exec_result_i[p].valid && exec_result_i[p].br_valid &&
-          exec_result_i[p].br_mispredict && known && live_i.active[thread] && !br_killed[p];
+          exec_result_i[p].br_mispredict && br_known[p] && live_i.active[thread] && !br_killed[p];
       br_correct[p] = exec_result_i[p].valid && exec_result_i[p].br_valid &&
-          !exec_result_i[p].br_mispredict && known && live_i.active[thread] && !br_killed[p];
+          !exec_result_i[p].br_mispredict && br_known[p] && live_i.active[thread] &&
+          !br_killed[p];
     end
   end
 
@@ -179,34 +160,33 @@ module nh_recover
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      automatic nh_flush_t base = pend_q[t];
       automatic logic thread_out = 1'b0;
-      automatic logic req_take;
-
-      if (selected[t]) begin
-        base.valid = 1'b0;
-      end
+      automatic logic thread_pending = pend_q[t].valid && pend_q[t].kind == FLUSH_THREAD;
+      automatic logic [BranchPorts-1:0] mine;
+      automatic int unsigned pick;
 
       // The ROB holds its request until the thread flush is seen, so we ignore
-      // it while that flush is selected or on the outputs.
+      // it while that flush is pending or on the outputs.
       for (int unsigned s = 0; s < NumFlushes; s++) begin
         if (flush_q[s].valid && flush_q[s].thread == thread_t'(t) &&
             flush_q[s].kind == FLUSH_THREAD) begin
           thread_out = 1'b1;
         end
-        if (flush_next[s].valid && flush_next[s].thread == thread_t'(t) &&
-            flush_next[s].kind == FLUSH_THREAD) begin
-          thread_out = 1'b1;
-        end
       end
 
-      req_take = flush_req_i[t].valid && thread_active[t] && !thread_out &&
-          !(base.valid && base.kind == FLUSH_THREAD);
+      for (int unsigned p = 0; p < BranchPorts; p++) begin
+        mine[p] = br_mispredict[p] && exec_result_i[p].thread == thread_t'(t);
+      end
+      pick = (mine[1] && (!mine[0] || younger(exec_result_i[0].rob_idx, exec_result_i[1].rob_idx,
+                                              rob_head_i[t]))) ? 1 : 0;
 
-      pend_next[t] = base;
+      pend_next[t] = pend_q[t];
       pend_tag_next[t] = pend_tag_q[t];
+      if (selected[t]) begin
+        pend_next[t].valid = 1'b0;
+      end
 
-      if (req_take) begin
+      if (flush_req_i[t].valid && thread_active[t] && !thread_out && !thread_pending) begin
         pend_next[t] = '0;
         pend_next[t].valid = 1'b1;
         pend_next[t].thread = thread_t'(t);
@@ -215,26 +195,15 @@ module nh_recover
         pend_next[t].cause = flush_req_i[t].cause;
         pend_next[t].rob_idx = rob_head_i[t];
         pend_tag_next[t] = flush_req_tag_i[t];
-      end else if (!(base.valid && base.kind == FLUSH_THREAD)) begin
-        // Keep the oldest of the pending branch and the new mispredicts
-        for (int unsigned p = 0; p < BranchPorts; p++) begin
-          if (br_mispredict[p] && exec_result_i[p].thread == thread_t'(t)) begin
-            if (!pend_next[t].valid || age_of(
-                    exec_result_i[p].rob_idx, rob_head_i[t], part_size
-                ) < age_of(
-                    pend_next[t].rob_idx, rob_head_i[t], part_size
-                )) begin
-              pend_next[t] = '0;
-              pend_next[t].valid = 1'b1;
-              pend_next[t].thread = thread_t'(t);
-              pend_next[t].kind = FLUSH_BRANCH;
-              pend_next[t].reason = REASON_MISPREDICT;
-              pend_next[t].ckpt = exec_result_i[p].ckpt;
-              pend_next[t].rob_idx = exec_result_i[p].rob_idx;
-              pend_next[t].target = exec_result_i[p].br_target;
-            end
-          end
-        end
+      end else if (|mine) begin
+        pend_next[t] = '0;
+        pend_next[t].valid = 1'b1;
+        pend_next[t].thread = thread_t'(t);
+        pend_next[t].kind = FLUSH_BRANCH;
+        pend_next[t].reason = REASON_MISPREDICT;
+        pend_next[t].ckpt = exec_result_i[pick].ckpt;
+        pend_next[t].rob_idx = exec_result_i[pick].rob_idx;
+        pend_next[t].target = exec_result_i[pick].br_target;
       end
 
       if (!thread_active[t]) begin

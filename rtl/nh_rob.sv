@@ -321,8 +321,18 @@ module nh_rob
         automatic logic [EntryW-1:0] entry = slot_idx[t][j][EntryW-1:0];
         automatic op_e op = slot_payload[t][j].op;
         automatic logic redo = op == OP_LOAD && lq_redo_i[slot_payload[t][j].lq_idx[LqSelW-1:0]];
+        // Nothing of the thread commits behind an AMO or SC in its cycle. Its
+        // atomic-write report can come the cycle after its result, and the LQ
+        // needs one more cycle to mark the younger loads that read the line
+        // before the write.
+        automatic logic after_atomic = 1'b0;
+        for (int unsigned older = 0; older < j; older++) begin
+          if (slot_payload[t][older].op == OP_AMO || slot_payload[t][older].op == OP_SC) begin
+            after_atomic = 1'b1;
+          end
+        end
         slot_ready[t][j] = thread_active[t] && !commit_block[t] && slot_present[t][j] &&
-            done_q[entry] && !exc_q[entry] && !mispredict_q[entry] && !redo &&
+            done_q[entry] && !exc_q[entry] && !mispredict_q[entry] && !redo && !after_atomic &&
             (!is_serial(op) || sb_drained_i[t]);
         slot_store[t][j] = op == OP_STORE;
         slot_marker[t][j] = op == OP_MARKER;
@@ -963,6 +973,12 @@ module nh_rob
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (commit_o[s].valid && commit_o[s+1].valid && commit_o[s].thread == commit_o[s+1].thread)
         |-> out_slot[s+1] == out_slot[s] + 2'd1);
+
+    // An AMO or SC is the last uop of its thread in the cycle
+    a_nothing_after_atomic :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (commit_o[s].valid && commit_o[s].op inside {OP_AMO, OP_SC})
+        |-> !(commit_o[s+1].valid && commit_o[s+1].thread == commit_o[s].thread));
   end
 
   for (genvar s = 0; s < CommitWidth; s++) begin : g_commit_checks

@@ -159,6 +159,7 @@ module tb_rob;
   logic [LqEntries-1:0] lq_busy;
   logic [LqEntries-1:0] redo_model;
   bit killed_tag[tag_t];
+  bit resolve_missing[tag_t];
 
   int unsigned cycle = 0;
   int unsigned errors = 0;
@@ -359,6 +360,7 @@ module tb_rob;
 
   task automatic check_commits();
     logic [Threads-1:0][GroupCntW-1:0] counted = '0;
+    logic [Threads-1:0] atomic_seen = '0;
     int unsigned stores = 0;
     int unsigned markers = 0;
     bit gap = 1'b0;
@@ -376,7 +378,9 @@ module tb_rob;
         fail($sformatf("commit slot %0d on empty thread %0d", s, t));
         continue;
       end
+      check(!atomic_seen[t], $sformatf("thread %0d commits behind an AMO or SC", t));
       u = model[t].pop_front();
+      if (u.op == OP_AMO || u.op == OP_SC) atomic_seen[t] = 1'b1;
       counted[t] = counted[t] + 1'b1;
       commits_total++;
       if (perf_mode) perf_commits++;
@@ -391,6 +395,8 @@ module tb_rob;
                 (u.op != OP_LOAD || commit[s].lq_idx == u.lq_idx),
           $sformatf("commit slot %0d payload of tag %0h", s, u.tag));
       check(u.dispatched && u.done && !u.exc, $sformatf("commit of incomplete tag %0h", u.tag));
+      check(!resolve_missing.exists(u.tag), $sformatf(
+            "branch %0h committed without a resolve", u.tag));
       check(!u.mispredict || u.flush_seen, $sformatf(
             "mispredicted branch %0h committed early", u.tag));
       check(!(u.op == OP_LOAD && lq_redo[u.lq_idx]), $sformatf("marked load %0h committed", u.tag));
@@ -496,10 +502,10 @@ module tb_rob;
         resolve_exp.delete(hit);
       end
     end
-    // A resolve may only be missing for a branch that a flush killed
+    // A resolve may only be missing for a branch that a flush has killed or
+    // that an already pending flush will kill, so such a branch never commits
     foreach (resolve_exp[i]) begin
-      check(killed_tag.exists(resolve_exp[i].tag), $sformatf(
-            "resolve of thread %0d ckpt %0d lost", resolve_exp[i].thread, resolve_exp[i].ckpt));
+      if (!killed_tag.exists(resolve_exp[i].tag)) resolve_missing[resolve_exp[i].tag] = 1'b1;
     end
     resolve_exp.delete();
   endtask
@@ -806,7 +812,7 @@ module tb_rob;
       if (live.active[t]) quiesce[t] <= 1'b1;
     end
     // Every thread asks at once, so more flushes wait than two a cycle serve
-    if (traffic_on && !perf_mode && $urandom_range(0, 999) == 0) begin
+    if (traffic_on && !perf_mode && $urandom_range(0, 499) == 0) begin
       quiesce <= live.active[Threads-1:0];
     end
     for (int unsigned t = 0; t < Threads; t++) begin
