@@ -65,7 +65,7 @@ module nh_tb_cache
   endfunction
 
   assign st_rsp_o.status = st_status;
-  assign outstanding_o = load_misses.size() + store_misses.size();
+  assign outstanding_o   = load_misses.size() + store_misses.size();
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,17 +97,18 @@ module nh_tb_cache
             rsp.status = CACHE_MISS;
             foreach (load_misses[m]) begin
               if (load_misses[m].lq_idx == ld_req_i[p].lq_idx)
-                nh_tb_log::error($sformatf("cache: second miss for LQ index %0d outstanding",
-                                           ld_req_i[p].lq_idx));
+                nh_tb_log::error(
+                    $sformatf("cache: second miss for LQ index %0d outstanding", ld_req_i[p].lq_idx
+                    ));
             end
             miss.lq_idx = ld_req_i[p].lq_idx;
             miss.addr = addr;
-            miss.ready = cycle + longint'($urandom_range(nh_tb_knobs::miss_lat_min,
-                                                           nh_tb_knobs::miss_lat_max));
+            miss.ready = cycle +
+                longint'($urandom_range(nh_tb_knobs::miss_lat_min, nh_tb_knobs::miss_lat_max));
             load_misses.push_back(miss);
           end else begin
             rsp.status = CACHE_HIT;
-            rsp.data = nh_tb_mem::read64(addr & ~64'd7);
+            rsp.data   = nh_tb_mem::read64(addr & ~64'd7);
           end
         end
         ld_rsp_o[p] <= rsp;
@@ -132,15 +133,15 @@ module nh_tb_cache
           store_miss_t miss;
           foreach (store_misses[m]) begin
             if (store_misses[m].slot == st_req_i.slot)
-              nh_tb_log::error($sformatf("cache: second store miss for SB slot %0d",
-                                         st_req_i.slot));
+              nh_tb_log::error($sformatf("cache: second store miss for SB slot %0d", st_req_i.slot
+                               ));
           end
           miss.thread = int'(st_req_i.thread);
-          miss.slot = st_req_i.slot;
-          miss.addr = addr;
-          miss.mask = st_req_i.mask;
-          miss.data = st_req_i.data;
-          miss.ready = cycle + longint'(nh_tb_knobs::st_miss_lat);
+          miss.slot   = st_req_i.slot;
+          miss.addr   = addr;
+          miss.mask   = st_req_i.mask;
+          miss.data   = st_req_i.data;
+          miss.ready  = cycle + longint'(nh_tb_knobs::st_miss_lat);
           store_misses.push_back(miss);
         end
       end
@@ -151,7 +152,7 @@ module nh_tb_cache
       foreach (store_misses[m]) begin
         if (store_misses[m].ready <= cycle) begin
           st_done_o.valid <= 1'b1;
-          st_done_o.slot <= store_misses[m].slot;
+          st_done_o.slot  <= store_misses[m].slot;
           perform_store(store_misses[m].thread, store_misses[m].addr, store_misses[m].mask,
                         store_misses[m].data);
           store_misses.delete(m);
@@ -167,10 +168,10 @@ module nh_tb_cache
         ready.delete();
         foreach (load_misses[m]) if (load_misses[m].ready <= cycle) ready.push_back(m);
         if (ready.size() > 0) begin
-          pick = nh_tb_knobs::fill_any_order ? ready[$urandom % ready.size()] : ready[0];
-          ld_fill_o.valid <= 1'b1;
+          pick = nh_tb_knobs::fill_any_order ? ready[$urandom%ready.size()] : ready[0];
+          ld_fill_o.valid  <= 1'b1;
           ld_fill_o.lq_idx <= load_misses[pick].lq_idx;
-          ld_fill_o.data <= nh_tb_mem::read64(load_misses[pick].addr & ~64'd7);
+          ld_fill_o.data   <= nh_tb_mem::read64(load_misses[pick].addr & ~64'd7);
           load_misses.delete(pick);
         end
       end
@@ -182,13 +183,12 @@ module nh_tb_cache
         other_data = {$urandom, $urandom};
         other_pending <= 1;
         inval_o.valid <= 1'b1;
-        inval_o.line <= line_t'(other_addr >> LineOffsetW);
+        inval_o.line  <= line_t'(other_addr >> LineOffsetW);
       end else if (int'($urandom % 1000) < nh_tb_knobs::inval_rate) begin
         inval_o.valid <= 1'b1;
         if ($urandom % 2 == 0)
           inval_o.line <= line_t'((SharedBase + 64'($urandom % 4096)) >> LineOffsetW);
-        else
-          inval_o.line <= line_t'((DataBase + 64'($urandom % (4 * 4096))) >> LineOffsetW);
+        else inval_o.line <= line_t'((DataBase + 64'($urandom % (4 * 4096))) >> LineOffsetW);
       end
     end
   end

@@ -8,10 +8,10 @@ module nh_tb_exec
     input logic clk_i,
     input logic rst_ni,
 
-    input nh_issue_t      [NumIssuePorts-1:0] issue_i,
-    input nh_tb_payload_t                     issue_payload_i[NumIssuePorts],
-    input nh_flush_t      [   NumFlushes-1:0] flush_i,
-    input nh_resolve_t    [  NumResolves-1:0] resolve_i,
+    input nh_issue_t      [ NumIssuePorts-1:0] issue_i,
+    input nh_tb_payload_t                      issue_payload_i[NumIssuePorts],
+    input nh_flush_t      [    NumFlushes-1:0] flush_i,
+    input nh_resolve_t    [   NumResolves-1:0] resolve_i,
     input nh_prf_write_t  [NumLoadResults-1:0] load_result_i,
 
     output nh_exec_result_t [NumExecPorts-1:0] exec_result_o,
@@ -105,8 +105,8 @@ module nh_tb_exec
       if (iss.valid && iss.lat == LAT_1 && !killed(iss.thread, iss.br_mask)) begin
         nh_tb_execute(issue_payload_i[p], prf_read(iss.src1), prf_read(iss.src2), value, next_pc);
         result_sources[p]++;
-        result_now[p].valid = 1'b1;
-        result_now[p].thread = iss.thread;
+        result_now[p].valid   = 1'b1;
+        result_now[p].thread  = iss.thread;
         result_now[p].rob_idx = iss.rob_idx;
         if (iss.op == OP_BRANCH && iss.ckpt_valid) begin
           result_now[p].br_valid = 1'b1;
@@ -115,8 +115,8 @@ module nh_tb_exec
           result_now[p].br_target = next_pc;
         end
         write_now[p].valid = iss.dst.valid;
-        write_now[p].dst = iss.dst;
-        write_now[p].data = value;
+        write_now[p].dst   = iss.dst;
+        write_now[p].data  = value;
       end
 
       // fixed-latency pipe
@@ -135,9 +135,10 @@ module nh_tb_exec
       end
 
       // granted variable-latency result
-      if (exec_slot_gnt_i[p] && req_shown[p] && var_queue[p][req_shown_slot[p]].valid &&
-          !killed(var_queue[p][req_shown_slot[p]].issue.thread,
-                  var_queue[p][req_shown_slot[p]].issue.br_mask)) begin
+      if (exec_slot_gnt_i[p] && req_shown[p] && var_queue[p][req_shown_slot[p]].valid && !killed(
+              var_queue[p][req_shown_slot[p]].issue.thread,
+              var_queue[p][req_shown_slot[p]].issue.br_mask
+          )) begin
         result_sources[p]++;
         var_grant_now[p] = 1'b1;
         if (result_sources[p] == 1) begin
@@ -153,11 +154,11 @@ module nh_tb_exec
 
   always_comb begin
     for (int p = 0; p < NumExecPorts; p++) begin
-      exec_result_o[p] = result_now[p];
+      exec_result_o[p]   = result_now[p];
       exec_slot_req_o[p] = '0;
       if (req_active[p] && !exec_slot_gnt_i[p] && var_queue[p][req_slot[p]].valid) begin
         exec_slot_req_o[p].valid = 1'b1;
-        exec_slot_req_o[p].dst = var_queue[p][req_slot[p]].issue.dst;
+        exec_slot_req_o[p].dst   = var_queue[p][req_slot[p]].issue.dst;
       end
     end
   end
@@ -168,8 +169,7 @@ module nh_tb_exec
     is_load = iss.op == OP_LR;
     if (addr % 64'(size_bytes(iss.size)) != 0)
       return {1'b1, cause_t'(is_load ? CauseLoadMisaligned : CauseStoreMisaligned)};
-    if ((addr >= nh_tb_knobs::fault_lo && addr < nh_tb_knobs::fault_hi) ||
-        addr >= 64'd1 << PaddrW)
+    if ((addr >= nh_tb_knobs::fault_lo && addr < nh_tb_knobs::fault_hi) || addr >= 64'd1 << PaddrW)
       return {1'b1, cause_t'(is_load ? CauseLoadFault : CauseStoreFault)};
     return '0;
   endfunction
@@ -235,7 +235,7 @@ module nh_tb_exec
               5'b10000: new_value = less_signed ? a : b;
               5'b10100: new_value = less_signed ? b : a;
               5'b11000: new_value = less_unsigned ? a : b;
-              default: new_value = less_unsigned ? b : a;
+              default:  new_value = less_unsigned ? b : a;
             endcase
           end
         endcase
@@ -282,8 +282,8 @@ module nh_tb_exec
         iss = issue_i[p];
 
         if (result_sources[p] > 1)
-          nh_tb_log::error($sformatf("exec port %0d: %0d results in one cycle", p,
-                                     result_sources[p]));
+          nh_tb_log::error($sformatf("exec port %0d: %0d results in one cycle", p, result_sources[p]
+                           ));
 
         // PRF write of this cycle's result
         if (write_now[p].valid) prf_write(write_now[p].dst, write_now[p].data, "exec");
@@ -298,7 +298,9 @@ module nh_tb_exec
         pipe[p][PipeDepth-1] <= '0;
 
         // New fixed-latency uop
-        if (iss.valid && (iss.lat == LAT_3 || iss.lat == LAT_4) && !killed(iss.thread, iss.br_mask)) begin
+        if (iss.valid && (iss.lat == LAT_3 || iss.lat == LAT_4) && !killed(
+                iss.thread, iss.br_mask
+            )) begin
           int slot;
           nh_tb_execute(issue_payload_i[p], prf_read(iss.src1), prf_read(iss.src2), value, next_pc);
           entry = '0;
@@ -310,8 +312,8 @@ module nh_tb_exec
           entry.value = value;
           slot = iss.lat == LAT_3 ? 1 : 2;
           if (pipe[p][slot+1].valid)
-            nh_tb_log::error($sformatf("exec port %0d: latency clash at issue of rob %0d", p,
-                                       iss.rob_idx));
+            nh_tb_log::error($sformatf(
+                             "exec port %0d: latency clash at issue of rob %0d", p, iss.rob_idx));
           pipe[p][slot] <= entry;
         end
 
@@ -325,9 +327,9 @@ module nh_tb_exec
           end else if (ventry.issue.op inside {OP_AMO, OP_LR, OP_SC}) begin
             atomic_execute(ventry, value, wrote);
             if (wrote) begin
-              atomic_now.valid <= 1'b1;
+              atomic_now.valid  <= 1'b1;
               atomic_now.thread <= ventry.issue.thread;
-              atomic_now.line <= line_t'(ventry.src1 >> LineOffsetW);
+              atomic_now.line   <= line_t'(ventry.src1 >> LineOffsetW);
             end
           end else begin
             nh_tb_execute(ventry.payload, ventry.src1, ventry.src2, value, next_pc);
@@ -344,8 +346,9 @@ module nh_tb_exec
             if (killed(var_queue[p][v].issue.thread, var_queue[p][v].issue.br_mask))
               var_queue[p][v].valid <= 1'b0;
             else
-              var_queue[p][v].issue.br_mask <= resolved(var_queue[p][v].issue.thread,
-                                                        var_queue[p][v].issue.br_mask);
+              var_queue[p][v].issue.br_mask <= resolved(
+                  var_queue[p][v].issue.thread, var_queue[p][v].issue.br_mask
+              );
           end
         end
 
@@ -368,8 +371,8 @@ module nh_tb_exec
             {ventry.exc, ventry.cause} = atomic_check(iss, ventry.src1);
           ventry.ready_cycle = cycle + longint'(iss.op inside {OP_AMO, OP_LR, OP_SC} ?
               nh_tb_knobs::amo_lat :
-              nh_tb_knobs::div_lat_min + $urandom_range(0, nh_tb_knobs::div_lat_max -
-                                                           nh_tb_knobs::div_lat_min));
+              nh_tb_knobs::div_lat_min + $urandom_range(
+              0, nh_tb_knobs::div_lat_max - nh_tb_knobs::div_lat_min));
           if (free_slot < 0) nh_tb_log::error($sformatf("exec port %0d: variable queue full", p));
           else var_queue[p][free_slot] <= ventry;
         end
@@ -377,28 +380,28 @@ module nh_tb_exec
         // Slot request for the next cycle
         req_shown[p] <= exec_slot_req_o[p].valid;
         req_shown_slot[p] <= req_slot[p];
-        if (req_active[p] && (var_grant_now[p] || !var_queue[p][req_slot[p]].valid ||
-                              killed(var_queue[p][req_slot[p]].issue.thread,
-                                     var_queue[p][req_slot[p]].issue.br_mask) ||
-                              (exec_slot_gnt_i[p] && req_shown[p]))) begin
+        if (req_active[p] && (var_grant_now[p] || !var_queue[p][req_slot[p]].valid || killed(
+                var_queue[p][req_slot[p]].issue.thread, var_queue[p][req_slot[p]].issue.br_mask
+            ) || (exec_slot_gnt_i[p] && req_shown[p]))) begin
           req_active[p] <= 1'b0;
         end else if (!req_active[p]) begin
           longint unsigned oldest;
           int pick;
-          pick = -1;
+          pick   = -1;
           oldest = '1;
           for (int v = 0; v < VarDepth; v++) begin
             if (var_queue[p][v].valid && var_queue[p][v].ready_cycle <= cycle &&
                 var_queue[p][v].ready_cycle < oldest &&
-                !killed(var_queue[p][v].issue.thread, var_queue[p][v].issue.br_mask) &&
-                !(var_grant_now[p] && req_shown_slot[p] == v)) begin
+                !killed(
+                    var_queue[p][v].issue.thread, var_queue[p][v].issue.br_mask
+                ) && !(var_grant_now[p] && req_shown_slot[p] == v)) begin
               oldest = var_queue[p][v].ready_cycle;
-              pick = v;
+              pick   = v;
             end
           end
           if (pick >= 0) begin
             req_active[p] <= 1'b1;
-            req_slot[p] <= pick;
+            req_slot[p]   <= pick;
           end
         end
       end
@@ -414,8 +417,8 @@ module nh_tb_exec
 
   task automatic prf_write(preg_ref_t dst, xdata_t data, string source);
     if (dst.idx == '0) begin
-      nh_tb_log::error($sformatf("%s write to physical register 0 of class %0d", source,
-                                 dst.rclass));
+      nh_tb_log::error($sformatf("%s write to physical register 0 of class %0d", source, dst.rclass
+                       ));
       return;
     end
     if (int'(dst.idx) >= (dst.rclass == RC_INT ? int'(Cfg.int_pregs) : int'(Cfg.fp_pregs))) begin
@@ -423,8 +426,12 @@ module nh_tb_exec
       return;
     end
     if (written_now.exists({dst.rclass, dst.idx}))
-      nh_tb_log::error($sformatf("%s and another result write register %0d of class %0d in one cycle",
-                                 source, dst.idx, dst.rclass));
+      nh_tb_log::error($sformatf(
+                       "%s and another result write register %0d of class %0d in one cycle",
+                       source,
+                       dst.idx,
+                       dst.rclass
+                       ));
     written_now[{dst.rclass, dst.idx}] = 1;
     prf[dst.rclass][dst.idx] <= data;
   endtask
@@ -445,7 +452,7 @@ module nh_tb_exec
       agu_next[k] = '0;
       if (iss.valid && !killed(iss.thread, iss.br_mask)) begin
         addr = prf_read(iss.src1) + (is_store ? imm_s(issue_payload_i[ISSUE_LD0+k].insn) :
-            imm_i(issue_payload_i[ISSUE_LD0+k].insn));
+                                     imm_i(issue_payload_i[ISSUE_LD0+k].insn));
         bytes = size_bytes(iss.size);
         agu_next[k].valid = 1'b1;
         agu_next[k].thread = iss.thread;
@@ -456,11 +463,11 @@ module nh_tb_exec
         agu_next[k].size = iss.size;
         agu_next[k].data = is_store ? prf_read(iss.src2) : '0;
         if (addr % 64'(bytes) != 0) begin
-          agu_next[k].exc = 1'b1;
+          agu_next[k].exc   = 1'b1;
           agu_next[k].cause = cause_t'(is_store ? CauseStoreMisaligned : CauseLoadMisaligned);
         end else if ((addr >= nh_tb_knobs::fault_lo && addr < nh_tb_knobs::fault_hi) ||
                      addr >= 64'd1 << PaddrW) begin
-          agu_next[k].exc = 1'b1;
+          agu_next[k].exc   = 1'b1;
           agu_next[k].cause = cause_t'(is_store ? CauseStoreFault : CauseLoadFault);
         end
       end
@@ -491,7 +498,7 @@ module nh_tb_exec
       for (int k = 0; k < NumAddrPorts; k++) issue_mask_at_agu[k] <= '0;
     end else begin
       for (int k = 0; k < NumAddrPorts; k++)
-        issue_mask_at_agu[k] <= resolved(issue_i[ISSUE_LD0+k].thread, issue_i[ISSUE_LD0+k].br_mask);
+      issue_mask_at_agu[k] <= resolved(issue_i[ISSUE_LD0+k].thread, issue_i[ISSUE_LD0+k].br_mask);
     end
   end
 

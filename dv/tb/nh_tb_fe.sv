@@ -8,13 +8,13 @@ module nh_tb_fe
     input logic clk_i,
     input logic rst_ni,
 
-    output logic           [Cfg.threads-1:0]                 fe_valid_o,
-    output nh_uop_t        [Cfg.threads-1:0][GroupWidth-1:0] fe_uop_o,
-    output nh_tb_payload_t                                   fe_payload_o[Cfg.threads][GroupWidth],
-    output nh_tb_tag_t                                       fe_tag_o    [Cfg.threads][GroupWidth],
-    input  logic                                             fe_take_valid_i,
-    input  thread_t                                          fe_take_thread_i,
-    input  logic           [  GroupCntW-1:0]                 fe_take_count_i,
+    output logic [Cfg.threads-1:0] fe_valid_o,
+    output nh_uop_t [Cfg.threads-1:0][GroupWidth-1:0] fe_uop_o,
+    output nh_tb_payload_t fe_payload_o[Cfg.threads][GroupWidth],
+    output nh_tb_tag_t fe_tag_o[Cfg.threads][GroupWidth],
+    input logic fe_take_valid_i,
+    input thread_t fe_take_thread_i,
+    input logic [GroupCntW-1:0] fe_take_count_i,
 
     input nh_flush_t  [NumFlushes-1:0] flush_i,
     input nh_tb_tag_t                  flush_tag_i[NumFlushes]
@@ -80,7 +80,7 @@ module nh_tb_fe
         else taken = insn[31];
         if (taken) item.payload.pred_next = pc + imm_b(insn);
       end
-      7'h6F: item.payload.pred_next = pc + imm_j(insn);
+      7'h6F:   item.payload.pred_next = pc + imm_j(insn);
       default: ;
     endcase
     if (insn == InsnExitLoop || pc == exit_pc[thread] || item.uop.fe_exc && insn[6:0] != 7'h73)

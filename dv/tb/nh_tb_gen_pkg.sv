@@ -170,7 +170,7 @@ package nh_tb_gen_pkg;
         7'h6F: code[at] = enc_j(distance, int'(insn[11:7]));
         default: begin
           // auipc then jalr: offset is counted from the auipc
-          code[at] = enc_i(distance + 4, RegJumpBase, 0, int'(insn[11:7]), 7'h67);
+          code[at] = enc_i(distance + 4, RegJumpBase, 0, int'(insn[11:7]), 'h67);
         end
       endcase
     endfunction
@@ -199,66 +199,67 @@ package nh_tb_gen_pkg;
       int rs1;
       int rs2;
       int pick;
-      rd = operand_dst();
-      rs1 = operand_src();
-      rs2 = operand_src();
+      rd   = operand_dst();
+      rs1  = operand_src();
+      rs2  = operand_src();
       pick = rand_range(0, 7);
       unique case (pick)
-        0: emit(enc_r(rand_range(0, 1) ? 7'h20 : 7'h00, rs2, rs1, 0, rd, 7'h33));
-        1: emit(enc_r(0, rs2, rs1, rand_range(1, 7), rd, 7'h33));
-        2: emit(enc_r(rand_range(0, 3) == 0 ? 7'h20 : 7'h00, rs2, rs1, 5, rd, 7'h33));
+        0: emit(enc_r(rand_range(0, 1) != 0 ? 'h20 : 'h00, rs2, rs1, 0, rd, 'h33));
+        1: emit(enc_r(0, rs2, rs1, rand_range(1, 7), rd, 'h33));
+        2: emit(enc_r(rand_range(0, 3) == 0 ? 'h20 : 'h00, rs2, rs1, 5, rd, 'h33));
         3: begin
           int funct3s[6] = '{0, 2, 3, 4, 6, 7};
-          emit(enc_i(rand_range(-2048, 2047), rs1, funct3s[rand_range(0, 5)], rd, 7'h13));
+          emit(enc_i(rand_range(-2048, 2047), rs1, funct3s[rand_range(0, 5)], rd, 'h13));
         end
         4: begin
-          if (rand_range(0, 1)) emit(enc_i(rand_range(0, 63), rs1, 1, rd, 7'h13));
-          else emit(enc_i(rand_range(0, 63) | (rand_range(0, 1) << 10), rs1, 5, rd, 7'h13));
+          if (rand_range(0, 1) != 0) emit(enc_i(rand_range(0, 63), rs1, 1, rd, 'h13));
+          else emit(enc_i(rand_range(0, 63) | (rand_range(0, 1) << 10), rs1, 5, rd, 'h13));
         end
         5: begin
           choice = rand_range(0, 4);
           unique case (choice)
-            0: emit(enc_i(rand_range(-2048, 2047), rs1, 0, rd, 7'h1B));
-            1: emit(enc_i(rand_range(0, 31), rs1, 1, rd, 7'h1B));
-            2: emit(enc_i(rand_range(0, 31) | (rand_range(0, 1) << 10), rs1, 5, rd, 7'h1B));
-            3: emit(enc_r(rand_range(0, 1) ? 7'h20 : 7'h00, rs2, rs1, 0, rd, 7'h3B));
-            default: emit(enc_r(rand_range(0, 1) ? 7'h20 : 7'h00, rs2, rs1, 5, rd, 7'h3B));
+            0: emit(enc_i(rand_range(-2048, 2047), rs1, 0, rd, 'h1B));
+            1: emit(enc_i(rand_range(0, 31), rs1, 1, rd, 'h1B));
+            2: emit(enc_i(rand_range(0, 31) | (rand_range(0, 1) << 10), rs1, 5, rd, 'h1B));
+            3: emit(enc_r(rand_range(0, 1) != 0 ? 'h20 : 'h00, rs2, rs1, 0, rd, 'h3B));
+            default: emit(enc_r(rand_range(0, 1) != 0 ? 'h20 : 'h00, rs2, rs1, 5, rd, 'h3B));
           endcase
         end
-        6: emit(enc_u(rand_range(0, 20'hFFFFF), rd, 7'h37));
-        default: emit(enc_u(rand_range(0, 255), rd, 7'h17));
+        6: emit(enc_u(rand_range(0, 'hFFFFF), rd, 'h37));
+        default: emit(enc_u(rand_range(0, 255), rd, 'h17));
       endcase
     endfunction
 
     function void gen_mul();
-      if (rand_range(0, 4) == 0) emit(enc_r(1, operand_src(), operand_src(), 0, operand_dst(), 7'h3B));
-      else emit(enc_r(1, operand_src(), operand_src(), rand_range(0, 3), operand_dst(), 7'h33));
+      if (rand_range(0, 4) == 0)
+        emit(enc_r(1, operand_src(), operand_src(), 0, operand_dst(), 'h3B));
+      else emit(enc_r(1, operand_src(), operand_src(), rand_range(0, 3), operand_dst(), 'h33));
     endfunction
 
     function void gen_div();
       if (rand_range(0, 2) == 0)
-        emit(enc_r(1, operand_src(), operand_src(), rand_range(4, 7), operand_dst(), 7'h3B));
-      else emit(enc_r(1, operand_src(), operand_src(), rand_range(4, 7), operand_dst(), 7'h33));
+        emit(enc_r(1, operand_src(), operand_src(), rand_range(4, 7), operand_dst(), 'h3B));
+      else emit(enc_r(1, operand_src(), operand_src(), rand_range(4, 7), operand_dst(), 'h33));
     endfunction
 
     function void gen_load();
       int funct3;
       if (use_fp && rand_range(0, 4) == 0) begin
-        emit(enc_i(mem_offset(3), mem_base(), 3, rand_range(0, 31), 7'h07));
+        emit(enc_i(mem_offset(3), mem_base(), 3, rand_range(0, 31), 'h07));
         return;
       end
       funct3 = rand_range(0, 6);
-      emit(enc_i(mem_offset(funct3 & 3), mem_base(), funct3, operand_dst(), 7'h03));
+      emit(enc_i(mem_offset(funct3 & 3), mem_base(), funct3, operand_dst(), 'h03));
     endfunction
 
     function void gen_store();
       int funct3;
       if (use_fp && rand_range(0, 4) == 0) begin
-        emit(enc_s(mem_offset(3), rand_range(0, 31), mem_base(), 3, 7'h27));
+        emit(enc_s(mem_offset(3), rand_range(0, 31), mem_base(), 3, 'h27));
         return;
       end
       funct3 = rand_range(0, 3);
-      emit(enc_s(mem_offset(funct3), operand_src(), mem_base(), funct3, 7'h23));
+      emit(enc_s(mem_offset(funct3), operand_src(), mem_base(), funct3, 'h23));
     endfunction
 
     function void gen_branch();
@@ -269,11 +270,11 @@ package nh_tb_gen_pkg;
     endfunction
 
     function void gen_jump();
-      if (rand_range(0, 1)) begin
-        forward(enc_j(8, rand_range(0, 1) ? RegLink : 0));
+      if (rand_range(0, 1) != 0) begin
+        forward(enc_j(8, rand_range(0, 1) != 0 ? RegLink : 0));
       end else begin
-        emit(enc_u(0, RegJumpBase, 7'h17));
-        forward(enc_i(8, RegJumpBase, 0, rand_range(0, 1) ? RegLink : 0, 7'h67));
+        emit(enc_u(0, RegJumpBase, 'h17));
+        forward(enc_i(8, RegJumpBase, 0, rand_range(0, 1) != 0 ? RegLink : 0, 'h67));
       end
     endfunction
 
@@ -286,25 +287,25 @@ package nh_tb_gen_pkg;
       fs2 = rand_range(0, 31);
       choice = rand_range(0, 8);
       unique case (choice)
-        0: emit(enc_r(7'h01, fs2, fs1, 0, fd, 7'h53));
-        1: emit(enc_r(7'h05, fs2, fs1, 0, fd, 7'h53));
-        2: emit(enc_r(7'h09, fs2, fs1, 0, fd, 7'h53));
-        3: emit(enc_r(7'h0D, fs2, fs1, 0, fd, 7'h53));
-        4: emit(enc_r(7'h11, fs2, fs1, rand_range(0, 2), fd, 7'h53));
-        5: emit(enc_r(7'h69, 2, operand_src(), 0, fd, 7'h53));
-        6: emit(enc_r(7'h71, 0, fs1, 0, operand_dst(), 7'h53));
-        7: emit(enc_r(7'h79, 0, operand_src(), 0, fd, 7'h53));
-        default: emit(enc_r(7'h69, 2, operand_src(), 0, fd, 7'h53));
+        0: emit(enc_r('h01, fs2, fs1, 0, fd, 'h53));
+        1: emit(enc_r('h05, fs2, fs1, 0, fd, 'h53));
+        2: emit(enc_r('h09, fs2, fs1, 0, fd, 'h53));
+        3: emit(enc_r('h0D, fs2, fs1, 0, fd, 'h53));
+        4: emit(enc_r('h11, fs2, fs1, rand_range(0, 2), fd, 'h53));
+        5: emit(enc_r('h69, 2, operand_src(), 0, fd, 'h53));
+        6: emit(enc_r('h71, 0, fs1, 0, operand_dst(), 'h53));
+        7: emit(enc_r('h79, 0, operand_src(), 0, fd, 'h53));
+        default: emit(enc_r('h69, 2, operand_src(), 0, fd, 'h53));
       endcase
     endfunction
 
     function void gen_amo();
       int funct5s[9] = '{0, 1, 4, 12, 8, 16, 20, 24, 28};
       bit dword;
-      dword = rand_range(0, 1);
-      emit(enc_i(mem_offset(3), mem_base(), 0, RegAddr, 7'h13));
-      if (!dword && rand_range(0, 1)) code[code.size()-1] = enc_i(mem_offset(2), mem_base(), 0,
-                                                                  RegAddr, 7'h13);
+      dword = rand_range(0, 1) != 0;
+      emit(enc_i(mem_offset(3), mem_base(), 0, RegAddr, 'h13));
+      if (!dword && rand_range(0, 1) != 0)
+        code[code.size()-1] = enc_i(mem_offset(2), mem_base(), 0, RegAddr, 'h13);
       emit(enc_amo(funct5s[rand_range(0, 8)], operand_src(), RegAddr, dword, operand_dst()));
     endfunction
 
@@ -312,12 +313,12 @@ package nh_tb_gen_pkg;
     function void gen_lrsc();
       int value;
       int status;
-      value = operand_dst();
+      value  = operand_dst();
       status = operand_dst();
-      emit(enc_i(mem_offset(3), RegBase, 0, RegAddr, 7'h13));
-      emit(enc_amo(5'b00010, 0, RegAddr, 1, value));
-      emit(enc_i(rand_range(1, 100), value, 0, value, 7'h13));
-      emit(enc_amo(5'b00011, value, RegAddr, 1, status));
+      emit(enc_i(mem_offset(3), RegBase, 0, RegAddr, 'h13));
+      emit(enc_amo('b00010, 0, RegAddr, 1, value));
+      emit(enc_i(rand_range(1, 100), value, 0, value, 'h13));
+      emit(enc_amo('b00011, value, RegAddr, 1, status));
     endfunction
 
     function void gen_marker();
@@ -329,19 +330,19 @@ package nh_tb_gen_pkg;
       choice = rand_range(0, 5);
       unique case (choice)
         0: begin
-          emit(enc_i(rand_range(0, 92), 0, 0, RegExitCode, 7'h13));
+          emit(enc_i(rand_range(0, 92), 0, 0, RegExitCode, 'h13));
           emit(InsnEcall);
         end
         1: emit(32'h0000_0000);
-        2: emit(enc_i(mem_offset(3) | 1, RegBase, 3, operand_dst(), 7'h03));
-        3: emit(enc_s(mem_offset(3) | 2, operand_src(), RegBase, 2, 7'h23));
+        2: emit(enc_i(mem_offset(3) | 1, RegBase, 3, operand_dst(), 'h03));
+        3: emit(enc_s(mem_offset(3) | 2, operand_src(), RegBase, 2, 'h23));
         4: begin
-          emit(enc_u(int'(FaultBase >> 12), RegAddr, 7'h37));
-          emit(enc_i(mem_offset(3), RegAddr, 3, operand_dst(), 7'h03));
+          emit(enc_u(int'(FaultBase >> 12), RegAddr, 'h37));
+          emit(enc_i(mem_offset(3), RegAddr, 3, operand_dst(), 'h03));
         end
         default: begin
-          emit(enc_u(int'(FaultBase >> 12), RegAddr, 7'h37));
-          emit(enc_s(mem_offset(3), operand_src(), RegAddr, 3, 7'h23));
+          emit(enc_u(int'(FaultBase >> 12), RegAddr, 'h37));
+          emit(enc_s(mem_offset(3), operand_src(), RegAddr, 3, 'h23));
         end
       endcase
     endfunction
@@ -372,31 +373,31 @@ package nh_tb_gen_pkg;
 
     function void gen_loop();
       int body_start;
-      emit(enc_i(rand_range(1, loop_iters_max), 0, 0, RegLoop, 7'h13));
+      emit(enc_i(rand_range(1, loop_iters_max), 0, 0, RegLoop, 'h13));
       body_start = code.size();
       gen_segment(rand_range(3, 12));
-      emit(enc_i(-1, RegLoop, 0, RegLoop, 7'h13));
+      emit(enc_i(-1, RegLoop, 0, RegLoop, 'h13));
       emit(enc_b((body_start - code.size()) * 4, 0, RegLoop, 1));
     endfunction
 
     function void prologue();
-      emit(enc_u(int'(data_base >> 12), RegBase, 7'h37));
-      emit(enc_u(int'(SharedBase >> 12), RegShared, 7'h37));
+      emit(enc_u(int'(data_base >> 12), RegBase, 'h37));
+      emit(enc_u(int'(SharedBase >> 12), RegShared, 'h37));
       for (int r = 1; r <= NumOperandRegs; r++) begin
-        if (rand_range(0, 3) == 0) emit(enc_u(rand_range(0, 20'hFFFFF), r, 7'h37));
-        emit(enc_i(rand_range(-2048, 2047), rand_range(0, 3) == 0 ? r : 0, 0, r, 7'h13));
+        if (rand_range(0, 3) == 0) emit(enc_u(rand_range(0, 'hFFFFF), r, 'h37));
+        emit(enc_i(rand_range(-2048, 2047), rand_range(0, 3) == 0 ? r : 0, 0, r, 'h13));
       end
       if (use_fp) begin
-        for (int f = 0; f < 32; f++) emit(enc_r(7'h69, 2, rand_range(1, NumOperandRegs), 0, f,
-                                                7'h53));
+        for (int f = 0; f < 32; f++)
+        emit(enc_r('h69, 2, rand_range(1, NumOperandRegs), 0, f, 'h53));
       end
     endfunction
 
     function void finish();
       if (in_region) emit(InsnMarkerEnd);
       in_region = 0;
-      emit(enc_i(0, 0, 0, 10, 7'h13));
-      emit(enc_i(93, 0, 0, RegExitCode, 7'h13));
+      emit(enc_i(0, 0, 0, 10, 'h13));
+      emit(enc_i(93, 0, 0, RegExitCode, 'h13));
       exit_pc = code_base + 64'(code.size() * 4);
       emit(InsnEcall);
       emit(InsnExitLoop);
@@ -411,7 +412,7 @@ package nh_tb_gen_pkg;
       code.delete();
       in_region = 0;
       for (longint unsigned a = data_base; a < data_base + DataStride; a++)
-        nh_tb_mem::write8(a, 8'($urandom));
+      nh_tb_mem::write8(a, 8'($urandom));
       prologue();
     endfunction
 
@@ -430,10 +431,19 @@ package nh_tb_gen_pkg;
       start(thread_id);
       for (int g = 0; g < groups; g++) begin
         for (int i = 0; i < 3; i++) begin
-          emit(enc_i(rand_range(-2048, 2047), NumOperandRegs, rand_range(0, 1) ? 0 : 4,
-                     1 + (g * 3 + i) % 20, 7'h13));
+          emit(enc_i(
+               rand_range(
+                   -2048, 2047
+               ),
+               NumOperandRegs,
+               rand_range(
+                   0, 1
+               ) ? 0 : 4,
+               1 + (g * 3 + i) % 20,
+               'h13
+               ));
         end
-        emit(enc_i(mem_offset(3), RegBase, 3, 21 + g % 4, 7'h03));
+        emit(enc_i(mem_offset(3), RegBase, 3, 21 + g % 4, 'h03));
       end
       finish();
     endfunction
@@ -444,16 +454,16 @@ package nh_tb_gen_pkg;
       for (int i = 0; i < links; i++) begin
         choice = rand_range(0, 5);
         unique case (choice)
-          0, 1: emit(enc_i(rand_range(-100, 100), 1, 0, 1, 7'h13));
-          2: emit(enc_r(1, 2, 1, 0, 1, 7'h33));
-          3: emit(enc_r(0, 1, 1, 4, 1, 7'h33));
+          0, 1: emit(enc_i(rand_range(-100, 100), 1, 0, 1, 'h13));
+          2: emit(enc_r(1, 2, 1, 0, 1, 'h33));
+          3: emit(enc_r(0, 1, 1, 4, 1, 'h33));
           4: begin
-            emit(enc_i(7, 1, 7, RegAddr, 7'h13));
-            emit(enc_r(0, RegAddr, RegBase, 0, RegAddr, 7'h33));
-            emit(enc_i(0, RegAddr, 0, 3, 7'h03));
-            emit(enc_r(0, 3, 1, 0, 1, 7'h33));
+            emit(enc_i(7, 1, 7, RegAddr, 'h13));
+            emit(enc_r(0, RegAddr, RegBase, 0, RegAddr, 'h33));
+            emit(enc_i(0, RegAddr, 0, 3, 'h03));
+            emit(enc_r(0, 3, 1, 0, 1, 'h33));
           end
-          default: emit(enc_r(1, 3, 1, 4, 1, 7'h33));
+          default: emit(enc_r(1, 3, 1, 4, 1, 'h33));
         endcase
       end
       finish();
@@ -463,8 +473,8 @@ package nh_tb_gen_pkg;
     function void gen_load_use(int thread_id, int pairs);
       start(thread_id);
       for (int i = 0; i < pairs; i++) begin
-        emit(enc_i(8 * (i % 32), RegBase, 3, 1 + (i % 10), 7'h03));
-        emit(enc_i(1, 1 + (i % 10), 0, 11 + (i % 10), 7'h13));
+        emit(enc_i(8 * (i % 32), RegBase, 3, 1 + (i % 10), 'h03));
+        emit(enc_i(1, 1 + (i % 10), 0, 11 + (i % 10), 'h13));
       end
       finish();
     endfunction
@@ -475,8 +485,8 @@ package nh_tb_gen_pkg;
       for (int r = 0; r < regions; r++) begin
         emit(InsnMarkerBegin);
         for (int s = 0; s < stores_per_region; s++) begin
-          emit(enc_s(8 * ((r * stores_per_region + s) % 256), 1 + s % 20, RegBase, 3, 7'h23));
-          emit(enc_i(1, 1 + s % 20, 0, 1 + s % 20, 7'h13));
+          emit(enc_s(8 * ((r * stores_per_region + s) % 256), 1 + s % 20, RegBase, 3, 'h23));
+          emit(enc_i(1, 1 + s % 20, 0, 1 + s % 20, 'h13));
         end
         emit(InsnMarkerEnd);
       end

@@ -98,10 +98,10 @@ package nh_tb_pkg;
                                longint unsigned data, bit atomic);
       nh_tb_store_t entry;
       entry.thread = thread;
-      entry.addr = addr;
-      entry.mask = mask;
-      entry.data = data;
-      entry.cycle = cycle;
+      entry.addr   = addr;
+      entry.mask   = mask;
+      entry.data   = data;
+      entry.cycle  = cycle;
       entry.atomic = atomic;
       performed.push_back(entry);
     endfunction
@@ -272,9 +272,9 @@ package nh_tb_pkg;
       7'h37, 7'h17: uop.dst = aref(1, RC_INT, rd);
 
       7'h6F: begin
-        uop.op = OP_BRANCH;
+        uop.op   = OP_BRANCH;
         uop.port = PORT_BRANCH;
-        uop.dst = aref(1, RC_INT, rd);
+        uop.dst  = aref(1, RC_INT, rd);
       end
 
       7'h67: begin
@@ -310,7 +310,7 @@ package nh_tb_pkg;
       7'h23, 7'h27: begin
         if (insn[6:0] == 7'h23 && funct3[2]) return uop_illegal(CauseIllegal);
         if (insn[6:0] == 7'h27 && funct3 != 3'd3) return uop_illegal(CauseIllegal);
-        uop.op = OP_STORE;
+        uop.op   = OP_STORE;
         uop.port = PORT_STORE;
         uop.src1 = aref(1, RC_INT, rs1);
         uop.src2 = aref(1, insn[6:0] == 7'h27 ? RC_FP : RC_INT, rs2);
@@ -321,21 +321,21 @@ package nh_tb_pkg;
         if (insn[6:0] == 7'h1B && !(funct3 inside {3'd0, 3'd1, 3'd5}))
           return uop_illegal(CauseIllegal);
         uop.src1 = aref(1, RC_INT, rs1);
-        uop.dst = aref(1, RC_INT, rd);
+        uop.dst  = aref(1, RC_INT, rd);
       end
 
       7'h33, 7'h3B: begin
         uop.src1 = aref(1, RC_INT, rs1);
         uop.src2 = aref(1, RC_INT, rs2);
-        uop.dst = aref(1, RC_INT, rd);
+        uop.dst  = aref(1, RC_INT, rd);
         if (funct7 == 7'h01) begin
           uop.port = PORT_MULDIV;
           if (funct3[2]) begin
-            uop.op = OP_DIV;
+            uop.op  = OP_DIV;
             uop.lat = LAT_VAR;
           end else begin
             if (insn[6:0] == 7'h3B && funct3 != 3'd0) return uop_illegal(CauseIllegal);
-            uop.op = OP_MUL;
+            uop.op  = OP_MUL;
             uop.lat = LAT_3;
           end
         end else if (funct7 != 7'h00 && funct7 != 7'h20) begin
@@ -344,7 +344,7 @@ package nh_tb_pkg;
       end
 
       7'h0F: begin
-        uop.op = OP_FENCE;
+        uop.op   = OP_FENCE;
         uop.port = PORT_BRANCH;
       end
 
@@ -356,23 +356,23 @@ package nh_tb_pkg;
 
       7'h2F: begin
         if (funct3 != 3'd2 && funct3 != 3'd3) return uop_illegal(CauseIllegal);
-        uop.lat = LAT_VAR;
+        uop.lat  = LAT_VAR;
         uop.port = PORT_MULDIV;
         uop.size = funct3 == 3'd2 ? SIZE_W : SIZE_D;
         uop.src1 = aref(1, RC_INT, rs1);
-        uop.dst = aref(1, RC_INT, rd);
+        uop.dst  = aref(1, RC_INT, rd);
         unique case (insn[31:27])
           5'b00010: begin
             if (rs2 != 5'd0) return uop_illegal(CauseIllegal);
             uop.op = OP_LR;
           end
           5'b00011: begin
-            uop.op = OP_SC;
+            uop.op   = OP_SC;
             uop.src2 = aref(1, RC_INT, rs2);
           end
           5'b00000, 5'b00001, 5'b00100, 5'b01100, 5'b01000, 5'b10000, 5'b10100, 5'b11000,
               5'b11100: begin
-            uop.op = OP_AMO;
+            uop.op   = OP_AMO;
             uop.src2 = aref(1, RC_INT, rs2);
           end
           default: return uop_illegal(CauseIllegal);
@@ -380,42 +380,42 @@ package nh_tb_pkg;
       end
 
       7'h53: begin
-        uop.op = OP_FP;
-        uop.lat = LAT_4;
+        uop.op   = OP_FP;
+        uop.lat  = LAT_4;
         uop.port = PORT_FP;
         unique case (funct7)
           7'h01, 7'h05, 7'h09: begin
             uop.src1 = aref(1, RC_FP, rs1);
             uop.src2 = aref(1, RC_FP, rs2);
-            uop.dst = aref(1, RC_FP, rd);
+            uop.dst  = aref(1, RC_FP, rd);
           end
           7'h0D: begin
-            uop.op = OP_FPDIV;
-            uop.lat = LAT_VAR;
+            uop.op   = OP_FPDIV;
+            uop.lat  = LAT_VAR;
             uop.src1 = aref(1, RC_FP, rs1);
             uop.src2 = aref(1, RC_FP, rs2);
-            uop.dst = aref(1, RC_FP, rd);
+            uop.dst  = aref(1, RC_FP, rd);
           end
           7'h11: begin
             if (funct3 > 3'd2) return uop_illegal(CauseIllegal);
             uop.src1 = aref(1, RC_FP, rs1);
             uop.src2 = aref(1, RC_FP, rs2);
-            uop.dst = aref(1, RC_FP, rd);
+            uop.dst  = aref(1, RC_FP, rd);
           end
           7'h69: begin
             if (rs2 != 5'd2 && rs2 != 5'd3) return uop_illegal(CauseIllegal);
             uop.src1 = aref(1, RC_INT, rs1);
-            uop.dst = aref(1, RC_FP, rd);
+            uop.dst  = aref(1, RC_FP, rd);
           end
           7'h71: begin
             if (rs2 != 5'd0 || funct3 != 3'd0) return uop_illegal(CauseIllegal);
             uop.src1 = aref(1, RC_FP, rs1);
-            uop.dst = aref(1, RC_INT, rd);
+            uop.dst  = aref(1, RC_INT, rd);
           end
           7'h79: begin
             if (rs2 != 5'd0 || funct3 != 3'd0) return uop_illegal(CauseIllegal);
             uop.src1 = aref(1, RC_INT, rs1);
-            uop.dst = aref(1, RC_FP, rd);
+            uop.dst  = aref(1, RC_FP, rd);
           end
           default: return uop_illegal(CauseIllegal);
         endcase
@@ -511,14 +511,14 @@ package nh_tb_pkg;
     shamt = insn[25:20];
 
     unique case (insn[6:0])
-      7'h37: result = imm_u(insn);
-      7'h17: result = pc + imm_u(insn);
+      7'h37:   result = imm_u(insn);
+      7'h17:   result = pc + imm_u(insn);
       7'h6F: begin
-        result = pc + 4;
+        result  = pc + 4;
         next_pc = pc + imm_j(insn);
       end
       7'h67: begin
-        result = pc + 4;
+        result  = pc + 4;
         next_pc = (a + imm_i(insn)) & ~64'd1;
       end
       7'h63: begin
@@ -557,8 +557,8 @@ package nh_tb_pkg;
       end
       7'h33: begin
         if (insn[31:25] == 7'h01) begin
-          if (funct3[2]) result = funct3[0] ? div_unsigned(a, b, funct3[1]) :
-              div_signed(a, b, funct3[1]);
+          if (funct3[2])
+            result = funct3[0] ? div_unsigned(a, b, funct3[1]) : div_signed(a, b, funct3[1]);
           else result = mul_op(a, b, funct3, 0);
         end else begin
           unique case (funct3)
@@ -589,10 +589,10 @@ package nh_tb_pkg;
       end
       7'h53: begin
         unique case (insn[31:25])
-          7'h01: result = fp_canon($bitstoreal(a) + $bitstoreal(b));
-          7'h05: result = fp_canon($bitstoreal(a) - $bitstoreal(b));
-          7'h09: result = fp_canon($bitstoreal(a) * $bitstoreal(b));
-          7'h0D: result = fp_canon($bitstoreal(a) / $bitstoreal(b));
+          7'h01:   result = fp_canon($bitstoreal(a) + $bitstoreal(b));
+          7'h05:   result = fp_canon($bitstoreal(a) - $bitstoreal(b));
+          7'h09:   result = fp_canon($bitstoreal(a) * $bitstoreal(b));
+          7'h0D:   result = fp_canon($bitstoreal(a) / $bitstoreal(b));
           7'h11: begin
             unique case (funct3)
               3'd0: result = {b[63], a[62:0]};
@@ -612,14 +612,14 @@ package nh_tb_pkg;
   endfunction
 
   // Load value extraction from an aligned doubleword
-  function automatic logic [63:0] load_extract(logic [63:0] dword, logic [2:0] offset,
-                                               size_e size, bit is_unsigned);
+  function automatic logic [63:0] load_extract(logic [63:0] dword, logic [2:0] offset, size_e size,
+                                               bit is_unsigned);
     logic [63:0] shifted;
     shifted = dword >> (8 * offset);
     unique case (size)
-      SIZE_B: return is_unsigned ? {56'd0, shifted[7:0]} : {{56{shifted[7]}}, shifted[7:0]};
-      SIZE_H: return is_unsigned ? {48'd0, shifted[15:0]} : {{48{shifted[15]}}, shifted[15:0]};
-      SIZE_W: return is_unsigned ? {32'd0, shifted[31:0]} : sext32(shifted[31:0]);
+      SIZE_B:  return is_unsigned ? {56'd0, shifted[7:0]} : {{56{shifted[7]}}, shifted[7:0]};
+      SIZE_H:  return is_unsigned ? {48'd0, shifted[15:0]} : {{48{shifted[15]}}, shifted[15:0]};
+      SIZE_W:  return is_unsigned ? {32'd0, shifted[31:0]} : sext32(shifted[31:0]);
       default: return shifted;
     endcase
   endfunction

@@ -195,14 +195,18 @@ module nh_tb_top;
           if (tso != null) tso_commit(commit[s], value);
           if (ref_model != null)
             ref_model.check_commit(t, commit_tag[s], commit[s].dst_areg.valid,
-                                   commit[s].dst_areg.rclass == RC_FP,
-                                   int'(commit[s].dst_areg.idx), value);
+                                   commit[s].dst_areg.rclass == RC_FP, int'(commit[s].dst_areg.idx),
+                                   value);
           if (commit_log != 0) begin
             string dst_text;
             dst_text = "-";
             if (commit[s].dst_areg.valid)
-              dst_text = $sformatf("%s%0d=%016h", commit[s].dst_areg.rclass == RC_FP ? "f" : "x",
-                                   commit[s].dst_areg.idx, value);
+              dst_text = $sformatf(
+                  "%s%0d=%016h",
+                  commit[s].dst_areg.rclass == RC_FP ? "f" : "x",
+                  commit[s].dst_areg.idx,
+                  value
+              );
             $fdisplay(commit_log, "C %0d %0d %016h %08h %s", cycle, t, commit_tag[s],
                       nh_tb_mem::read32(commit_tag[s]), dst_text);
           end
@@ -212,8 +216,8 @@ module nh_tb_top;
           commits[t]++;
           committed_uops++;
           if (t < Threads && thread_done[t])
-            nh_tb_log::error($sformatf("thread %0d committed %016h after its exit", t,
-                                       commit_tag[s]));
+            nh_tb_log::error($sformatf("thread %0d committed %016h after its exit", t, commit_tag[s]
+                             ));
         end
       end
 
@@ -225,8 +229,17 @@ module nh_tb_top;
           if (thread_used[flush[f].thread] && flush_tag[f] == exit_pc[flush[f].thread])
             thread_done[flush[f].thread] = 1;
           if (commit_log != 0)
-            $fdisplay(commit_log, "T %0d %0d %016h %08h %0d", cycle, flush[f].thread,
-                      flush_tag[f], nh_tb_mem::read32(flush_tag[f]), flush[f].cause);
+            $fdisplay(
+                commit_log,
+                "T %0d %0d %016h %08h %0d",
+                cycle,
+                flush[f].thread,
+                flush_tag[f],
+                nh_tb_mem::read32(
+                    flush_tag[f]
+                ),
+                flush[f].cause
+            );
         end
       end
 
@@ -236,16 +249,25 @@ module nh_tb_top;
         if (store.thread >= 0) last_perform_cycle = store.cycle;
         if (tso != null) begin
           if (store.thread < 0 || store.atomic)
-            tso.other_write(store.thread, store.addr, store.mask, store.data, longint'(store.cycle));
-          else tso.store_perform(store.thread, store.addr, store.mask, store.data,
-                                 longint'(store.cycle));
+            tso.other_write(store.thread, store.addr, store.mask, store.data,
+                            longint'(store.cycle));
+          else
+            tso.store_perform(store.thread, store.addr, store.mask, store.data,
+                              longint'(store.cycle));
         end
         if (store.thread < 0 || store.atomic) continue;
         if (ref_model != null)
           ref_model.store_performed(store.thread, store.addr, store.mask, store.data);
         if (commit_log != 0)
-          $fdisplay(commit_log, "S %0d %0d %016h %02h %016h", store.cycle, store.thread,
-                    store.addr, store.mask, store.data);
+          $fdisplay(
+              commit_log,
+              "S %0d %0d %016h %02h %016h",
+              store.cycle,
+              store.thread,
+              store.addr,
+              store.mask,
+              store.data
+          );
       end
 
       if (st_req.valid || cache_outstanding > 0 || fe_take_valid) idle_cycles <= 0;
@@ -279,9 +301,8 @@ module nh_tb_top;
     end else if (slot.is_store) begin
       addr = mem_st_addr[slot.sq_idx];
       mask = nh_byte_mask(mem_st_size[slot.sq_idx], addr[2:0]);
-      tso.store_commit(t, addr & ~64'd7, mask,
-                       lanes_of(mask, mem_st_data[slot.sq_idx] << (8 * addr[2:0])),
-                       longint'(cycle));
+      tso.store_commit(t, addr & ~64'd7, mask, lanes_of(
+                       mask, mem_st_data[slot.sq_idx] << (8 * addr[2:0])), longint'(cycle));
     end else if (slot.op == OP_MARKER) begin
       tso.marker(t, slot.marker_begin, longint'(cycle));
     end else if (slot.op inside {OP_FENCE, OP_AMO, OP_LR, OP_SC}) begin
@@ -294,56 +315,112 @@ module nh_tb_top;
   always @(posedge clk) begin
     if (trace && rst_n) begin
       if (cycle % 500 == 0)
-        $display("%0d status fe_valid %b active %b fe0 %0h", cycle, fe_valid, active,
-                 fe_tag[0][0]);
+        $display("%0d status fe_valid %b active %b fe0 %0h", cycle, fe_valid, active, fe_tag[0][0]);
       if (fe_take_valid)
-        $display("%0d take t%0d n%0d pc %0h", cycle, fe_take_thread, fe_take_count,
-                 fe_tag[fe_take_thread][0]);
+        $display(
+            "%0d take t%0d n%0d pc %0h",
+            cycle,
+            fe_take_thread,
+            fe_take_count,
+            fe_tag[fe_take_thread][0]
+        );
       for (int p = 0; p < NumIssuePorts; p++)
-        if (issue[p].valid)
-          $display("%0d issue p%0d t%0d rob %0d pc %0h", cycle, p, issue[p].thread,
-                   issue[p].rob_idx, issue_payload[p].pc);
+      if (issue[p].valid)
+        $display(
+            "%0d issue p%0d t%0d rob %0d pc %0h",
+            cycle,
+            p,
+            issue[p].thread,
+            issue[p].rob_idx,
+            issue_payload[p].pc
+        );
       for (int p = 0; p < NumExecPorts; p++)
-        if (exec_result[p].valid)
-          $display("%0d result p%0d t%0d rob %0d exc %0d br %0d/%0d", cycle, p,
-                   exec_result[p].thread, exec_result[p].rob_idx, exec_result[p].exc,
-                   exec_result[p].br_valid, exec_result[p].br_mispredict);
+      if (exec_result[p].valid)
+        $display(
+            "%0d result p%0d t%0d rob %0d exc %0d br %0d/%0d",
+            cycle,
+            p,
+            exec_result[p].thread,
+            exec_result[p].rob_idx,
+            exec_result[p].exc,
+            exec_result[p].br_valid,
+            exec_result[p].br_mispredict
+        );
       for (int k = 0; k < NumAddrPorts; k++)
-        if (addr_result[k].valid)
-          $display("%0d addr p%0d t%0d rob %0d addr %0h", cycle, k, addr_result[k].thread,
-                   addr_result[k].rob_idx, addr_result[k].paddr);
+      if (addr_result[k].valid)
+        $display(
+            "%0d addr p%0d t%0d rob %0d addr %0h",
+            cycle,
+            k,
+            addr_result[k].thread,
+            addr_result[k].rob_idx,
+            addr_result[k].paddr
+        );
       for (int s = 0; s < CommitWidth; s++)
-        if (commit[s].valid)
-          $display("%0d commit s%0d t%0d pc %0h", cycle, s, commit[s].thread, commit_tag[s]);
+      if (commit[s].valid)
+        $display("%0d commit s%0d t%0d pc %0h", cycle, s, commit[s].thread, commit_tag[s]);
       for (int f = 0; f < NumFlushes; f++)
-        if (flush[f].valid)
-          $display("%0d flush t%0d kind %0d reason %0d tag %0h target %0h", cycle, flush[f].thread,
-                   flush[f].kind, flush[f].reason, flush_tag[f], flush[f].target);
+      if (flush[f].valid)
+        $display(
+            "%0d flush t%0d kind %0d reason %0d tag %0h target %0h",
+            cycle,
+            flush[f].thread,
+            flush[f].kind,
+            flush[f].reason,
+            flush_tag[f],
+            flush[f].target
+        );
       for (int p = 0; p < NumLoadPipes; p++)
-        if (ld_req[p].valid)
-          $display("%0d ldreq p%0d lq %0d addr %0h", cycle, p, ld_req[p].lq_idx, ld_req[p].paddr);
+      if (ld_req[p].valid)
+        $display("%0d ldreq p%0d lq %0d addr %0h", cycle, p, ld_req[p].lq_idx, ld_req[p].paddr);
       for (int p = 0; p < NumLoadPipes; p++)
-        if (ld_rsp[p].valid)
-          $display("%0d ldrsp p%0d status %0d data %016h", cycle, p, ld_rsp[p].status,
-                   ld_rsp[p].data);
+      if (ld_rsp[p].valid)
+        $display(
+            "%0d ldrsp p%0d status %0d data %016h", cycle, p, ld_rsp[p].status, ld_rsp[p].data
+        );
       if (ld_fill.valid)
         $display("%0d fill lq %0d data %016h", cycle, ld_fill.lq_idx, ld_fill.data);
       for (int p = 0; p < NumLoadResults; p++)
-        if (load_result[p].valid)
-          $display("%0d ldresult %0d preg %0d/%0d data %016h", cycle, p, load_result[p].dst.rclass,
-                   load_result[p].dst.idx, load_result[p].data);
+      if (load_result[p].valid)
+        $display(
+            "%0d ldresult %0d preg %0d/%0d data %016h",
+            cycle,
+            p,
+            load_result[p].dst.rclass,
+            load_result[p].dst.idx,
+            load_result[p].data
+        );
       for (int p = 0; p < NumExecPorts; p++)
-        if (exec_slot_req[p].valid || exec_slot_gnt[p])
-          $display("%0d slot p%0d req %0d preg %0d gnt %0d", cycle, p, exec_slot_req[p].valid,
-                   exec_slot_req[p].dst.idx, exec_slot_gnt[p]);
+      if (exec_slot_req[p].valid || exec_slot_gnt[p])
+        $display(
+            "%0d slot p%0d req %0d preg %0d gnt %0d",
+            cycle,
+            p,
+            exec_slot_req[p].valid,
+            exec_slot_req[p].dst.idx,
+            exec_slot_gnt[p]
+        );
       if (st_done.valid) $display("%0d stdone slot %0d", cycle, st_done.slot);
       if (inval.valid) $display("%0d inval line %0h", cycle, inval.line);
       if (psel || penable)
-        $display("%0d apb sel %0d en %0d wr %0d addr %03h ready %0d err %0d", cycle, psel, penable,
-                 pwrite, paddr, pready, pslverr);
+        $display(
+            "%0d apb sel %0d en %0d wr %0d addr %03h ready %0d err %0d",
+            cycle,
+            psel,
+            penable,
+            pwrite,
+            paddr,
+            pready,
+            pslverr
+        );
       if (st_req.valid)
-        $display("%0d streq slot %0d addr %0h status %0d", cycle, st_req.slot, st_req.paddr,
-                 st_rsp.status);
+        $display(
+            "%0d streq slot %0d addr %0h status %0d",
+            cycle,
+            st_req.slot,
+            st_req.paddr,
+            st_rsp.status
+        );
     end
   end
 
@@ -405,7 +482,7 @@ module nh_tb_top;
     penable <= 1'b1;
     do @(posedge clk); while (!pready);
     rdata = prdata;
-    err = pslverr;
+    err   = pslverr;
 
     // Return to idle for a cycle. Two nonblocking writes to psel in one time step from
     // this task were seen to commit out of order, so we never make them.
@@ -484,7 +561,7 @@ module nh_tb_top;
       last_commit_cycle[t] = cycle;
       exit_pc[t] = '1;
     end
-    renamed_uops = 0;
+    renamed_uops   = 0;
     committed_uops = 0;
     nh_tb_log::performed.delete();
     nh_tb_resv::clear_all();
@@ -517,7 +594,9 @@ module nh_tb_top;
           last_word = addr >> 3;
           $fdisplay(file, "@%0h %016h", last_word, nh_tb_mem::read64(last_word << 3));
         end
-      end while (nh_tb_mem::bytes.next(addr));
+      end while (nh_tb_mem::bytes.next(
+          addr
+      ));
     end
     $fclose(file);
     return path;
@@ -599,12 +678,14 @@ module nh_tb_top;
 
   function automatic void target_min(string name, real value, real minimum);
     measure(name, value);
-    if (value < minimum) nh_tb_log::error($sformatf("%s %0.3f below its target %0.3f", name, value, minimum));
+    if (value < minimum)
+      nh_tb_log::error($sformatf("%s %0.3f below its target %0.3f", name, value, minimum));
   endfunction
 
   function automatic void target_max(string name, real value, real maximum);
     measure(name, value);
-    if (value > maximum) nh_tb_log::error($sformatf("%s %0.3f above its target %0.3f", name, value, maximum));
+    if (value > maximum)
+      nh_tb_log::error($sformatf("%s %0.3f above its target %0.3f", name, value, maximum));
   endfunction
 
   `include "nh_tb_tests.svh"
