@@ -580,18 +580,27 @@ order, forward from the SQ and the SB, and are snooped. It checks:
   every older store (checked against a program-order history, not the SB);
 * no store is lost or performed twice, and no entry leaves unperformed;
 * retained entries exist only inside a region of their thread;
-* deadlock: every state can go on until all programs end with the SB empty.
+* deadlock: no state is stuck short of every program ending with the SB
+  empty. Every transition of this model makes progress, so this also rules
+  out a livelock.
 
 ``nh_sb_pipe`` is the cycle model of the SB. One rule is one clock, with the
 slot table, age matrix, cache holding table, round-robin pointer, region flags,
-retain bits, pending drain policies and quiesce state as registers. Each clock
-chooses a committing store and its line, a marker, the cache answer (hit, miss or
-retry) to that cycle's send, and one done. Thread 0 runs ``begin; sd; sd;
-region end; sd`` and thread 1 two plain stores, with one drain-policy write and
-one quiesce per run. It checks the same order rules, that the cache and the SB
-agree on which slots are held, that an eligible thread is never passed over
-twice, that a drain policy never changes inside a region, that a quiesce ends
-with no entry of the thread left, and that the SB always drains.
+retain bits and quiesce state as registers. Each clock chooses a committing
+store and its line, a marker, the cache answer (hit, miss or retry) to that
+cycle's send, and one done. Thread 0 runs ``begin; sd; sd; region end; sd`` and
+thread 1 two plain stores, with one quiesce at any point of the run. The three
+start configurations are DRAIN_REGION_RETAIN with an end marker or a fence, and
+DRAIN_REGION with an end marker. It checks:
+
+* the same order rules, and that no entry leaves unperformed;
+* that the cache and the SB agree on which slots the cache holds, and that
+  the cache sends no done for a slot it does not hold;
+* that a thread with an eligible entry is never passed over twice;
+* that the oldest unperformed entry of a thread is always eligible or held by
+  the cache;
+* that retained entries are region stores inside a region of their thread;
+* that a quiesce ends with no entry of its thread left.
 
 What they leave out
 ~~~~~~~~~~~~~~~~~~~
@@ -609,7 +618,12 @@ Both models were cut down until they finished in time on a loaded machine.
 * The cache answers retry to a store whose line has a miss outstanding, and a
   retry changes nothing, so it is not a transition of ``nh_drain``.
 * Reconfiguration appears only as the quiesce of ``nh_sb_pipe``, which has one
-  core, three slots, two lines and no loads.
+  core, three slots with a cap of two per thread, two lines and no loads.
+* ``nh_sb_pipe`` keeps one drain policy per run, so a policy change at a
+  region boundary is left to directed tests, and DRAIN_STRICT is covered by
+  ``nh_drain`` only.
+* Retry can repeat forever in ``nh_sb_pipe``, so its progress is shown by the
+  last two checks above rather than by a deadlock search.
 
 What they found and what we decided
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
