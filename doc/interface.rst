@@ -321,8 +321,7 @@ Where requests meet
    * - Invalidation in the cycle of a load's miss return
      - The same: the load counts as having read in cycle R, is compared, and
        is marked under the same condition.
-   * - Invalidation and an SB perform or atomic write on the same line in one
-     cycle
+   * - Invalidation and an SB perform or atomic write on one line in one cycle
      - Each is compared on its own. A load is marked once.
    * - Two flush requests for one thread in one cycle
      - The older one is kept. A thread flush from the ROB head is always

@@ -185,7 +185,7 @@ whole group from one thread per cycle or stalls it. The only partial take is the
 checkpoint cut: a group is cut before its second uop that needs a checkpoint.
 
 Thread select is round robin over threads with a group and room
-(ROUND_ROBIN), or picks the thread with the fewest uops in the scheduler
+(ROUND_ROBIN), or picks the thread with the fewest uops in its ROB partition
 (OCCUPANCY), with ties broken round robin.
 
 Rename, free lists and checkpoints
