@@ -185,6 +185,7 @@ module tb_rename
   int unsigned branch_flushes = 0;
   int unsigned thread_flushes = 0;
   int unsigned resolves = 0;
+  int unsigned kept_rebuilds = 0;
   int unsigned stall_pct = 10;
   logic running = 1'b0;
 
@@ -694,6 +695,8 @@ module tb_rename
     new_active = nh_active_mask(mode);
     keep = first ? '0 : (live.active & new_active);
     if (!first && $urandom % 3 == 0) keep = '0;
+    $display("%0t: mode %s keep %b policy %s", $time, mode.name(), keep, policy.name());
+    if (keep != '0) kept_rebuilds++;
     for (int t = 0; t < Threads; t++) begin
       if (!keep[t]) begin
         for (int r = 1; r < Cfg.int_pregs; r++)
@@ -740,7 +743,7 @@ module tb_rename
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     modes = '{SMT1, SMT2, SMT4};
-    phases = 6;
+    phases = 8;
 
     live = '0;
     live.smt_mode = SMT1;
@@ -790,6 +793,7 @@ module tb_rename
              dispatched, commits, resolves, branch_flushes, thread_flushes);
     if (commits < 5000) fail("too little progress");
     if (branch_flushes < 20 || thread_flushes < 3) fail("too few flushes exercised");
+    if (kept_rebuilds == 0) fail("no rebuild kept a committed map");
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
