@@ -307,6 +307,11 @@ package nh_ref_pkg;
       region[thread] = 0;
     endfunction
 
+    // A thread that a mode change leaves out ends where it stands and commits nothing more
+    function void stop_thread(int thread);
+      finished[thread] = 1;
+    endfunction
+
     // Memory image
     static function int hex_digit(byte c);
       if (c >= "0" && c <= "9") return int'(c) - int'("0");

@@ -243,6 +243,14 @@ task automatic run_mode_change(smt_mode_e from_mode, smt_mode_e to_mode);
   // NH_COMMIT and the last store performed before done
   last_store = last_perform_cycle > begin_cycle ? last_perform_cycle : begin_cycle;
   target_max("mode_change_cycles", real'(cycle - last_store), 256.0);
+
+  // Threads outside the new mode end at the quiesce, with every committed store performed
+  for (int t = 0; t < Threads; t++) begin
+    if (used[t] && t >= (to_mode == SMT1 ? 1 : to_mode == SMT2 ? 2 : 4)) begin
+      thread_used[t] = 0;
+      ref_model.stop_thread(t);
+    end
+  end
   wait_programs(200000);
   finish_check();
 endtask
@@ -561,6 +569,7 @@ task automatic run_test(string name);
                                                                       strict_stalls : 1), 0.5);
     end
     "mode_change": run_mode_change(SMT2, SMT4);
+    "mode_change_down": run_mode_change(SMT4, SMT2);
     "commit_gap": begin
       bit used[Threads];
       set_mode(SMT2);
