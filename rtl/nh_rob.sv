@@ -91,42 +91,62 @@ module nh_rob
     logic marker_begin;
   } payload_t;
 
-  // Partition geometry, selected among constants by mode
+  // Partition geometry, selected among constants by mode and registered. The
+  // mode only changes while the affected threads are empty and stopped, so a
+  // cycle of lag is harmless, and it keeps the mode decode off the commit path.
   logic [1:0] mode_shift;
   dist_t part_size;
   rob_idx_t [Threads-1:0] part_base;
   logic [Threads-1:0] thread_active;
+  logic [1:0] mode_shift_next;
+  dist_t part_size_next;
+  rob_idx_t [Threads-1:0] part_base_next;
+  logic [Threads-1:0] thread_active_next;
 
   always_comb begin
-    mode_shift = 2'(nh_mode_shift(live_i.smt_mode));
-    if (32'(mode_shift) > MaxShift) begin
-      mode_shift = 2'(MaxShift);
+    mode_shift_next = 2'(nh_mode_shift(live_i.smt_mode));
+    if (32'(mode_shift_next) > MaxShift) begin
+      mode_shift_next = 2'(MaxShift);
     end
     for (int unsigned t = 0; t < Threads; t++) begin
-      thread_active[t] = live_i.active[t];
-      part_base[t] = '0;
+      thread_active_next[t] = live_i.active[t];
+      part_base_next[t] = '0;
     end
-    case (mode_shift)
+    case (mode_shift_next)
       2'd0: begin
-        part_size = dist_t'(Entries);
-        thread_active[Threads-1:1] = '0;
+        part_size_next = dist_t'(Entries);
+        thread_active_next[Threads-1:1] = '0;
       end
       2'd1: begin
-        part_size = dist_t'(Entries >> 1);
+        part_size_next = dist_t'(Entries >> 1);
         for (int unsigned t = 2; t < Threads; t++) begin
-          thread_active[t] = 1'b0;
+          thread_active_next[t] = 1'b0;
         end
         for (int unsigned t = 1; t < Threads; t++) begin
-          part_base[t] = (t < 2) ? rob_idx_t'(t * (Entries >> 1)) : '0;
+          part_base_next[t] = (t < 2) ? rob_idx_t'(t * (Entries >> 1)) : '0;
         end
       end
       default: begin
-        part_size = dist_t'(Entries >> 2);
+        part_size_next = dist_t'(Entries >> 2);
         for (int unsigned t = 0; t < Threads; t++) begin
-          part_base[t] = rob_idx_t'(t * (Entries >> 2));
+          part_base_next[t] = rob_idx_t'(t * (Entries >> 2));
         end
       end
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_shift <= '0;
+      part_size <= dist_t'(Entries);
+      part_base <= '0;
+      thread_active <= '0;
+    end else begin
+      mode_shift <= mode_shift_next;
+      part_size <= part_size_next;
+      part_base <= part_base_next;
+      thread_active <= thread_active_next;
+    end
   end
 
   // Offset plus a step below one partition, wrapped into the partition

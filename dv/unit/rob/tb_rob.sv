@@ -346,8 +346,11 @@ module tb_rob;
       int unsigned used = model[u].size() + ((alloc.valid && alloc.thread == u) ? n : 0);
       int unsigned cap = live.cap_rob[u];
       int unsigned expect_avail = (live.active[u] && cap > used) ? cap - used : 0;
-      check(rob_avail[u] == cap_t'(expect_avail), $sformatf(
-            "thread %0d avail %0d, model %0d", u, rob_avail[u], expect_avail));
+      // The ROB registers the live mode, so the first cycle after a change
+      // or after reset is not compared
+      if (!repartition && cycle > 1)
+        check(rob_avail[u] == cap_t'(expect_avail), $sformatf(
+              "thread %0d avail %0d, model %0d", u, rob_avail[u], expect_avail));
     end
     if (alloc.valid) begin
       for (int unsigned k = 0; k < n; k++) begin
