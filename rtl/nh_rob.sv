@@ -471,14 +471,14 @@ module nh_rob
         want_ahead[t] = readable && held != '0;
       end
       for (int unsigned step = 0; step < Threads; step++) begin
-        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) % Threads);
+        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) & (Threads - 1));
         if (!found && want_now[t]) begin
           found = 1'b1;
           pick  = t;
         end
       end
       for (int unsigned step = 0; step < Threads; step++) begin
-        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) % Threads);
+        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) & (Threads - 1));
         if (!found && want_ahead[t]) begin
           found = 1'b1;
           pick  = t;
@@ -532,7 +532,7 @@ module nh_rob
     automatic logic found = 1'b0;
     first_next = first_q;
     for (int unsigned step = 1; step <= Threads; step++) begin
-      automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) % Threads);
+      automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) & (Threads - 1));
       if (!found && thread_active[t]) begin
         found = 1'b1;
         first_next = thread_t'(t);
