@@ -251,7 +251,6 @@ module nh_tb_exec
     end
   endfunction
 
-  nh_atomic_wr_t atomic_now;
 
   // Result, PRF write and pipe advance
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,10 +267,8 @@ module nh_tb_exec
       req_active <= '0;
       req_shown <= '0;
       cycle <= 0;
-      atomic_now <= '0;
     end else begin
       cycle <= cycle + 1;
-      atomic_now <= '0;
       written_now.delete();
 
       for (int p = 0; p < NumExecPorts; p++) begin
@@ -326,11 +323,6 @@ module nh_tb_exec
             value = '0;
           end else if (ventry.issue.op inside {OP_AMO, OP_LR, OP_SC}) begin
             atomic_execute(ventry, value, wrote);
-            if (wrote) begin
-              atomic_now.valid  <= 1'b1;
-              atomic_now.thread <= ventry.issue.thread;
-              atomic_now.line   <= line_t'(ventry.src1 >> LineOffsetW);
-            end
           end else begin
             nh_tb_execute(ventry.payload, ventry.src1, ventry.src2, value, next_pc);
           end
@@ -502,6 +494,20 @@ module nh_tb_exec
     end
   end
 
-  assign atomic_wr_o = atomic_now;
+  // Atomic write, reported in the cycle the AMO or a successful SC performs
+  always_comb begin
+    atomic_wr_o = '0;
+    for (int p = 0; p < NumExecPorts; p++) begin
+      var_entry_t entry;
+      entry = var_queue[p][req_shown_slot[p]];
+      if (var_grant_now[p] && !entry.exc && (entry.issue.op == OP_AMO ||
+          (entry.issue.op == OP_SC && nh_tb_resv::valid[entry.issue.thread] &&
+           nh_tb_resv::addr[entry.issue.thread] == entry.src1))) begin
+        atomic_wr_o.valid  = 1'b1;
+        atomic_wr_o.thread = entry.issue.thread;
+        atomic_wr_o.line   = line_t'(entry.src1 >> LineOffsetW);
+      end
+    end
+  end
 
 endmodule
