@@ -2,7 +2,7 @@
 
 // One program per used thread, run to its exit and checked
 task automatic run_random(smt_mode_e mode, int length);
-  bit used[Threads];
+  bit used  [Threads];
   int count;
   count = mode == SMT1 ? 1 : mode == SMT2 ? 2 : 4;
   if (mode != SMT1) set_mode(mode);
@@ -63,11 +63,12 @@ task automatic run_throughput(smt_mode_e mode, real min_commits, real min_rename
   renamed_begin = renamed_uops;
   committed_begin = committed_uops;
   wait (committed_uops >= total * 4 / 5 || cycle > 100000);
-  target_min("commits_per_cycle", real'(committed_uops - committed_begin) /
-             real'(cycle - window_begin + 1), min_commits);
+  target_min("commits_per_cycle",
+             real'(committed_uops - committed_begin) / real'(cycle - window_begin + 1),
+             min_commits);
   if (min_renames > 0)
-    target_min("renames_per_cycle", real'(renamed_uops - renamed_begin) /
-               real'(cycle - window_begin + 1), min_renames);
+    target_min("renames_per_cycle",
+               real'(renamed_uops - renamed_begin) / real'(cycle - window_begin + 1), min_renames);
   wait_programs(100000);
   finish_check();
 endtask
@@ -77,7 +78,7 @@ task automatic store_kernel_stalls(drain_e policy, output longint unsigned stall
   bit used[Threads];
   logic [31:0] value;
   nh_tb_knobs::st_miss_every = 5;
-  nh_tb_knobs::st_miss_lat = 150;
+  nh_tb_knobs::st_miss_lat   = 150;
   if (policy != DRAIN_STRICT) begin
     set_drain(0, policy);
     config_commit();
@@ -102,10 +103,12 @@ task automatic run_apb_access();
   for (int t = 0; t < Threads; t++) begin
     nh_cfg_write(NH_CAP_ROB(t), 32'(40 + t));
     nh_cfg_read(NH_CAP_ROB(t), value);
-    if (value[7:0] != 8'(40 + t)) nh_tb_log::error($sformatf("NH_CAP_ROB(%0d) reads %0d", t, value));
+    if (value[7:0] != 8'(40 + t))
+      nh_tb_log::error($sformatf("NH_CAP_ROB(%0d) reads %0d", t, value));
     nh_cfg_write(NH_DRAIN(t), 32'(DRAIN_REGION_RETAIN));
     nh_cfg_read(NH_DRAIN(t), value);
-    if (value[1:0] != DRAIN_REGION_RETAIN) nh_tb_log::error($sformatf("NH_DRAIN(%0d) reads %0d", t, value));
+    if (value[1:0] != DRAIN_REGION_RETAIN)
+      nh_tb_log::error($sformatf("NH_DRAIN(%0d) reads %0d", t, value));
   end
 
   // Unmapped address and reserved values are refused and change nothing
@@ -151,7 +154,9 @@ task automatic run_regs_header();
     return;
   end
   found = 0;
-  while ($fscanf(file, "%s %h", name, value) == 2) begin
+  while ($fscanf(
+      file, "%s %h", name, value
+  ) == 2) begin
     int expected;
     expected = -1;
     unique case (name)
@@ -311,20 +316,20 @@ task automatic run_model_crosscheck(int programs);
         addr = a + (uop.op == OP_LOAD ? imm_i(insn) : uop.op == OP_STORE ? imm_s(insn) : 64'd0);
         if (addr % 64'(size_bytes(uop.size)) != 0) begin
           trapped = 1;
-          cause = is_store ? CauseStoreMisaligned : CauseLoadMisaligned;
+          cause   = is_store ? CauseStoreMisaligned : CauseLoadMisaligned;
         end else if (addr >= nh_tb_knobs::fault_lo && addr < nh_tb_knobs::fault_hi) begin
           trapped = 1;
-          cause = is_store ? CauseStoreFault : CauseLoadFault;
+          cause   = is_store ? CauseStoreFault : CauseLoadFault;
         end else begin
           xdata_t old_value;
           xdata_t new_value;
           bit write;
-          old_value = load_extract(nh_tb_mem::read64(addr & ~64'd7), addr[2:0], uop.size,
-                                   uop.mem_unsigned);
+          old_value =
+              load_extract(nh_tb_mem::read64(addr & ~64'd7), addr[2:0], uop.size, uop.mem_unsigned);
           write = 0;
           new_value = b;
           unique case (uop.op)
-            OP_LOAD: result = old_value;
+            OP_LOAD:  result = old_value;
             OP_STORE: write = 1;
             OP_LR: begin
               result = old_value;
@@ -349,9 +354,11 @@ task automatic run_model_crosscheck(int programs);
                 5'b01000: new_value = old_value | b;
                 5'b10000: new_value = $signed(old_value) < $signed(sb) ? old_value : sb;
                 5'b10100: new_value = $signed(old_value) < $signed(sb) ? sb : old_value;
-                5'b11000: new_value = (uop.size == SIZE_W ? old_value[31:0] < sb[31:0] :
+                5'b11000:
+                new_value = (uop.size == SIZE_W ? old_value[31:0] < sb[31:0] :
                                        old_value < sb) ? old_value : sb;
-                default: new_value = (uop.size == SIZE_W ? old_value[31:0] < sb[31:0] :
+                default:
+                new_value = (uop.size == SIZE_W ? old_value[31:0] < sb[31:0] :
                                       old_value < sb) ? sb : old_value;
               endcase
             end
@@ -359,14 +366,14 @@ task automatic run_model_crosscheck(int programs);
           if (write) begin
             byte unsigned mask;
             xdata_t lanes;
-            mask = nh_byte_mask(uop.size, addr[2:0]);
+            mask  = nh_byte_mask(uop.size, addr[2:0]);
             lanes = new_value << (8 * addr[2:0]);
             nh_tb_mem::write_masked(addr & ~64'd7, mask, lanes);
             if (uop.op == OP_STORE) begin
               store_addr = addr & ~64'd7;
               store_mask = mask;
               store_data = lanes;
-              store_now = 1;
+              store_now  = 1;
             end
           end
         end
@@ -428,7 +435,7 @@ task automatic run_test(string name);
       run_random(SMT1, 800);
     end
     "load_miss_replay": begin
-      nh_tb_knobs::ld_miss_pct = 100;
+      nh_tb_knobs::ld_miss_pct  = 100;
       nh_tb_knobs::miss_lat_min = 10;
       nh_tb_knobs::miss_lat_max = 60;
       begin
@@ -462,7 +469,7 @@ task automatic run_test(string name);
       run_random(SMT1, 1000);
     end
     "snoop_windows": begin
-      nh_tb_knobs::inval_rate = 100;
+      nh_tb_knobs::inval_rate  = 100;
       nh_tb_knobs::ld_miss_pct = 30;
       mix(30, 0, 0, 40, 20, 5, 0, 0, 0, 0, 0, 0, 0);
       window(128);
@@ -505,7 +512,7 @@ task automatic run_test(string name);
       run_random(SMT2, 800);
     end
     "shadow_dispatch": begin
-      nh_tb_knobs::ld_miss_pct = 50;
+      nh_tb_knobs::ld_miss_pct  = 50;
       nh_tb_knobs::miss_lat_min = 5;
       nh_tb_knobs::miss_lat_max = 30;
       mix(40, 5, 0, 35, 5, 5, 0, 0, 0, 0, 0, 0, 0);
@@ -565,8 +572,8 @@ task automatic run_test(string name);
       measure("sb_full_stalls_strict", real'(strict_stalls));
       measure("sb_full_stalls_region", real'(region_stalls));
       if (strict_stalls == 0) nh_tb_log::error("store kernel saw no SB-full stall under STRICT");
-      target_max("sb_full_stall_ratio", real'(region_stalls) / real'(strict_stalls > 0 ?
-                                                                      strict_stalls : 1), 0.5);
+      target_max("sb_full_stall_ratio",
+                 real'(region_stalls) / real'(strict_stalls > 0 ? strict_stalls : 1), 0.5);
     end
     "mode_change": run_mode_change(SMT2, SMT4);
     "mode_change_down": run_mode_change(SMT4, SMT2);
