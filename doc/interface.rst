@@ -77,7 +77,8 @@ Ports
    * - ``pready_o``
      - out
      - 1
-     - always 1. Every access completes in its first access cycle
+     - 0 while ``rst_ni`` is low, otherwise 1. Every access completes in its
+       first access cycle
    * - ``pslverr_o``
      - out
      - 1
@@ -378,7 +379,7 @@ a transfer: ``fe_take_valid_o``, ``issue_o``, ``commit_o``, ``flush_o``,
 ``resolve_o``, ``ld_req_o``, ``st_req_o``, ``load_result_o`` and
 ``exec_slot_gnt_o`` are all idle, and results, fills, dones, invalidations and
 atomic writes are ignored. The testbench must not drive a fill or a done that
-belongs to a request from before the reset. The APB port keeps answering: in
-the first cycle after ``rst_ni`` rises, a read returns the reset value and a
-write to a shadow register is stored. NH_STATUS.busy is set during the build,
+belongs to a request from before the reset. PREADY is low in reset. In the
+first cycle after ``rst_ni`` rises the APB port works: a read returns the reset
+value and a write to a shadow register is stored. NH_STATUS.busy is set during the build,
 and a group offered in the first cycle after the build is taken.

@@ -517,9 +517,9 @@ After reset the same rebuild as for a reconfiguration runs for the default
 configuration. While ``rst_ni`` is low and during that build, no port accepts a
 transfer: no group is taken, nothing issues, no commit, flush, load request or
 store request is driven, and results, fills, dones, invalidations and atomic
-writes are ignored. NH_STATUS reads busy during the build. The APB port answers
-with PREADY high throughout, but while the build runs a write to NH_COMMIT is
-refused like any commit while busy.
+writes are ignored. PREADY is low while ``rst_ni`` is low, so no APB transfer
+completes in reset. During the build the APB port works, NH_STATUS reads busy,
+and a write to NH_COMMIT is refused like any commit while busy.
 
 The first cycle after the build ends, dispatch may take a group, and an APB
 access in the first cycle after ``rst_ni`` rises completes normally: a read
@@ -589,9 +589,9 @@ slot table, age matrix, cache holding table, round-robin pointer, region flags,
 retain bits and quiesce state as registers. Each clock chooses a committing
 store and its line, a marker, the cache answer (hit, miss or retry) to that
 cycle's send, and one done. Thread 0 runs ``begin; sd; sd; region end; sd`` and
-thread 1 two plain stores, with one quiesce at any point of the run. The three
-start configurations are DRAIN_REGION_RETAIN with an end marker or a fence, and
-DRAIN_REGION with an end marker. It checks:
+thread 1 ``sd; begin; sd; end``, with one quiesce at any point of the run. The
+two start configurations are DRAIN_REGION_RETAIN with an end marker as the
+region end of thread 0, and DRAIN_REGION with a fence. It checks:
 
 * the same order rules, and that no entry leaves unperformed;
 * that the cache and the SB agree on which slots the cache holds, and that
