@@ -75,7 +75,7 @@ module nh_recover
     sel_thread = '0;
     selected   = '0;
     for (int unsigned step = 0; step < Threads; step++) begin
-      automatic int unsigned t = (32'(rr_q) + step) % Threads;
+      automatic int unsigned t = (32'(rr_q) + step) & (Threads - 1);
       if (pend_q[t].valid && thread_active[t]) begin
         if (!sel_valid[0]) begin
           sel_valid[0]  = 1'b1;
@@ -229,9 +229,9 @@ module nh_recover
   always_comb begin
     rr_next = rr_q;
     if (sel_valid[1]) begin
-      rr_next = thread_t'((32'(sel_thread[1]) + 1) % Threads);
+      rr_next = thread_t'((32'(sel_thread[1]) + 1) & (Threads - 1));
     end else if (sel_valid[0]) begin
-      rr_next = thread_t'((32'(sel_thread[0]) + 1) % Threads);
+      rr_next = thread_t'((32'(sel_thread[0]) + 1) & (Threads - 1));
     end
   end
 

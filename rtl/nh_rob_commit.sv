@@ -78,7 +78,7 @@ module nh_rob_commit
 
   always_comb begin
     for (int unsigned k = 0; k < Threads; k++) begin
-      automatic int unsigned t = (32'(first_i) + k) % Threads;
+      automatic int unsigned t = (32'(first_i) + k) & (Threads - 1);
       order_prefix[k] = prefix[t];
       order_store_pos[k] = store_pos[t];
       order_marker[k] = ends_with_marker[t];
@@ -128,9 +128,13 @@ module nh_rob_commit
   count_t [Threads-1:0] take;
   count_t [Threads-1:0] offset;
 
+  // Thread counts are powers of two, so the rotation wraps by masking
   always_comb begin
+    take = '0;
+    offset = '0;
+    sb_stall_o = '0;
     for (int unsigned k = 0; k < Threads; k++) begin
-      automatic int unsigned t = (32'(first_i) + k) % Threads;
+      automatic int unsigned t = (32'(first_i) + k) & (Threads - 1);
       take[t] = order_take[k];
       offset[t] = order_offset[k];
       sb_stall_o[t] = store_blocked[t] && order_take[k] == prefix[t];

@@ -79,6 +79,11 @@ module nh_smt
 
   localparam int unsigned Threads = Cfg.threads;
 
+  // Thread rotations wrap by masking
+  if (Threads == 0 || (Threads & (Threads - 1)) != 0 || Threads > MaxThreads) begin : g_bad_threads
+    $error("nh_smt: the thread count must be 1, 2 or 4");
+  end
+
   // Configuration
   nh_regcfg_t shadow;
   nh_live_t live;
