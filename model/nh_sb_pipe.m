@@ -62,11 +62,17 @@ var
   quiesces_left: 0..1;
 
 -- Thread 0 runs begin, st, st, region end, st, where the region end is an end marker
--- or a fence. Thread 1 runs two plain stores. Each store picks its line when it commits.
+-- or a fence. Thread 1 runs st, begin, st, end. Each store picks its line when it
+-- commits.
 function prog_op(t: thread_t; pc: pc_t): op_t;
 begin
   if t = 1 then
-    if pc < 2 then return OP_ST; else return OP_NONE; endif;
+    switch pc
+      case 0, 2: return OP_ST;
+      case 1: return OP_BEGIN;
+      case 3: return OP_END;
+    else return OP_NONE;
+    endswitch;
   endif;
   switch pc
     case 0: return OP_BEGIN;
@@ -178,8 +184,8 @@ begin
   endalias;
 end;
 
--- REGION_RETAIN with an end marker or a fence, and REGION with an end marker
-ruleset cfg: 0..2 do
+-- REGION_RETAIN with an end marker, and REGION with a fence
+ruleset cfg: 0..1 do
   startstate "reset"
   begin
     undefine sb;
@@ -193,7 +199,7 @@ ruleset cfg: 0..2 do
     for t: thread_t do
       sb.threads[t].pc := 0;
       sb.threads[t].region := false;
-      if cfg = 2 then sb.threads[t].policy := REGION; else sb.threads[t].policy := REGION_RETAIN; endif;
+      if cfg = 1 then sb.threads[t].policy := REGION; else sb.threads[t].policy := REGION_RETAIN; endif;
           sb.threads[t].quiesce := Q_RUN;
       sb.threads[t].send_wait := 0;
       sb.threads[t].hist_cnt := 0;
