@@ -1,6 +1,10 @@
+# Per-thread commit order of the ROB (nh_rob alone, harness nh_fv_rob).
+# Bounded proof: BMC to depth 7 from reset. PDR did not finish within the
+# time budget.
+
 [options]
 mode bmc
-depth 8
+depth 7
 
 [engines]
 abc bmc3

@@ -8,7 +8,10 @@
 module nh_fv_reconfig
   import nh_pkg::*;
 #(
-    parameter nh_cfg_t Cfg = NhCfgProof
+    parameter nh_cfg_t Cfg = NhCfgProof,
+    // A tighter bound than the specification's 256 cycles may be checked, so
+    // that a bounded proof needs shorter traces to see a violation
+    parameter int unsigned ChangeBound = 256
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,7 +32,6 @@ module nh_fv_reconfig
 );
 
   localparam int unsigned Threads = Cfg.threads;
-  localparam int unsigned ChangeBound = 256;
   localparam int unsigned FlushBound = 16;
   localparam int unsigned ReleaseBound = 16;
   localparam int unsigned RebuildBound = 128;

@@ -356,7 +356,19 @@ module nh_fv_regs
   logic holders_ok;
   logic quota_ok;
   logic map_ok;
-  logic [Threads-1:0][1:0][31:0] owned;
+  logic [Threads-1:0][1:0][PregW-1:0] owned;
+
+  typedef logic [Cfg.int_pregs-1:0] preg_vec_t;
+
+  // Register 0 is never counted as held
+  function automatic preg_vec_t onehot(logic held, preg_t preg);
+    preg_vec_t vector;
+    vector = '0;
+    for (int unsigned p = 1; p < Cfg.int_pregs; p++) begin
+      if (held && preg == preg_t'(p)) vector[p] = 1'b1;
+    end
+    return vector;
+  endfunction
 
   function automatic logic live_entry(int unsigned entry);
     int unsigned owner;
@@ -372,30 +384,29 @@ module nh_fv_regs
 
     // Each register other than 0 is held at most once
     for (int unsigned c = 0; c < 2; c++) begin
-      for (int unsigned p = 1; p < Cfg.int_pregs; p++) begin
-        int unsigned holders;
-        holders = 0;
-        for (int unsigned t = 0; t < Threads; t++) begin
-          for (int unsigned a = 0; a < Aregs; a++) begin
-            if (rmt_q[t][c][a] == preg_t'(p)) holders++;
-          end
+      preg_vec_t seen;
+      preg_vec_t twice;
+      seen  = '0;
+      twice = '0;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned a = 0; a < Aregs; a++) begin
+          twice = twice | (seen & onehot(1'b1, rmt_q[t][c][a]));
+          seen  = seen | onehot(1'b1, rmt_q[t][c][a]);
         end
-        for (int unsigned e = 0; e < Entries; e++) begin
-          if (live_entry(
-                  e
-              ) && disp_q[e] && dst_q[e].valid && dst_q[e].rclass == rclass_e'(c) &&
-                  dst_q[e].idx == preg_t'(p)) begin
-            holders++;
-          end
-        end
-        for (int unsigned k = 0; k < GroupWidth; k++) begin
-          if (disp_uop[k].valid && disp_uop[k].dst.valid && disp_uop[k].dst.rclass == rclass_e'(c) &&
-              disp_uop[k].dst.idx == preg_t'(p)) begin
-            holders++;
-          end
-        end
-        if (holders > 1) holders_ok = 1'b0;
       end
+      for (int unsigned e = 0; e < Entries; e++) begin
+        logic held;
+        held  = live_entry(e) && disp_q[e] && dst_q[e].valid && dst_q[e].rclass == rclass_e'(c);
+        twice = twice | (seen & onehot(held, dst_q[e].idx));
+        seen  = seen | onehot(held, dst_q[e].idx);
+      end
+      for (int unsigned k = 0; k < GroupWidth; k++) begin
+        logic held;
+        held = disp_uop[k].valid && disp_uop[k].dst.valid && disp_uop[k].dst.rclass == rclass_e'(c);
+        twice = twice | (seen & onehot(held, disp_uop[k].dst.idx));
+        seen = seen | onehot(held, disp_uop[k].dst.idx);
+      end
+      if (twice != '0) holders_ok = 1'b0;
     end
 
     // A renamed uop never takes register 0 or one beyond the class
@@ -410,7 +421,7 @@ module nh_fv_regs
     for (int unsigned t = 0; t < Threads; t++) begin
       for (int unsigned c = 0; c < 2; c++) begin
         for (int unsigned a = 0; a < Aregs; a++) begin
-          if (rmt_q[t][c][a] != '0) owned[t][c]++;
+          if (rmt_q[t][c][a] != '0) owned[t][c] = owned[t][c] + PregW'(1);
         end
       end
     end
@@ -420,27 +431,29 @@ module nh_fv_regs
           if (e / Part == t && live_entry(
                   e
               ) && disp_q[e] && dst_q[e].valid && dst_q[e].rclass == rclass_e'(c)) begin
-            owned[t][c]++;
+            owned[t][c] = owned[t][c] + PregW'(1);
           end
         end
         for (int unsigned k = 0; k < GroupWidth; k++) begin
           if (disp_uop[k].valid && disp_uop[k].dst.valid && disp_uop[k].thread == thread_t'(t) &&
               disp_uop[k].dst.rclass == rclass_e'(c)) begin
-            owned[t][c]++;
+            owned[t][c] = owned[t][c] + PregW'(1);
           end
         end
       end
       if (fl_pop_valid && fl_pop_thread == thread_t'(t)) begin
-        owned[t][RC_INT] += 32'($countones(pop_int));
-        owned[t][RC_FP] += 32'($countones(pop_fp));
+        for (int unsigned k = 0; k < GroupWidth; k++) begin
+          owned[t][RC_INT] = owned[t][RC_INT] + PregW'(pop_int[k]);
+          owned[t][RC_FP]  = owned[t][RC_FP] + PregW'(pop_fp[k]);
+        end
       end
     end
     // The free count of a thread flushed in this cycle may still be net of a
     // pop that the flush cancels, so we check it again from the next cycle.
     if (build_q == B_RUN) begin
       for (int unsigned t = 0; t < Threads; t++) begin
-        if (!flush[t].valid && 32'(avail_int[t]) + owned[t][RC_INT] != Quota) quota_ok = 1'b0;
-        if (!flush[t].valid && 32'(avail_fp[t]) + owned[t][RC_FP] != Quota) quota_ok = 1'b0;
+        if (!flush[t].valid && avail_int[t] + owned[t][RC_INT] != PregW'(Quota)) quota_ok = 1'b0;
+        if (!flush[t].valid && avail_fp[t] + owned[t][RC_FP] != PregW'(Quota)) quota_ok = 1'b0;
       end
     end
 
@@ -449,12 +462,13 @@ module nh_fv_regs
     for (int unsigned k = 0; k < GroupWidth; k++) begin
       preg_t expected;
       int unsigned t;
+      logic [EntryW-1:0] entry;
       t = 32'(disp_uop[k].thread[0]);
       expected = '0;
+      entry = '0;
       if (disp_uop[k].valid && disp_uop[k].dst.valid) begin
         expected = rmt_q[t][disp_uop[k].dst.rclass][disp_uop[k].dst_areg.idx[AregSelW-1:0]];
         for (int unsigned i = 0; i < Part; i++) begin
-          logic [EntryW-1:0] entry;
           entry = entry_of(t, head_q[t] + count_t'(i));
           if (count_t'(i) < count_q[t] && disp_q[entry] && dst_q[entry].valid &&
               dst_q[entry].rclass == disp_uop[k].dst.rclass &&

@@ -1,8 +1,15 @@
+# Reconfiguration bound of nh_reconfig (harness nh_fv_reconfig). Bounded
+# proof: BMC to depth 263 from reset, which covers the reset build and a change
+# committed in the first few cycles after it. A violation needs 257 busy
+# cycles, so shorter traces show nothing. PDR did not finish within the time
+# budget.
+
 [options]
-mode prove
+mode bmc
+depth 263
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL  nh_pkg.sv nh_reconfig.sv nh_fv_reconfig.sv --top nh_fv_reconfig

@@ -1,6 +1,11 @@
+# Physical register states across rename and the free lists (nh_rename and
+# nh_freelist, harness nh_fv_regs with an in-order ROB model). Bounded proof:
+# BMC to depth 14 from reset. The reset build of the free lists takes the
+# first nine cycles, so renaming is covered for about five cycles.
+
 [options]
 mode bmc
-depth 8
+depth 14
 
 [engines]
 abc bmc3

@@ -1,3 +1,8 @@
+# Drain order of the store buffer: overlapping stores and sync stores of a
+# thread perform in program order (nh_sb alone, harness nh_fv_sb).
+# Bounded proof: BMC to depth 8 from reset, so every trace of up to eight
+# cycles. PDR and k-induction did not finish within the time budget.
+
 [options]
 mode bmc
 depth 8

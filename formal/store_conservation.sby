@@ -1,3 +1,8 @@
+# Store conservation in the store buffer: every enqueued store is sent to the
+# cache once, intact, and none is sent that was never enqueued (nh_sb alone,
+# harness nh_fv_sb). Bounded proof: BMC to depth 8 from reset. PDR and
+# k-induction did not finish within the time budget.
+
 [options]
 mode bmc
 depth 8
