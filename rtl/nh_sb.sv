@@ -57,6 +57,13 @@ module nh_sb
   typedef logic [DwordW-1:0] dword_t;
   typedef logic [CountW-1:0] count_t;
 
+  function automatic count_t slot_count(logic [Cfg.sb_entries-1:0] slots);
+    count_t total;
+    total = '0;
+    for (int unsigned i = 0; i < Cfg.sb_entries; i++) total = total + count_t'(slots[i]);
+    return total;
+  endfunction
+
   // Slot state
   slot_vec_t slot_valid_q;
   slot_vec_t slot_region_q;
@@ -199,8 +206,18 @@ module nh_sb
 
   assign enq_thread = sb_enq_i.thread;
   assign free_slots = ~slot_valid_q;
-  assign evictable = head & slot_performed_q & slot_retain_q;
-  assign natural_leave = head & slot_performed_q & ~slot_retain_q;
+  assign evictable  = head & slot_performed_q & slot_retain_q;
+  slot_vec_t plain_done;
+
+  // A performed entry that is not retained leaves together with every older
+  // entry of its thread that leaves, all in one cycle. Held back even one
+  // cycle, it could still forward data that another core has since replaced.
+  assign plain_done = slot_valid_q & slot_performed_q & ~slot_retain_q;
+  always_comb begin
+    for (int unsigned i = 0; i < Slots; i++) begin
+      natural_leave[i] = plain_done[i] && !(|(older_q[i] & slot_valid_q & ~plain_done));
+    end
+  end
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
@@ -419,7 +436,7 @@ module nh_sb
       drain_q <= drain_d;
       for (int unsigned t = 0; t < Threads; t++) begin
         count_q[t] <= count_q[t] + count_t'(enq_take && enq_thread == thread_t'(t)) -
-            count_t'(|(leave_vec & thread_slots[t]));
+            slot_count(leave_vec & thread_slots[t]);
       end
       if (send_valid) rr_q <= (send_thread + thread_t'(1)) & thread_t'(Threads - 1);
 
@@ -447,7 +464,7 @@ module nh_sb
     end else begin
       for (int unsigned t = 0; t < Threads; t++) begin
         if (enq_take && enq_thread == thread_t'(t)) enter_seq_q[t] <= enter_seq_q[t] + seq_t'(1);
-        if (|(leave_vec & thread_slots[t])) leave_seq_q[t] <= leave_seq_q[t] + seq_t'(1);
+        leave_seq_q[t] <= leave_seq_q[t] + seq_t'(slot_count(leave_vec & thread_slots[t]));
       end
       for (int unsigned i = 0; i < Slots; i++) begin
         if (alloc_vec[i]) slot_seq_q[i] <= enter_seq_q[tsel(enq_thread)];
@@ -516,10 +533,11 @@ module nh_sb
       alloc_vec[i] |-> !slot_valid_q[i] || leave_vec[i]);
 
     a_leave_in_order :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leave_vec[i] |-> slot_seq_q[i] == leave_seq_q[tsel(
-        slot_thread_q[i]
-    )]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) leave_vec[i] |-> slot_age(
+        i
+    ) < seq_t'(slot_count(
+        leave_vec & thread_slots[tsel(slot_thread_q[i])]
+    )));
 
     a_leave_performed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) leave_vec[i] |-> slot_performed_q[i]);
