@@ -153,8 +153,9 @@ module nh_regs
     end
 
     prdata_o  = (access && !pwrite_i && !refused) ? read_data : '0;
-    pready_o  = 1'b1;
-    pslverr_o = access && refused;
+    // No transfer completes while the block is in reset
+    pready_o  = rst_ni;
+    pslverr_o = rst_ni && access && refused;
   end
 
   // Shadow registers, status and the commit pulse
