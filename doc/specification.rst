@@ -446,6 +446,14 @@ variable-latency uops on int2. They are serializing: they are selected only when
 they are the oldest uop of their thread and every SB entry of the thread has
 performed. The cache reports each AMO or SC write on the atomic-write port.
 
+Nothing of a thread commits behind its AMO or SC in the same cycle. The
+atomic-write report can arrive in the cycle after the atomic's result, and a
+younger load of the same thread that read the line before the write must still
+be in the ROB when the LQ marks it. For example, ``amomin.d s7, s0, (t4)``
+followed by ``lbu x4, 2(t4)``: the load may read the line early, the report
+marks it one cycle later, and the thread is flushed from the load when it
+reaches the head. The cost is at most one commit cycle per AMO or SC.
+
 Recovery
 --------
 
