@@ -64,11 +64,10 @@ task automatic run_throughput(smt_mode_e mode, real min_commits, real min_rename
   committed_begin = committed_uops;
   wait (committed_uops >= total * 4 / 5 || cycle > 100000);
   target_min("commits_per_cycle",
-             real'(committed_uops - committed_begin) / real'(cycle - window_begin + 1),
-             min_commits);
+             real'(committed_uops - committed_begin) / real'(cycle - window_begin), min_commits);
   if (min_renames > 0)
     target_min("renames_per_cycle",
-               real'(renamed_uops - renamed_begin) / real'(cycle - window_begin + 1), min_renames);
+               real'(renamed_uops - renamed_begin) / real'(cycle - window_begin), min_renames);
   wait_programs(100000);
   finish_check();
 endtask
@@ -401,6 +400,530 @@ task automatic run_model_crosscheck(int programs);
   end
 endtask
 
+// Linked RV64 programs from +RV64=<hex>,<thread>[,<hex>,<thread>...], each started at the
+// slot base of its thread. The mode follows the highest thread used.
+localparam longint unsigned Rv64SlotBase = 64'h8000_0000;
+localparam longint unsigned Rv64SlotSize = 64'h0004_0000;
+localparam longint unsigned Rv64StepLimit = 64'd5_000_000;
+
+task automatic run_rv64();
+  string spec;
+  string fields[$];
+  string images[Threads];
+  bit used[Threads];
+  int highest;
+  nh_ref_model loader;
+
+  if (!$value$plusargs("RV64=%s", spec)) begin
+    nh_tb_log::error("rv64: no +RV64=<hex>,<thread> given");
+    return;
+  end
+  begin
+    int from;
+    from = 0;
+    for (int i = 0; i <= spec.len(); i++) begin
+      if (i == spec.len() || spec[i] == ",") begin
+        fields.push_back(spec.substr(from, i - 1));
+        from = i + 1;
+      end
+    end
+  end
+  if (fields.size() % 2 != 0) begin
+    nh_tb_log::error($sformatf("rv64: %s is not a list of <hex>,<thread> pairs", spec));
+    return;
+  end
+
+  highest = 0;
+  for (int t = 0; t < Threads; t++) used[t] = 0;
+  for (int k = 0; k < fields.size(); k += 2) begin
+    int t;
+    t = fields[k+1].atoi();
+    if (t < 0 || t >= Threads || used[t] || fields[k+1] != $sformatf("%0d", t)) begin
+      nh_tb_log::error($sformatf("rv64: bad or repeated thread %s", fields[k+1]));
+      return;
+    end
+    used[t]   = 1;
+    images[t] = fields[k];
+    if (t > highest) highest = t;
+  end
+
+  // Words of every image into the testbench memory
+  loader = new(Threads);
+  for (int t = 0; t < Threads; t++) if (used[t]) loader.load_image(t, images[t], 0);
+  if (loader.errors() != 0) begin
+    nh_tb_log::error("rv64: an image did not load");
+    return;
+  end
+  begin
+    longint unsigned word;
+    if (loader.mem.first(word)) begin
+      do begin nh_tb_mem::write_masked(word << 3, 8'hff, loader.mem[word]);
+          end while (loader.mem.next(word));
+    end
+  end
+
+  // The exit is the ECALL at which a run of the reference model alone ends. The front end
+  // stops fetching there, so a program must not pass its exit ECALL with another a7.
+  for (int t = 0; t < Threads; t++) begin
+    if (!used[t]) continue;
+    gen[t].entry = Rv64SlotBase + longint'(t) * Rv64SlotSize;
+    if (!nh_tb_mem::mapped(gen[t].entry)) begin
+      nh_tb_log::error($sformatf("rv64: %s has no code at %h", images[t], gen[t].entry));
+      return;
+    end
+  end
+  begin
+    nh_ref_model  solo;
+    nh_ref_step_t step;
+    solo = new(Threads);
+    for (int t = 0; t < Threads; t++) begin
+      longint unsigned steps;
+      if (!used[t]) continue;
+      solo.load_image(t, images[t], gen[t].entry);
+      steps = 0;
+      do begin
+        solo.step(t, 0, 0, step);
+        steps++;
+      end while (!step.finished && steps < Rv64StepLimit);
+      if (!step.finished) begin
+        nh_tb_log::error($sformatf("rv64: %s reaches no exit in %0d steps", images[t], steps));
+        return;
+      end
+      gen[t].exit_pc = step.pc;
+      $display("rv64: thread %0d runs %s from %h, exit at %h after %0d instructions", t, images[t],
+               gen[t].entry, gen[t].exit_pc, steps);
+    end
+  end
+
+  if (highest >= 2) set_mode(SMT4);
+  else if (highest == 1) set_mode(SMT2);
+  start_programs(used);
+  wait_programs(2_000_000);
+  finish_check();
+endtask
+
+// Directed memory-order, trap and reconfiguration cases
+
+// Loads whose doubleword is in this set miss, every other load hits
+bit steer_loads;
+bit steered_miss_seen;
+longint unsigned steer_first_addr;
+bit miss_addr[longint unsigned];
+
+task automatic steer_load_misses();
+  forever begin
+    @(negedge clk);
+    if (steer_loads) begin
+      bit want;
+      want = 0;
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        if (ld_req[p].valid && miss_addr.exists(64'(ld_req[p].paddr) & ~64'd7)) begin
+          want = 1;
+          if ((64'(ld_req[p].paddr) & ~64'd7) == steer_first_addr) steered_miss_seen = 1;
+        end
+      end
+      nh_tb_knobs::ld_miss_pct = want ? 100 : 0;
+    end
+  end
+endtask
+
+task automatic start_steering();
+  steer_loads = 1;
+  steered_miss_seen = 0;
+  nh_tb_knobs::ld_retry_pct = 0;
+  fork
+    steer_load_misses();
+  join_none
+endtask
+
+function automatic void emit_ld(int thread, int rd, int offset, int base);
+  gen[thread].emit(enc_i(offset, base, 3, rd, 'h03));
+endfunction
+
+function automatic void emit_sd(int thread, int rs, int offset, int base);
+  gen[thread].emit(enc_s(offset, rs, base, 3, 'h23));
+endfunction
+
+function automatic void emit_addi(int thread, int rd, int rs, int imm);
+  gen[thread].emit(enc_i(imm, rs, 0, rd, 'h13));
+endfunction
+
+function automatic void emit_add(int thread, int rd, int rs1, int rs2);
+  gen[thread].emit(enc_r(0, rs2, rs1, 0, rd, 'h33));
+endfunction
+
+function automatic longint unsigned next_pc(int thread);
+  return gen[thread].code_base + 64'(gen[thread].code.size() * 4);
+endfunction
+
+function automatic void zero_dword(longint unsigned addr);
+  nh_tb_mem::write_masked(addr, 8'hFF, 64'd0);
+endfunction
+
+// Forwarded loads whose cache misses are still out when their LQ index is reused
+task automatic run_stale_forward_miss();
+  bit used[Threads];
+  longint unsigned base;
+  nh_cfg_write(NH_CAP_LQ(0), 32'd4);
+  config_commit();
+  nh_tb_knobs::st_miss_pct  = 100;
+  nh_tb_knobs::st_miss_lat  = 200;
+  nh_tb_knobs::miss_lat_min = 300;
+  nh_tb_knobs::miss_lat_max = 300;
+  gen[0].start(0);
+  base = gen[0].data_base;
+  for (int i = 0; i < 8; i++) begin
+    int a;
+    int b;
+    a = 8 * i;
+    b = 1024 + 8 * i;
+    miss_addr[base+64'(a)] = 1;
+    miss_addr[base+64'(b)] = 1;
+
+    // Store, then a load forwarding from the SQ
+    emit_sd(0, 1 + i, a, RegBase);
+    emit_ld(0, 10, a, RegBase);
+    emit_add(0, 11, 11, 10);
+
+    // The same load again once the store sits in the SB waiting on its miss
+    for (int d = 0; d < 4; d++) gen[0].emit(enc_r(1, 1, 10, 4, 10, 'h33));
+    gen[0].emit(enc_i(0, 10, 7, 20, 'h13));
+    emit_add(0, 20, 20, RegBase);
+    emit_ld(0, 12, a, 20);
+    emit_add(0, 11, 11, 12);
+
+    // Hits, then a miss on a reused LQ index
+    emit_ld(0, 13, 512 + 8 * i, RegBase);
+    emit_ld(0, 14, 768 + 8 * i, RegBase);
+    emit_ld(0, 15, b, RegBase);
+    emit_add(0, 16, 16, 15);
+    emit_add(0, 16, 16, 13);
+  end
+  gen[0].finish();
+  start_steering();
+  for (int t = 0; t < Threads; t++) used[t] = t == 0;
+  start_programs(used);
+  wait_programs(100000);
+  finish_check();
+endtask
+
+// An AMO and a store of one thread against two loads of another
+task automatic run_atomic_snoop();
+  bit used[Threads];
+  set_mode(SMT2);
+  nh_tb_knobs::miss_lat_min = 40;
+  nh_tb_knobs::miss_lat_max = 200;
+  gen[0].start(0);
+  gen[1].start(1);
+  emit_addi(1, 5, 0, 1);
+  for (int i = 0; i < 15; i++) begin
+    int x;
+    int y;
+    x = 128 * i;
+    y = 128 * i + 64;
+    zero_dword(SharedBase + 64'(x));
+    zero_dword(SharedBase + 64'(y));
+    miss_addr[SharedBase+64'(y)] = 1;
+
+    emit_ld(0, 6, y, RegShared);
+    emit_ld(0, 7, x, RegShared);
+    emit_add(0, 8, 6, 7);
+
+    for (int d = 0; d < i % 5; d++) gen[1].emit(enc_r(1, 10, 10, 0, 10, 'h33));
+    emit_addi(1, RegAddr, RegShared, x);
+    gen[1].emit(enc_amo('b00001, 5, RegAddr, 1, 6));
+    emit_sd(1, 5, y, RegShared);
+    emit_ld(1, 7, x, RegShared);
+    emit_add(1, 8, 8, 7);
+  end
+  gen[0].finish();
+  gen[1].finish();
+  start_steering();
+  for (int t = 0; t < Threads; t++) used[t] = t < 2;
+  start_programs(used);
+  ref_model.set_shared_range(SharedBase, SharedBase + 64'h1000);
+  wait_programs(100000);
+  finish_check();
+endtask
+
+// A trap must wait until its thread's older stores have performed
+longint unsigned trap_pc[$];
+longint unsigned trap_store_addr[$];
+longint unsigned trap_store_value[$];
+
+task automatic run_trap_waits_stores();
+  bit used [Threads];
+  int seen;
+  set_drain(0, DRAIN_REGION);
+  config_commit();
+  nh_tb_knobs::st_miss_pct = 100;
+  nh_tb_knobs::st_miss_lat = 150;
+  gen[0].start(0);
+  for (int c = 0; c < 4; c++) begin
+    int offset;
+    int upper;
+    bit after_region;
+    offset = 64 * c;
+    upper = 'h12340 + c;
+    after_region = c >= 2;
+    zero_dword(gen[0].data_base + 64'(offset));
+    gen[0].emit(enc_u(upper, 5, 'h37));
+    gen[0].emit(InsnMarkerBegin);
+    emit_sd(0, 5, offset, RegBase);
+    if (after_region) gen[0].emit(InsnMarkerEnd);
+    if (c % 2 == 1) emit_addi(0, RegExitCode, 0, 7);
+    trap_pc.push_back(next_pc(0));
+    trap_store_addr.push_back(gen[0].data_base + 64'(offset));
+    trap_store_value.push_back(64'(upper) << 12);
+    gen[0].emit(c % 2 == 1 ? InsnEcall : 32'h0000_0000);
+    if (!after_region) gen[0].emit(InsnMarkerEnd);
+    for (int d = 0; d < 6; d++) emit_addi(0, 6 + d, 6 + d, d + 1);
+  end
+  gen[0].finish();
+  for (int t = 0; t < Threads; t++) used[t] = t == 0;
+  start_programs(used);
+  seen = 0;
+  fork
+    begin
+      forever begin
+        @(negedge clk);
+        for (int f = 0; f < NumFlushes; f++) begin
+          if (flush[f].valid && flush[f].kind == FLUSH_THREAD &&
+              flush[f].reason == REASON_EXCEPTION && flush[f].thread == 0) begin
+            foreach (trap_pc[k]) begin
+              if (flush_tag[f] == trap_pc[k]) begin
+                seen++;
+                if (nh_tb_mem::read64(trap_store_addr[k]) != trap_store_value[k])
+                  nh_tb_log::error($sformatf(
+                                   "trap at %0h flushed in cycle %0d before its store to %0h performed",
+                                   trap_pc[k],
+                                   cycle,
+                                   trap_store_addr[k]
+                                   ));
+              end
+            end
+          end
+        end
+      end
+    end
+  join_none
+  wait_programs(100000);
+  if (seen != 4) nh_tb_log::error($sformatf("saw %0d of 4 trap flushes", seen));
+  finish_check();
+endtask
+
+// Quiesce and rebuild checked against the completion bound
+task automatic finish_reconfig(longint unsigned begin_cycle);
+  logic [31:0] status;
+  longint unsigned last_store;
+  do begin
+    nh_cfg_read(NH_STATUS, status);
+  end while (!status[StatusDoneBit] && cycle - begin_cycle < 20000);
+  if (!status[StatusDoneBit]) nh_tb_log::error("mode change did not finish");
+  last_store = last_perform_cycle > begin_cycle ? last_perform_cycle : begin_cycle;
+  target_max("mode_change_cycles", real'(cycle - last_store), 256.0);
+endtask
+
+// Mode change while a thread waits on load misses ahead of a wrong-path store
+task automatic run_reconfig_wrong_path_store();
+  bit used[Threads];
+  longint unsigned base;
+  longint unsigned begin_cycle;
+  set_mode(SMT2);
+  nh_tb_knobs::miss_lat_min = 150;
+  nh_tb_knobs::miss_lat_max = 150;
+  gen[0].length = 600;
+  gen[0].gen_random(0);
+  gen[1].start(1);
+  base = gen[1].data_base;
+  for (int k = 0; k < 3; k++) begin
+    zero_dword(base + 64'(64 * k));
+    miss_addr[base+64'(64*k)] = 1;
+  end
+  steer_first_addr = base;
+  emit_ld(1, 5, 0, RegBase);
+  emit_add(1, 6, 5, RegBase);
+  emit_ld(1, 7, 64, 6);
+  emit_add(1, 8, 7, RegBase);
+  emit_ld(1, 9, 128, 8);
+  gen[1].emit(enc_b(8, 0, 9, 0));
+  emit_sd(1, 1, 256, RegBase);
+  emit_addi(1, 10, 0, 1);
+  emit_sd(1, 10, 264, RegBase);
+  for (int d = 0; d < 20; d++) emit_addi(1, 11 + d % 8, 11 + d % 8, d);
+  gen[1].finish();
+
+  nh_cfg_write(NH_SMT_MODE, 32'(SMT4));
+  start_steering();
+  for (int t = 0; t < Threads; t++) used[t] = t < 2;
+  start_programs(used);
+  wait (steered_miss_seen || cycle > 100000);
+  wait_not_busy(200);
+  nh_cfg_write(NH_COMMIT, 1);
+  begin_cycle = cycle;
+  finish_reconfig(begin_cycle);
+  wait_programs(100000);
+  finish_check();
+endtask
+
+// SMT4 to SMT1 while every thread holds retained stores and waits on a miss
+task automatic run_smt4_to_smt1_retained();
+  bit used[Threads];
+  longint unsigned begin_cycle;
+  set_mode(SMT4);
+  for (int t = 0; t < Threads; t++) set_drain(t, DRAIN_REGION_RETAIN);
+  config_commit();
+  nh_tb_knobs::miss_lat_min = 150;
+  nh_tb_knobs::miss_lat_max = 150;
+  for (int t = 0; t < Threads; t++) begin
+    gen[t].start(t);
+    miss_addr[gen[t].data_base+64'd512] = 1;
+    gen[t].emit(InsnMarkerBegin);
+    for (int s = 0; s < 4; s++) emit_sd(t, 1 + s, 8 * s, RegBase);
+    emit_ld(t, 10, 512, RegBase);
+    emit_add(t, 11, 10, 10);
+    emit_sd(t, 11, 64, RegBase);
+    gen[t].emit(InsnMarkerEnd);
+    gen[t].weight[K_MARKER] = 0;
+    for (int n = 0; n < 60; n++) gen[t].gen_item(gen[t].pick_kind());
+    gen[t].close_segment();
+    gen[t].finish();
+    used[t] = 1;
+  end
+  nh_cfg_write(NH_SMT_MODE, 32'(SMT1));
+  start_steering();
+  start_programs(used);
+  begin_cycle = cycle;
+  wait (cache_outstanding >= 4 || cycle > begin_cycle + 500);
+  if (cache_outstanding < 4) nh_tb_log::error("the four load misses were not outstanding together");
+  wait_not_busy(200);
+  nh_cfg_write(NH_COMMIT, 1);
+  begin_cycle = cycle;
+  finish_reconfig(begin_cycle);
+  for (int t = 1; t < Threads; t++) begin
+    thread_used[t] = 0;
+    ref_model.stop_thread(t);
+  end
+  wait_programs(100000);
+  finish_check();
+endtask
+
+// A thread stopped inside a region and started again must drain in order
+task automatic run_restart_in_region();
+  bit used[Threads];
+  longint unsigned begin_cycle;
+  longint unsigned data_addr;
+  longint unsigned flag_addr;
+  longint unsigned data_value;
+  bit data_seen;
+  set_mode(SMT2);
+  set_drain(1, DRAIN_REGION);
+  config_commit();
+
+  // First run: stopped between its begin and end markers
+  gen[1].start(1);
+  gen[1].emit(InsnMarkerBegin);
+  emit_sd(1, 1, 0, RegBase);
+  emit_sd(1, 2, 8, RegBase);
+  for (int d = 0; d < 40; d++) gen[1].emit(enc_r(1, 3, 4, 4, 4, 'h33));
+  gen[1].emit(InsnMarkerEnd);
+  gen[1].finish();
+  for (int t = 0; t < Threads; t++) used[t] = t == 1;
+  start_programs(used);
+  repeat (100) @(posedge clk);
+  nh_cfg_write(NH_SMT_MODE, 32'(SMT1));
+  wait_not_busy(200);
+  nh_cfg_write(NH_COMMIT, 1);
+  finish_reconfig(cycle);
+  u_fe.stop_all();
+  thread_used[1] = 0;
+  ref_model.stop_thread(1);
+  repeat (20) @(posedge clk);
+  wait_idle(2000);
+  finish_check();
+
+  // Second run: data then flag, outside any region
+  clear_run();
+  set_mode(SMT2);
+  gen[1].start(1);
+  data_addr  = gen[1].data_base + 64'h100;
+  flag_addr  = gen[1].data_base + 64'h200;
+  data_value = 64'h12345 << 12;
+  zero_dword(data_addr);
+  zero_dword(flag_addr);
+  gen[1].emit(enc_u('h12345, 5, 'h37));
+  emit_addi(1, 6, 0, 1);
+  emit_sd(1, 5, 'h100, RegBase);
+  emit_sd(1, 6, 'h200, RegBase);
+  gen[1].finish();
+  nh_tb_knobs::st_miss_pct = 100;
+  nh_tb_knobs::st_miss_lat = 150;
+  data_seen = 0;
+  fork
+    begin
+      forever begin
+        @(negedge clk);
+        if (st_req.valid && (64'(st_req.paddr) & ~64'd7) == data_addr) data_seen = 1;
+        if (data_seen) nh_tb_knobs::st_miss_pct = 0;
+        if (nh_tb_mem::read64(flag_addr) == 64'd1 && nh_tb_mem::read64(data_addr) != data_value)
+          nh_tb_log::error($sformatf("flag store performed before the data store (cycle %0d)", cycle
+                           ));
+      end
+    end
+  join_none
+  start_programs(used);
+  wait_programs(100000);
+  if (!data_seen) nh_tb_log::error("data store never reached the cache");
+  finish_check();
+endtask
+
+// Mispredicts on three threads with an exception or order flush on the fourth
+task automatic run_flush_storm();
+  bit used[Threads];
+  int busy_cycles;
+  set_mode(SMT4);
+  nh_tb_knobs::pred_random_pct = 90;
+  nh_tb_knobs::div_lat_min = 2;
+  nh_tb_knobs::div_lat_max = 20;
+  mix(30, 0, 4, 15, 10, 35, 0, 0, 0, 0, 0, 0, 0);
+  for (int t = 0; t < Threads; t++) begin
+    if (t == 3) begin
+      gen[t].weight[K_EXC] = 15;
+      gen[t].weight[K_LOAD] = 30;
+      gen[t].weight[K_STORE] = 30;
+      gen[t].addr_window = 16;
+    end
+    gen[t].length = 1500;
+    gen[t].gen_random(t);
+    used[t] = 1;
+  end
+  busy_cycles = 0;
+  fork
+    begin
+      forever begin
+        int causes;
+        @(negedge clk);
+        causes = 0;
+        for (int p = 0; p < NumExecPorts; p++) begin
+          if (exec_result[p].valid && exec_result[p].br_valid && exec_result[p].br_mispredict)
+            causes++;
+          if (exec_result[p].valid && exec_result[p].exc) causes++;
+        end
+        for (int k = 0; k < NumAddrPorts; k++)
+        if (addr_result[k].valid && addr_result[k].exc) causes++;
+        for (int f = 0; f < NumFlushes; f++)
+        if (flush[f].valid && flush[f].kind == FLUSH_THREAD) causes++;
+        if (causes >= 3) busy_cycles++;
+      end
+    end
+  join_none
+  start_programs(used);
+  wait_programs(200000);
+  finish_check();
+  measure("flush_storm_cycles", real'(busy_cycles));
+  if (busy_cycles == 0) nh_tb_log::error("no cycle had three or more flush causes");
+endtask
+
 task automatic run_test(string name);
   longint unsigned strict_stalls;
   longint unsigned region_stalls;
@@ -408,6 +931,7 @@ task automatic run_test(string name);
   window(256);
   unique case (name)
     "smoke": run_random(SMT1, 200);
+    "rv64": run_rv64();
     "model_crosscheck": run_model_crosscheck(20);
     "dep_chain": begin
       bit used[Threads];
@@ -417,7 +941,7 @@ task automatic run_test(string name);
       wait_programs(100000);
       finish_check();
     end
-    "throughput_smt1": run_throughput(SMT1, 3.95, 3.95);
+    "throughput_smt1": run_throughput(SMT1, 4.0, 4.0);
     "throughput_smt4": run_throughput(SMT4, 3.6, 0.0);
     "load_to_use": begin
       bit used[Threads];
@@ -600,6 +1124,13 @@ task automatic run_test(string name);
       finish_check();
       target_max("commit_gap_unaffected", real'(max_gap[0]), 32.0);
     end
+    "stale_forward_miss": run_stale_forward_miss();
+    "atomic_snoop": run_atomic_snoop();
+    "trap_waits_stores": run_trap_waits_stores();
+    "reconfig_wrong_path_store": run_reconfig_wrong_path_store();
+    "smt4_to_smt1_retained": run_smt4_to_smt1_retained();
+    "restart_in_region": run_restart_in_region();
+    "flush_storm": run_flush_storm();
     default: nh_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
