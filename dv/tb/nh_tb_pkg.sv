@@ -402,8 +402,13 @@ package nh_tb_pkg;
             uop.src2 = aref(1, RC_FP, rs2);
             uop.dst  = aref(1, RC_FP, rd);
           end
+          7'h61: begin
+            if (rs2 > 5'd3) return uop_illegal(CauseIllegal);
+            uop.src1 = aref(1, RC_FP, rs1);
+            uop.dst  = aref(1, RC_INT, rd);
+          end
           7'h69: begin
-            if (rs2 != 5'd2 && rs2 != 5'd3) return uop_illegal(CauseIllegal);
+            if (rs2 > 5'd3) return uop_illegal(CauseIllegal);
             uop.src1 = aref(1, RC_INT, rs1);
             uop.dst  = aref(1, RC_FP, rd);
           end
@@ -443,6 +448,64 @@ package nh_tb_pkg;
 
   function automatic logic [63:0] sext32(logic [31:0] value);
     return {{32{value[31]}}, value};
+  endfunction
+
+  // Double to integer on the bit pattern, kind 0 W, 1 WU, 2 L, 3 LU. The dynamic rounding
+  // mode is taken as RNE, since the testbench keeps no frm.
+  function automatic logic [63:0] fp_to_int(logic [63:0] bits, logic [1:0] kind, logic [2:0] rm);
+    logic sign;
+    logic [52:0] mantissa;
+    logic [127:0] fixed;
+    logic [127:0] magnitude;
+    logic [63:0] fraction;
+    logic [127:0] limit;
+    bit round_up;
+    bit is_signed;
+    int shift;
+    int width;
+
+    // Magnitude and fraction
+    sign = bits[63];
+    mantissa = {bits[62:52] != 0, bits[51:0]};
+    shift = int'(bits[62:52]) - 1075;
+    fraction = '0;
+    if (bits[62:52] == 11'h7FF) begin
+      if (bits[51:0] != 0) sign = 1'b0;
+      magnitude = 128'd1 << 100;
+    end else if (shift >= 0) begin
+      magnitude = shift > 70 ? 128'd1 << 100 : {75'd0, mantissa} << shift;
+    end else if (shift >= -64) begin
+      fixed = {11'd0, mantissa, 64'd0} >> (-shift);
+      magnitude = {64'd0, fixed[127:64]};
+      fraction = fixed[63:0];
+    end else begin
+      magnitude = '0;
+      fraction  = {63'd0, mantissa != 0};
+    end
+
+    // Rounding
+    unique case (rm)
+      3'd1: round_up = 0;
+      3'd2: round_up = sign && fraction != 0;
+      3'd3: round_up = !sign && fraction != 0;
+      3'd4: round_up = fraction[63];
+      default: round_up = fraction[63] && (fraction[62:0] != 0 || magnitude[0]);
+    endcase
+    if (round_up) magnitude = magnitude + 1;
+
+    // Saturation
+    is_signed = !kind[0];
+    width = kind[1] ? 64 : 32;
+    if (is_signed) begin
+      limit = (128'd1 << (width - 1)) - (sign ? 0 : 1);
+      if (magnitude > limit) magnitude = limit;
+      magnitude = sign ? -magnitude : magnitude;
+    end else begin
+      limit = (128'd1 << width) - 1;
+      if (sign) magnitude = '0;
+      else if (magnitude > limit) magnitude = limit;
+    end
+    return kind[1] ? magnitude[63:0] : sext32(magnitude[31:0]);
   endfunction
 
   function automatic logic [63:0] div_signed(logic [63:0] a, logic [63:0] b, bit rem);
@@ -600,9 +663,14 @@ package nh_tb_pkg;
               default: result = {a[63] ^ b[63], a[62:0]};
             endcase
           end
+          7'h61:   result = fp_to_int(a, insn[21:20], funct3);
           7'h69: begin
-            if (insn[20]) result = fp_canon($itor(a[63:1]) * 2.0 + $itor(a[0]));
-            else result = fp_canon($itor($signed(a)));
+            unique case (insn[21:20])
+              2'd0: result = fp_canon($itor($signed(a[31:0])));
+              2'd1: result = fp_canon($itor({32'd0, a[31:0]}));
+              2'd2: result = fp_canon($itor($signed(a)));
+              default: result = fp_canon($itor(a[63:1]) * 2.0 + $itor(a[0]));
+            endcase
           end
           default: result = a;
         endcase

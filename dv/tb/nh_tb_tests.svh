@@ -456,9 +456,10 @@ task automatic run_rv64();
   end
   begin
     longint unsigned word;
-    if (loader.mem.first(word)) begin
-      do begin nh_tb_mem::write_masked(word << 3, 8'hff, loader.mem[word]);
-          end while (loader.mem.next(word));
+    if (loader.mem.first(word) != 0) begin
+      do begin
+        nh_tb_mem::write_masked(word << 3, 8'hff, loader.mem[word]);
+      end while (loader.mem.next(word) != 0);
     end
   end
 
