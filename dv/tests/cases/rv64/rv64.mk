@@ -112,6 +112,30 @@ rv64-compare: $(foreach pair,$(RV64_COMPARE),$(RV64_BUILD)/$(lastword $(subst =,
 	python3 dv/scripts/nh_commitlog.py compare $(COMMITLOG) \
 		$(foreach pair,$(RV64_COMPARE),--ref $(firstword $(subst =, ,$(pair)))=$(RV64_BUILD)/$(lastword $(subst =, ,$(pair))).ref.log)
 
+# Programs on the design: each alone on thread 0 in SMT1, then in sets whose
+# n-th program runs on thread n, in SMT2 or SMT4 by the highest thread
+RV64_RUN_DIR := $(BUILD)/rv64run
+RV64_RUN_SETS := $(RV64_PROGS) int_alu+memcpy sort+fp region+amo \
+	muldiv+ldst+trap+branch_loop sort+memcpy+region+fp amo+int_alu+sort+trap
+
+.PHONY: rv64-run
+rv64-run: $(SIM_BIN) $(RV64_HEX) $(RV64_REF_LOGS)
+	@mkdir -p $(RV64_RUN_DIR); passed=0; failed=0; \
+	for set in $(RV64_RUN_SETS); do \
+		images=; pairs=; t=0; log=$(RV64_RUN_DIR)/$$set; \
+		for prog in $$(echo $$set | tr + ' '); do \
+			images=$$images$${images:+,}$(RV64_BUILD)/$$prog.t$$t.hex,$$t; pairs="$$pairs $$t=$$prog.t$$t"; t=$$((t + 1)); \
+		done; \
+		if timeout 600 $(SIM_BIN) +TEST=rv64 +RV64=$$images +COMMITLOG=$$log.commit.log \
+				+WORKDIR=$(abspath $(RV64_RUN_DIR)) +MAX_CYCLES=2500000 >$$log.sim.log 2>&1 && \
+			grep -q '^PASS rv64$$' $$log.sim.log && \
+			$(MAKE) --no-print-directory rv64-compare BUILD=$(BUILD) COMMITLOG=$$log.commit.log \
+				RV64_COMPARE="$$pairs" >$$log.compare.log 2>&1; \
+		then passed=$$((passed + 1)); echo "PASS $$set"; \
+		else failed=$$((failed + 1)); echo "FAIL $$set, see $$log.sim.log and $$log.compare.log"; fi; \
+	done; \
+	echo "rv64-run: $$passed passed, $$failed failed"; test $$failed -eq 0
+
 # Memory-order checker on its directed cases
 TSO_SELFTEST_DIR := $(BUILD)/tsocheck
 TSO_SELFTEST_BIN := $(TSO_SELFTEST_DIR)/nh_tso_selftest
