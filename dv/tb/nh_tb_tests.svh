@@ -496,6 +496,11 @@ task automatic run_rv64();
     end
   end
 
+  // Optional cache and predictor stress
+  void'($value$plusargs("LD_MISS_PCT=%d", nh_tb_knobs::ld_miss_pct));
+  void'($value$plusargs("ST_MISS_PCT=%d", nh_tb_knobs::st_miss_pct));
+  void'($value$plusargs("PRED_RANDOM_PCT=%d", nh_tb_knobs::pred_random_pct));
+
   if (highest >= 2) set_mode(SMT4);
   else if (highest == 1) set_mode(SMT2);
   start_programs(used);

@@ -113,7 +113,8 @@ rv64-compare: $(foreach pair,$(RV64_COMPARE),$(RV64_BUILD)/$(lastword $(subst =,
 		$(foreach pair,$(RV64_COMPARE),--ref $(firstword $(subst =, ,$(pair)))=$(RV64_BUILD)/$(lastword $(subst =, ,$(pair))).ref.log)
 
 # Programs on the design: each alone on thread 0 in SMT1, then in sets whose
-# n-th program runs on thread n, in SMT2 or SMT4 by the highest thread
+# n-th program runs on thread n, in SMT2 or SMT4 by the highest thread. Extra
+# plusargs go in RV64_RUN_ARGS, for example "+LD_MISS_PCT=30 +PRED_RANDOM_PCT=20".
 RV64_RUN_DIR := $(BUILD)/rv64run
 RV64_RUN_SETS := $(RV64_PROGS) int_alu+memcpy sort+fp region+amo \
 	muldiv+ldst+trap+branch_loop sort+memcpy+region+fp amo+int_alu+sort+trap
@@ -127,7 +128,7 @@ rv64-run: $(SIM_BIN) $(RV64_HEX) $(RV64_REF_LOGS)
 			images=$$images$${images:+,}$(RV64_BUILD)/$$prog.t$$t.hex,$$t; pairs="$$pairs $$t=$$prog.t$$t"; t=$$((t + 1)); \
 		done; \
 		if timeout 600 $(SIM_BIN) +TEST=rv64 +RV64=$$images +COMMITLOG=$$log.commit.log \
-				+WORKDIR=$(abspath $(RV64_RUN_DIR)) +MAX_CYCLES=2500000 >$$log.sim.log 2>&1 && \
+				+WORKDIR=$(abspath $(RV64_RUN_DIR)) +MAX_CYCLES=2500000 $(RV64_RUN_ARGS) >$$log.sim.log 2>&1 && \
 			grep -q '^PASS rv64$$' $$log.sim.log && \
 			$(MAKE) --no-print-directory rv64-compare BUILD=$(BUILD) COMMITLOG=$$log.commit.log \
 				RV64_COMPARE="$$pairs" >$$log.compare.log 2>&1; \
