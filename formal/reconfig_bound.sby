@@ -12,10 +12,9 @@ depth 263
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL  nh_pkg.sv nh_reconfig.sv nh_fv_reconfig.sv --top nh_fv_reconfig
+read_slang -D SYNTHESIS -D FORMAL -f rtl/nh_smt.f nh_fv_reconfig.sv --top nh_fv_reconfig
 prep -top nh_fv_reconfig
 
 [files]
-../rtl/nh_pkg.sv
-../rtl/nh_reconfig.sv
+rtl ../rtl
 nh_fv_reconfig.sv

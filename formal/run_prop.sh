@@ -27,10 +27,9 @@ fi
 
 # Simulation of the same property as concurrent SVA in Verilator
 sim_status=FAIL
-sources=$(sed -n 's/^ *\([^#].*\.sv\) *$/\1/p' "$here/sim/$harness.f")
 if (cd "$root" && verilator --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
     -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module "${harness}_tb" -Mdir "$out/obj" \
-    $sources -o sim) >"$out/sim_build.log" 2>&1; then
+    -f rtl/nh_smt.f "formal/$harness.sv" "formal/sim/${harness}_tb.sv" -o sim) >"$out/sim_build.log" 2>&1; then
   if "$out/obj/sim" +verilator+seed+1 >"$out/sim.log" 2>&1 && grep -q '^PASS$' "$out/sim.log"; then
     sim_status=PASS
   fi

@@ -11,10 +11,9 @@ depth 8
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -D CHECK_SB_ORDER nh_pkg.sv nh_sb.sv nh_fv_sb.sv --top nh_fv_sb
+read_slang -D SYNTHESIS -D FORMAL -D CHECK_SB_ORDER -f rtl/nh_smt.f nh_fv_sb.sv --top nh_fv_sb
 prep -top nh_fv_sb
 
 [files]
-../rtl/nh_pkg.sv
-../rtl/nh_sb.sv
+rtl ../rtl
 nh_fv_sb.sv
