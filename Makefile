@@ -14,8 +14,9 @@ all: ci
 # The CI set, in the order the README gives
 ci: lint elab test unit refcheck
 
-# Reference model against Spike, and the memory-order checker on its own cases
-refcheck: rv64-refcheck tso-selftest
+# RV64 programs on the design and the reference model, each against Spike, and
+# the memory-order checker on its own cases
+refcheck: rv64-refcheck rv64-run tso-selftest
 
 lint: lint-verilator lint-slang
 
