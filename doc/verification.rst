@@ -1,0 +1,330 @@
+Verification
+============
+
+We check the block at four levels. A top-level testbench runs random and
+directed RV64 instruction streams through the whole of ``nh_smt`` and compares
+every commit with a reference model. Unit testbenches push the hardest units
+harder than the top level can. SymbiYosys proves a small set of properties at
+the proof size, and two Murphi models check the store-buffer drain rules before
+and beside the RTL.
+
+Top-level testbench
+-------------------
+
+The testbench (``dv/tb``) wraps ``nh_smt`` at full size in models of the parts
+that sit outside the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Model
+     - What it does
+   * - Front end
+     - Fetches RV64 instructions from the program image by PC, decodes them into
+       uops, predicts branches (static or random) and follows every redirect.
+       A trapping instruction is skipped, and the reference model is told.
+   * - Execution
+     - int0 to int2 and fp with the exact latency classes, the AGUs of the
+       three memory ports, slot requests for variable-latency results, and AMO,
+       LR and SC performed in the cache model's memory with the atomic-write
+       report. It kills uops on flushes, clears mask bits on resolves and flags
+       two results on one port in one cycle.
+   * - PRF
+     - Written at the end of a cycle, readable in the next. It flags two writes
+       to one register in a cycle and any write to register 0.
+   * - Cache
+     - Sparse memory, hit, miss or retry per request from test knobs, miss data
+       by LQ index in any order, the store port with the done channel,
+       invalidations, writes by another core, and a log of performed stores.
+   * - APB
+     - ``nh_cfg_write`` and ``nh_cfg_read`` with the register names of the C
+       header.
+
+Programs come from a generator with settable instruction mixes (ALU, multiply,
+divide, loads, stores, branches with bounded loops, jumps, the FP subset,
+fences, AMO, LR/SC, region markers and traps) and from fixed kernels. Each
+thread ends with ``ecall`` and ``a7 = 93``.
+
+Every committed uop goes to the reference model (``dv/tb/nh_ref_pkg.sv``), an
+RV64IMA and FP-subset interpreter written from the ISA. It steps the thread
+one instruction, compares the PC and the destination value read from the PRF
+model, and checks every performed store against the thread's committed stores
+(each exactly once, sync and overlapping stores in program order). The
+memory-order checker (``dv/tb/nh_tso_checker.sv``) sees load values with the
+cycle they read memory, performed stores, markers and fences, and flags what
+TSO with data-race-free regions forbids. Each test also has a cycle watchdog,
+and a thread that stops committing for 4,000 cycles fails it. Assertions in
+the RTL are on.
+
+The reference model is itself checked against Spike. ``make refcheck`` builds
+the RV64 programs in ``dv/tests/cases/rv64`` with gcc-riscv64-unknown-elf,
+runs each on Spike with ``--log-commits`` in every thread slot, replays the
+logs through the reference model, injects faults that the model must report,
+and runs the memory-order checker's own directed cases.
+
+Tests
+-----
+
+``make test`` runs the list in ``dv/tests/test_list.txt``, each on its fixed
+seed, and ``make test TEST=name SEED=n`` runs one. A test listed in
+``dv/tests/known_issues.txt`` still runs and is reported, but does not fail
+the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Stimulus
+     - Review rows
+   * - smoke, random_smt1, random_smt2, random_smt4
+     - Random mixes of every instruction kind in SMT1, SMT2 and SMT4, with
+       misses, mispredicts and (SMT2, SMT4) invalidations
+     - DR-9 (random), R2-2
+   * - dep_chain, load_to_use
+     - Dependent ALU chains and load-use pairs
+     - DR-6
+   * - throughput_smt1, throughput_smt4
+     - Independent streams of three integer uops and one hitting load per
+       group
+     - DR-12
+   * - forward_overlap
+     - Loads and stores in a 32-byte window, so forwarding and partial overlap
+       are frequent
+     - R2-3
+   * - load_miss_replay, shadow_dispatch
+     - Loads that miss with dependents behind them, dispatched across the load
+       shadow
+     - DR-6, DR-12
+   * - mispredict_mem
+     - Random predictions with loads and stores in flight
+     - DR-9
+   * - exceptions
+     - Misaligned and faulting accesses and ECALL among loads and stores
+     - R2-6 (random)
+   * - mem_order
+     - Stores whose address waits on a divide, with younger loads to the same
+       16-byte window
+     - violation check
+   * - snoop_windows
+     - Invalidations in every cycle with loads in flight, SMT2
+     - DR-3 (no data race is produced)
+   * - retry_loads, retry_stores, store_miss
+     - Cache retry storms on loads and stores, store misses
+     - DR-14
+   * - fence_atomics
+     - Fences, AMO, LR and SC among loads and stores
+     - R2-2
+   * - region_strict, region_relaxed
+     - Region markers with missing stores under STRICT, and REGION and
+       REGION_RETAIN
+     - DR-13, R2-4
+   * - latency_clash
+     - Multiplies, adds, divides and FP on shared result ports
+     - DR-8
+   * - stale_miss
+     - Long misses killed by mispredicts in a narrow window, so LQ indices are
+       reused before the stale data returns
+     - DR-5, R2-1
+   * - apb_access, regs_header
+     - Every register, every refused access, and the C header against the
+       package values
+     -
+   * - reset_midtraffic
+     - Reset in mid-traffic and an APB transfer in the first cycle after it
+     -
+   * - mode_change, mode_change_down
+     - SMT2 to SMT4 and SMT4 to SMT2 under traffic
+     - DR-11
+   * - sb_stall_region
+     - The store kernel under STRICT and then REGION, SMT1
+     - DR-10
+   * - commit_gap
+     - SMT2 with one thread's stores all missing for 150 cycles
+     - DR-4
+   * - stale_forward_miss
+     - Loads that miss and forward, with a narrow LQ cap so indices are
+       reused (the test does not yet count a reuse with a miss outstanding)
+     - R2-1
+   * - atomic_snoop
+     - SMT2, ``ld Y`` (miss) and ``ld X`` against ``amoswap X; sd Y`` on the
+       other thread, and a load that runs ahead of its own thread's AMO (the
+       test does not confirm that the race was hit)
+     - R2-2
+   * - trap_waits_stores
+     - A region store missing for 150 cycles, then a trap; the exception flush
+       must not come before the store has performed
+     - R2-6
+   * - reconfig_wrong_path_store
+     - SMT2 to SMT4 written as a chain of dependent misses starts, with a
+       mispredicted branch and a wrong-path store behind it
+     - R2-5, DR-11
+   * - smt4_to_smt1_retained
+     - SMT4 with REGION_RETAIN, retained entries filling the SB and a load
+       miss pending, then SMT4 to SMT1
+     - DR-1
+   * - restart_in_region
+     - A thread stopped inside a region and restarted runs ``sd data``
+       (missing) then ``sd flag``; the flag must never be in memory without
+       the data
+     - DR-2
+   * - flush_storm
+     - SMT4 with frequent mispredicts and exceptions; fails unless some cycle
+       had three or more flush causes
+     - DR-9
+   * - rv64 (``make rv64-run``)
+     - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
+       SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
+       compared with Spike's
+     -
+   * - model_crosscheck
+     - Generated programs run on the testbench's execution helpers and on the
+       reference model, which must agree (checks the testbench, not the
+       design)
+     -
+
+Measured targets
+----------------
+
+Each target below is measured by the named test under ``make test`` and fails
+that test when missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Target
+     - Requirement
+     - Measured
+     - Test
+   * - Renames per cycle, one thread
+     - 4
+     - 4.000
+     - throughput_smt1
+   * - Commits per cycle, one thread
+     - 4
+     - 4.000
+     - throughput_smt1
+   * - Aggregate commits per cycle, SMT4
+     - at least 3.6
+     - 3.997
+     - throughput_smt4
+   * - Load-to-use on a hit
+     - 4 cycles
+     - 4
+     - load_to_use
+   * - Replayed dependent after miss data
+     - at most 3 cycles
+     - 3
+     - load_miss_replay
+   * - SB-full stall cycles, REGION against STRICT
+     - at least 50% fewer
+     - 2585 against 11424 (77% fewer)
+     - sb_stall_region
+   * - Mode change completion
+     - at most 256 cycles
+     - 119 (SMT2 to SMT4), 120 (SMT4 to SMT2)
+     - mode_change, mode_change_down
+   * - Longest commit gap of an unaffected thread
+     - at most 32 cycles
+     - 9
+     - commit_gap
+
+Unit testbenches
+----------------
+
+``make unit`` runs the unit testbenches, each at full and proof size where it
+has both, on seeds 1 to 3. Each has its own program-order model of its unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - What it checks
+   * - unit-rename
+     - nh_rename with nh_freelist: sources, old destinations and branch masks
+       against a renaming model, register ownership and quotas, nothing lost
+       after flushes, rebuilds across mode changes
+   * - unit-rob
+     - nh_rob with nh_recover: commit order and rate, precise exceptions,
+       three and more pending flushes, SMT1, SMT2 and SMT4 phases
+   * - unit-sched
+     - nh_sched with nh_replay: no source read before it is written, one
+       result per port, dependent chains back to back, 4 issues per cycle,
+       poison and flush
+   * - unit-lsq
+     - nh_lq with nh_sq: every committed load against memory as its thread's
+       older stores left it, forwarding, failed forwards, misses, retries,
+       stale drops, snoops and order flushes, each required to occur
+   * - unit-sb
+     - nh_sb against a program-order model (sync and overlap order, nothing
+       lost or duplicated, forwarding answers), and nh_regs with nh_reconfig
+       (reset build, refused accesses, mode and cap changes, retained release)
+
+Formal
+------
+
+``make formal`` runs five properties at the proof size (two threads, 8-entry
+queues, 24 registers per class) and ``make formal PROP=name`` runs one. Each
+property is an immediate assertion in a harness for SymbiYosys and the same
+property as concurrent SVA, run in Verilator on random stimulus that must
+exercise it. Every proof is bounded. Unbounded engines (abc pdr, k-induction)
+did not finish on any harness within 15 minutes and are not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 37 15 30
+
+   * - Property
+     - Harness
+     - Engine
+     - Result
+   * - sb_order
+     - nh_sb alone, an arbitrary watched pair of stores, a model of the region
+       flag and drain policy
+     - abc bmc3
+     - holds to depth 8
+   * - store_conservation
+     - the same harness
+     - abc bmc3
+     - holds to depth 8
+   * - commit_order
+     - nh_rob alone with per-thread sequence tags, branch and thread flushes
+     - abc bmc3
+     - holds to depth 9
+   * - reg_state
+     - nh_rename and nh_freelist from the reset build, with an in-order ROB
+       model (about 7 cycles after the build)
+     - smtbmc yices
+     - holds to depth 16
+   * - reconfig_bound
+     - nh_reconfig alone, with stated bounds on the quiesce, drain and rebuild
+       handshakes
+     - abc bmc3
+     - holds to depth 263 (the reset build and a change committed just after
+       it)
+
+Each harness lists its assumptions at its top. What they leave out: the SB
+harness uses two doublewords and does not check forwarding; the ROB harness
+runs SMT2 with fixed caps and no LQ redo or repartition; reg_state replaces the
+ROB by a model and has no mode-change rebuild with continuing threads. A
+one-line fault in a copy of each unit was caught by its property within the
+stated depth.
+
+Drain-rule models
+-----------------
+
+``make model`` runs the two Murphi models described in the specification's
+section on them. ``make -C model counterexamples`` turns off each of the three
+review fixes in the protocol model and fails unless the model then finds an
+error.
+
+What is not covered
+-------------------
+
+The directed cases of the design review are approximated by random runs with
+knobs where the table above says so. Cover points and line coverage are not
+collected yet (no ``make coverage``), and no planted-fault (mutant) campaign is
+in CI yet. The netlist has not been simulated.
