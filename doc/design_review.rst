@@ -27,7 +27,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - hang
      - The quiesce waits until every SB entry of the thread has performed (not
        left) and then releases the thread's retained entries.
-     - nh_sb_pipe model (quiesce check); top-level test not yet covered
+     - nh_sb_pipe model (quiesce check), unit-sb (retained entries released at a mode change), smt4_to_smt1_retained
    * - DR-2
      - A thread stopped inside a region and restarted later still has its
        region flag set. Its plain ``sd data; sd flag`` then enter as region
@@ -37,7 +37,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The rebuild clears the region flag of every thread it starts and applies
        the thread's pending drain policy. Threads that continue keep their
        flag.
-     - not yet covered
+     - restart_in_region
    * - DR-3
      - ``ld flag`` misses and ``ld data`` reads the cache in pipe cycles 3 to
        5, or has its miss data in the return register. An invalidation of the
@@ -48,7 +48,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
        its miss data. The snoop covers pipe cycles 3 to 5 and the miss-return
        register, and the cache orders an invalidation after every load read in
        the same cycle.
-     - not yet covered
+     - snoop_windows and random_smt2/4 (random invalidations in every window; no data race is produced), unit-lsq invalidation runs
    * - DR-4
      - Stores and branches can use only half A of the scheduler. In SMT2 or
        SMT4, threads whose stores wait on misses fill half A, and another
@@ -56,7 +56,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - bound missed
      - Besides its cap, a thread holds at most 32 divided by the number of
        active threads entries in each half.
-     - not yet covered
+     - commit_gap (SMT2, longest gap 9 cycles)
    * - DR-5
      - A load killed with a 150-cycle miss outstanding leaves its LQ index,
        which is reused twice before the data returns. A generation count
@@ -64,7 +64,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - data corruption
      - One stale bit per LQ index. A request at that index is held until the
        stale return has been dropped. The bits survive a rebuild.
-     - not yet covered
+     - stale_miss (random), unit-lsq (stale drops required to occur)
    * - DR-6
      - The ready table had one bit per register. A uop dispatched after its
        source was woken speculatively read "ready" without the load's shadow
@@ -73,7 +73,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - data corruption, hang
      - The ready table keeps shadow bits beside the ready bit, and dispatch
        merges the wakeups, confirms and poisons of its own cycle.
-     - not yet covered
+     - load_miss_replay, shadow_dispatch and dep_chain (random dispatch across the shadow), unit-sched
    * - DR-7
      - A load forwarded from an SB entry that had already performed was not
        snooped. Another core then wrote the address, an older load of the
@@ -81,7 +81,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - data corruption
      - Forwarding from a performed entry counts as a memory read and is
        snooped. R2-3 widens this to every forward.
-     - nh_drain model
+     - nh_drain model; R2-3 covers every forward
    * - DR-8
      - A multiply (latency 3) and an add (latency 1) issued two cycles apart
        on int2 finish in the same cycle on one result port. A divide can
@@ -90,7 +90,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - Each port books the result cycle of every uop it issues, and select
        skips a uop that would clash. A variable-latency unit requests a slot
        and is granted the next free cycle.
-     - not yet covered
+     - latency_clash (the execution model flags two results on one port in a cycle), unit-sched muldiv
    * - DR-9
      - Two branch ports and commit raise flushes on three or four threads in
        one cycle. Only two could be serviced, the third was lost, and its
@@ -99,7 +99,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - One pending-flush register per thread, two serviced per cycle. The ROB
        does not commit a mispredicted branch or a marked load until its flush
        has been taken.
-     - not yet covered
+     - unit-rob (three and more pending flushes), mispredict_mem and random_smt4 (random), flush_storm
    * - DR-10
      - With 4 SB slots per thread in SMT4 and a miss on every fifth store, a
        thread can never have two misses outstanding, so REGION saves about 1%
@@ -108,7 +108,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The SB is one pool of 16 slots with per-thread caps. The target is
        measured in SMT1. In SMT4 a store-heavy thread needs an SB cap of at
        least 6.
-     - not yet covered
+     - sb_stall_region (SMT1, 77% fewer stall cycles)
    * - DR-11
      - The 256-cycle reconfiguration bound, counted from the last store,
        cannot be met when a chain of missing loads follows the last store or a
@@ -117,7 +117,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The uncommitted rest of the thread is flushed and refetched (see
        R2-5). Killed misses are left to the stale bits. The bound counts from
        the later of NH_COMMIT and the last affected store performing.
-     - not yet covered
+     - mode_change, mode_change_down (no load-miss chain after the last store); reconfig_wrong_path_store, which fails (known issue)
    * - DR-12
      - Three integer ports cannot take four integer uops per cycle, and three
        replayed dependents on one port cannot all issue by R+3.
@@ -125,25 +125,25 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The throughput kernel has at most three integer uops per group, with
        the rest loads that hit and at most one store. The replay bound is
        measured on the oldest ready uop of its port.
-     - not yet covered
+     - throughput_smt1, throughput_smt4, load_miss_replay
    * - DR-13
      - A store that carried the region-end flag copied the still-set region
        flag, so a following flag store could pass the data store.
      - data corruption
      - A region marker is a uop of its own with no register or memory effect.
-     - not yet covered
+     - region_strict, region_relaxed (random markers with missing stores, store order checked by the reference model)
    * - DR-14
      - A load answered with retry had no path back to the cache and waited
        forever for a miss return.
      - hang
      - A retried load is sent again through the slot that the LQ reserves.
-     - not yet covered
+     - retry_loads, retry_stores
    * - DR-15
      - SMT2 leaves one integer register over as well as one FP register, and
        a register in the reserve was in none of the three register states.
      - minor
      - The text was corrected, and reserve registers count as free.
-     - not yet covered
+     - formal reg_state (bounded, depth 16); unit-rename (every list holds its quota minus mapped registers after each drain)
    * - R2-1
      - A load misses in pipe cycle 3 but forwards from the SQ in cycle 4. Its
        miss data returns much later, when the LQ index holds a new load that
@@ -154,7 +154,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
        request forwards, fails to forward or is killed. Any later request at
        that index, a resend included, is held until the stale data has been
        dropped.
-     - not yet covered
+     - stale_miss, forward_overlap (random), unit-lsq, stale_forward_miss (index reuse not counted)
    * - R2-2
      - An AMO or SC writes a line inside the shared L1 without going through
        the SB. Another thread's younger load of that line that completed
@@ -165,7 +165,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The cache reports each AMO or SC write (thread and line) on an
        atomic-write port. It is compared with other threads' loads like an SB
        store, and marks the younger loads of its own thread on that line.
-     - not yet covered
+     - fence_atomics and random_smt2 (an AMO followed by a load of its line was caught by this path), atomic_snoop (race not confirmed)
    * - R2-3
      - ``ld B; ld D`` where ``ld D`` forwards from an older ``sd D`` still in
        the SQ while ``ld B`` misses. The store performs, another thread writes
@@ -175,7 +175,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - data corruption
      - Every forwarded load counts as having read memory from the cycle it
        forwards, whether its store is in the SQ or the SB, performed or not.
-     - nh_drain model (FWD_SNOOP counterexample)
+     - nh_drain model (FWD_SNOOP counterexample), forward_overlap
    * - R2-4
      - REGION_RETAIN: ``begin; sd D`` (miss) ``; end; sd F``. The region end
        finds D unperformed and releases nothing. D performs after the region
@@ -186,7 +186,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - Each SB slot has a retain bit, set on entry in a region under
        REGION_RETAIN and cleared in all the thread's slots at region end.
        Without it a performed entry leaves as soon as it is oldest.
-     - nh_drain model (RETAIN_BIT counterexample), nh_sb_pipe model
+     - nh_drain model (RETAIN_BIT counterexample), nh_sb_pipe model, region_relaxed
    * - R2-5
      - The quiesce let commit run until the thread's youngest store had
        committed. A store waiting on a long chain of misses can hold that past
@@ -197,7 +197,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
        committed for 16 cycles, the thread is flushed from its ROB head,
        uncommitted stores included, and refetched. An AMO or SC that has
        already issued completes first.
-     - not yet covered
+     - unit-sb reconfiguration test, formal reconfig_bound (bounded); reconfig_wrong_path_store, which fails (known issue)
    * - R2-6
      - ``begin; sd A`` (miss) ``; ld X`` (page fault). The flush and redirect
        run the trap handler while the region store A is still invisible, so
@@ -207,4 +207,4 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - An exception at the ROB head holds the thread flush and redirect until
        every SB entry of that thread has performed. Memory-order flushes need
        no wait.
-     - nh_drain model (TRAP_WAIT counterexample)
+     - nh_drain model (TRAP_WAIT counterexample), exceptions (random), trap_waits_stores
