@@ -729,135 +729,44 @@ module nh_rob
     end
   end
 
-  // Occupancy of every entry by its own thread, comparing each constant
-  // index with the thread's global head and end
-  typedef logic [Entries-1:0] entry_vec_t;
-  typedef logic [Rows-1:0] row_vec_t;
-
-  entry_vec_t [Threads-1:0] in_part;
-
-  // Partition membership by mode, from constants
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned i = 0; i < Entries; i++) begin
-        if (mode_shift == 2'd0) begin
-          in_part[t][i] = t == 0;
-        end else if (mode_shift == 2'd1) begin
-          in_part[t][i] = i / (Entries >> 1) == t;
-        end else begin
-          in_part[t][i] = i / (Entries >> 2) == t;
-        end
-      end
-    end
-  end
-
-  logic [Threads-1:0][Entries-1:0] occupied;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      automatic dist_t head_global = {1'b0, part_base[t]} + {1'b0, head_q[t]};
-      automatic dist_t end_global = head_global + count_q[t];
-      automatic dist_t part_end = {1'b0, part_base[t]} + part_size;
-      automatic logic  wraps = end_global > part_end;
-      automatic dist_t wrap_end = end_global - part_size;
-      for (int unsigned i = 0; i < Entries; i++) begin
-        automatic logic upper = dist_t'(i) >= head_global;
-        automatic
-        logic
-        in_range = wraps ? (upper || dist_t'(i) < wrap_end) : (upper && dist_t'(i) < end_global);
-        occupied[t][i] = thread_active[t] && in_part[t][i] && in_range;
-      end
-    end
-  end
-
+  // Occupancy, ordering search and store pending
+  logic [Threads-1:0] alloc_thread_now;
+  logic [Threads-1:0] disp_thread_now;
   logic [Entries-1:0] occupied_any;
 
   always_comb begin
-    occupied_any = '0;
     for (int unsigned t = 0; t < Threads; t++) begin
-      occupied_any = occupied_any | occupied[t];
-    end
-  end
-
-  // Oldest incomplete load, fence or atomic. Computed from this cycle's state
-  // and registered, so it can only show an entry older than the true one.
-  // Entries freed by a flush may keep stale candidate bits, but they sit past
-  // the tail, so the search from the head reaches every live entry first and
-  // a stale index always reads as younger than every live load.
-
-  // Lowest set bit, by a parallel prefix over rows of four and a pick within
-  // the first row, to keep the depth logarithmic in the entry count
-  function automatic rob_idx_t first_set(entry_vec_t vec);
-    row_vec_t row_any;
-    row_vec_t prefix;
-    row_vec_t row_first;
-    logic [Banks-1:0] row_bits;
-    row_t row;
-    logic [1:0] pos;
-    for (int unsigned r = 0; r < Rows; r++) begin
-      row_any[r] = |vec[r*Banks+:Banks];
-    end
-    prefix = row_any;
-    for (int unsigned step = 1; step < Rows; step = step * 2) begin
-      prefix = prefix | (prefix << step);
-    end
-    row_first = row_any & ~(prefix << 1);
-    row_bits = '0;
-    row = '0;
-    for (int unsigned r = 0; r < Rows; r++) begin
-      row_bits = row_bits | ({Banks{row_first[r]}} & vec[r*Banks+:Banks]);
-      row = row | ({RowW{row_first[r]}} & row_t'(r));
-    end
-    pos = row_bits[0] ? 2'd0 : row_bits[1] ? 2'd1 : row_bits[2] ? 2'd2 : 2'd3;
-    return rob_idx_t'({row, pos});
-  endfunction
-
-  logic [Threads-1:0] ord_valid_q;
-  rob_idx_t [Threads-1:0] ord_idx_q;
-  logic [Threads-1:0] ord_valid_next;
-  rob_idx_t [Threads-1:0] ord_idx_next;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      automatic entry_vec_t cand = ordered_q & ~done_q & in_part[t];
-      automatic entry_vec_t upper = '0;
-      automatic rob_idx_t   head_global = part_base[t] + head_q[t];
-      for (int unsigned i = 0; i < Entries; i++) begin
-        upper[i] = i >= 32'(head_global);
-      end
-      ord_valid_next[t] = |cand;
-      ord_idx_next[t]   = (|(cand & upper)) ? first_set(cand & upper) : first_set(cand);
-    end
-  end
-
-  // Store pending counts allocations not yet dispatched, because the op of
-  // an allocated uop is only known at dispatch.
-  logic [Threads-1:0] store_pending_q;
-  logic [Threads-1:0] store_pending_next;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      store_pending_next[t] = |(store_like_q & occupied[t]) ||
-          (alloc_i.valid && 32'(alloc_thread) == t);
+      alloc_thread_now[t] = alloc_i.valid && 32'(alloc_thread) == t;
+      disp_thread_now[t]  = 1'b0;
       for (int unsigned k = 0; k < GroupWidth; k++) begin
         if (disp_uop_i[k].valid && 32'(disp_uop_i[k].thread) == t) begin
-          store_pending_next[t] = 1'b1;
+          disp_thread_now[t] = 1'b1;
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ord_valid_q <= '0;
-      ord_idx_q <= '0;
-      store_pending_q <= '0;
-    end else begin
-      ord_valid_q <= ord_valid_next;
-      ord_idx_q <= ord_idx_next;
-      store_pending_q <= store_pending_next;
-    end
-  end
+  nh_rob_status #(
+      .Cfg(Cfg)
+  ) u_status (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mode_shift_i   (mode_shift),
+      .part_base_i    (part_base),
+      .part_size_i    (part_size),
+      .thread_active_i(thread_active),
+      .head_i         (head_q),
+      .count_i        (count_q),
+      .ordered_i      (ordered_q),
+      .done_i         (done_q),
+      .store_like_i   (store_like_q),
+      .alloc_thread_i (alloc_thread_now),
+      .disp_thread_i  (disp_thread_now),
+      .occupied_o     (occupied_any),
+      .ord_valid_o    (rob_ord_valid_o),
+      .ord_idx_o      (rob_ord_idx_o),
+      .store_pending_o(rob_store_pending_o)
+  );
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
@@ -865,10 +774,6 @@ module nh_rob
       rob_empty_o[t] = count_q[t] == '0;
     end
   end
-
-  assign rob_ord_valid_o = ord_valid_q;
-  assign rob_ord_idx_o = ord_idx_q;
-  assign rob_store_pending_o = store_pending_q;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -65,15 +65,6 @@ module nh_sched
   localparam int unsigned LocalFp = 1;
   localparam int unsigned LocalLoad1 = 2;
 
-  typedef enum logic [2:0] {
-    KIND_STORE,
-    KIND_BRANCH,
-    KIND_MULDIV,
-    KIND_FP,
-    KIND_INT,
-    KIND_LOAD
-  } kind_e;
-
   typedef struct packed {
     logic valid;
     thread_t thread;
@@ -116,11 +107,6 @@ module nh_sched
     return (a < b) ? a : b;
   endfunction
 
-  function automatic logic is_half_b(issue_port_e port);
-    return port == ISSUE_INT2 || port == ISSUE_FP || port == ISSUE_LD1;
-  endfunction
-
-
   // Half state seen by dispatch and by the counters
   logic [1:0][Entries-1:0] half_valid;
   logic [1:0][Entries-1:0][Threads-1:0] half_thread;
@@ -147,185 +133,33 @@ module nh_sched
   // Dispatch
   //--------------------------------------------------------------------------
 
-  logic [GroupWidth-1:0] disp_alive;
   logic [GroupWidth-1:0] disp_enters;
-  kind_e [GroupWidth-1:0] disp_kind;
-  thread_t disp_thread;
   issue_port_e [GroupWidth-1:0] disp_port;
   logic [GroupWidth-1:0] disp_half_b;
   logic [GroupWidth-1:0] disp_fits;
   logic [GroupWidth-1:0][1:0] disp_rank;
-  int unsigned room_a;
-  int unsigned room_b;
-  int unsigned a_only_count;
-  int unsigned b_only_count;
   int unsigned half_limit;
 
-  always_comb begin
-    disp_thread = disp_uop_i[0].thread;
-    for (int unsigned u = GroupWidth; u > 0; u--) begin
-      if (disp_uop_i[u-1].valid) disp_thread = disp_uop_i[u-1].thread;
-    end
-    for (int unsigned u = 0; u < GroupWidth; u++) begin
-      disp_alive[u] = disp_uop_i[u].valid &&
-          !killed(disp_uop_i[u].thread, disp_uop_i[u].br_mask, flush_i);
-      disp_enters[u] = disp_alive[u] && !disp_uop_i[u].fe_exc && disp_uop_i[u].op != OP_MARKER;
-      disp_kind[u] = KIND_INT;
-      if (disp_uop_i[u].op == OP_FENCE || disp_uop_i[u].port == PORT_BRANCH) begin
-        disp_kind[u] = KIND_BRANCH;
-      end else begin
-        unique case (disp_uop_i[u].port)
-          PORT_STORE: disp_kind[u] = KIND_STORE;
-          PORT_MULDIV: disp_kind[u] = KIND_MULDIV;
-          PORT_FP: disp_kind[u] = KIND_FP;
-          PORT_LOAD: disp_kind[u] = KIND_LOAD;
-          PORT_INT, PORT_BRANCH, PORT_NONE: disp_kind[u] = KIND_INT;
-        endcase
-      end
-    end
-  end
+  assign half_limit = Entries >> nh_mode_shift(live_i.smt_mode);
 
-  // Port order by waiting count, ties to the lower port
-  issue_port_e [2:0] int_order;
-  issue_port_e branch_first;
-  issue_port_e branch_second;
-  issue_port_e load_first;
-  issue_port_e load_second;
-
-  always_comb begin
-    issue_port_e int_ports[3];
-    int_ports = '{ISSUE_INT0, ISSUE_INT1, ISSUE_INT2};
-    int_order = {ISSUE_INT2, ISSUE_INT1, ISSUE_INT0};
-    for (int unsigned a = 0; a < 3; a++) begin
-      int unsigned rank;
-      rank = 0;
-      for (int unsigned b = 0; b < 3; b++) begin
-        if (port_count_q[int_ports[b]] < port_count_q[int_ports[a]] ||
-            (port_count_q[int_ports[b]] == port_count_q[int_ports[a]] && b < a)) begin
-          rank++;
-        end
-      end
-      int_order[rank] = int_ports[a];
-    end
-    branch_first = (port_count_q[ISSUE_INT1] < port_count_q[ISSUE_INT0]) ? ISSUE_INT1 : ISSUE_INT0;
-    branch_second = (branch_first == ISSUE_INT0) ? ISSUE_INT1 : ISSUE_INT0;
-    load_first = (port_count_q[ISSUE_LD1] < port_count_q[ISSUE_LD0]) ? ISSUE_LD1 : ISSUE_LD0;
-    load_second = (load_first == ISSUE_LD0) ? ISSUE_LD1 : ISSUE_LD0;
-  end
-
-  // Room of the dispatching thread in each half
-  always_comb begin
-    int unsigned used_a;
-    int unsigned used_b;
-    half_limit = Entries >> nh_mode_shift(live_i.smt_mode);
-    used_a = 0;
-    used_b = 0;
-    for (int unsigned t = 0; t < Threads; t++) begin
-      if (disp_thread == thread_t'(t)) begin
-        used_a = 32'(thread_count_q[t][0]) + 32'(placed_count_q[t][0]);
-        used_b = 32'(thread_count_q[t][1]) + 32'(placed_count_q[t][1]);
-      end
-    end
-    room_a = (used_a < half_limit) ? half_limit - used_a : 0;
-    room_b = (used_b < half_limit) ? half_limit - used_b : 0;
-    a_only_count = 0;
-    b_only_count = 0;
-    for (int unsigned u = 0; u < GroupWidth; u++) begin
-      if (disp_enters[u] && (disp_kind[u] == KIND_STORE || disp_kind[u] == KIND_BRANCH)) begin
-        a_only_count++;
-      end
-      if (disp_enters[u] && (disp_kind[u] == KIND_MULDIV || disp_kind[u] == KIND_FP)) begin
-        b_only_count++;
-      end
-    end
-  end
-
-  // Port binding. A flexible uop takes its preferred port unless the thread
-  // has no room left in that half, and then the best port of the other half.
-  always_comb begin
-    int unsigned free_a;
-    int unsigned free_b;
-    int unsigned int_seen;
-    int unsigned branch_seen;
-    int unsigned load_seen;
-    free_a = (room_a > a_only_count) ? room_a - a_only_count : 0;
-    free_b = (room_b > b_only_count) ? room_b - b_only_count : 0;
-    int_seen = 0;
-    branch_seen = 0;
-    load_seen = 0;
-    disp_fits = '1;
-    for (int unsigned u = 0; u < GroupWidth; u++) begin
-      disp_port[u] = ISSUE_ST;
-      unique case (disp_kind[u])
-        KIND_STORE:  disp_port[u] = ISSUE_ST;
-        KIND_MULDIV: disp_port[u] = ISSUE_INT2;
-        KIND_FP:     disp_port[u] = ISSUE_FP;
-        KIND_BRANCH: begin
-          disp_port[u] = (branch_seen[0] == 1'b0) ? branch_first : branch_second;
-          if (disp_enters[u]) branch_seen++;
-        end
-        KIND_INT: begin
-          disp_port[u] = int_order[(int_seen==3)?0 : int_seen];
-          if (disp_enters[u]) begin
-            int_seen++;
-            if (disp_port[u] == ISSUE_INT2) begin
-              if (free_b > 0) free_b--;
-              else if (free_a > 0) begin
-                disp_port[u] = branch_first;
-                free_a--;
-              end else disp_fits[u] = 1'b0;
-            end else begin
-              if (free_a > 0) free_a--;
-              else if (free_b > 0) begin
-                disp_port[u] = ISSUE_INT2;
-                free_b--;
-              end else disp_fits[u] = 1'b0;
-            end
-          end
-        end
-        KIND_LOAD: begin
-          disp_port[u] = (load_seen[0] == 1'b0) ? load_first : load_second;
-          if (disp_enters[u]) begin
-            load_seen++;
-            if (disp_port[u] == ISSUE_LD1) begin
-              if (free_b > 0) free_b--;
-              else if (free_a > 0) begin
-                disp_port[u] = ISSUE_LD0;
-                free_a--;
-              end else disp_fits[u] = 1'b0;
-            end else begin
-              if (free_a > 0) free_a--;
-              else if (free_b > 0) begin
-                disp_port[u] = ISSUE_LD1;
-                free_b--;
-              end else disp_fits[u] = 1'b0;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  // Position of each uop among the group's writes to its half
-  always_comb begin
-    placed_count_d = '0;
-    for (int unsigned u = 0; u < GroupWidth; u++) begin
-      int unsigned rank;
-      disp_half_b[u] = is_half_b(disp_port[u]);
-      rank = 0;
-      for (int unsigned v = 0; v < u; v++) begin
-        if (disp_enters[v] && disp_half_b[v] == disp_half_b[u]) rank++;
-      end
-      disp_rank[u] = rank[1:0];
-      if (disp_enters[u]) begin
-        for (int unsigned t = 0; t < Threads; t++) begin
-          if (disp_uop_i[u].thread == thread_t'(t)) begin
-            placed_count_d[t][disp_half_b[u]] += 1'b1;
-          end
-        end
-      end
-    end
-  end
+  nh_sched_bind #(
+      .Cfg(Cfg)
+  ) u_bind (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .disp_uop_i    (disp_uop_i),
+      .flush_i       (flush_i),
+      .half_limit_i  (CountW'(half_limit)),
+      .port_count_i  (port_count_q),
+      .thread_count_i(thread_count_q),
+      .placed_count_i(placed_count_q),
+      .disp_enters_o (disp_enters),
+      .disp_port_o   (disp_port),
+      .disp_half_b_o (disp_half_b),
+      .disp_fits_o   (disp_fits),
+      .disp_rank_o   (disp_rank),
+      .placed_count_o(placed_count_d)
+  );
 
   // First four free entries of each half, by a log-depth prefix count that
   // saturates at five so that the fourth free entry stays unique
@@ -837,15 +671,10 @@ module nh_sched
   end
 
 `ifndef SYNTHESIS
-  // Dispatch always finds room and a free entry
+  // Dispatch always finds a free entry
   for (genvar u = 0; u < GroupWidth; u++) begin : gen_dispatch_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) disp_enters[u] |-> disp_fits[u]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         disp_enters[u] |-> free_slot_found[disp_half_b[u]][disp_rank[u]]);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        disp_enters[u] |-> disp_uop_i[u].port != PORT_NONE);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        disp_uop_i[u].valid |-> disp_uop_i[u].thread == disp_thread);
   end
 
   // Stores, branches and fences are the half-A-only uops reserved at R2
@@ -855,8 +684,8 @@ module nh_sched
     for (int unsigned u = 0; u < GroupWidth; u++) begin
       check_enters[u] = disp_uop_i[u].valid && !disp_uop_i[u].fe_exc &&
           disp_uop_i[u].op != OP_MARKER;
-      check_a_only[u] = check_enters[u] &&
-          (disp_kind[u] == KIND_STORE || disp_kind[u] == KIND_BRANCH);
+      check_a_only[u] = check_enters[u] && (disp_uop_i[u].op == OP_FENCE ||
+          disp_uop_i[u].port == PORT_BRANCH || disp_uop_i[u].port == PORT_STORE);
     end
   end
   // Rename drops D-stage uops that a flush of the same cycle kills, so the
@@ -873,8 +702,6 @@ module nh_sched
   ) == count_ones(
       alloc_sched_q
   )));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (|disp_enters) |-> (a_only_count <= room_a && b_only_count <= room_b));
 
   // Threads left out by a repartition hold no entries
   logic [Threads-1:0] thread_present;

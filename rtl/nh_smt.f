@@ -8,11 +8,13 @@ rtl/nh_rename.sv
 rtl/nh_freelist_class.sv
 rtl/nh_freelist.sv
 rtl/nh_rob_commit.sv
+rtl/nh_rob_status.sv
 rtl/nh_rob.sv
 rtl/nh_recover.sv
 rtl/nh_sched_ready.sv
 rtl/nh_sched_half.sv
 rtl/nh_sched_exec.sv
+rtl/nh_sched_bind.sv
 rtl/nh_sched.sv
 rtl/nh_replay.sv
 rtl/nh_lq_ring.sv
