@@ -411,7 +411,9 @@ A committing store that finds no room (its thread at its cap, or the pool full)
 releases one retained entry. If the thread is at its cap, that is its own oldest
 entry when retained and performed. If the pool is full, it is the oldest
 retained, performed entry of any thread. The released entry leaves at the end of
-that cycle and the store enters in the next. A thread's commit stalls on a full
+that cycle and the store takes its slot at the same clock edge. (The store-buffer
+pipeline model lets the store enter one cycle later, so it does not check this
+same-edge reuse.) A thread's commit stalls on a full
 SB only when it finds no free or releasable slot. That event is what the
 SB-stall counter counts.
 
@@ -693,4 +695,5 @@ Each counterexample the models produced is a directed test for the testbench.
      - SMT2, SB caps of 12 for both threads. Thread 0 fills 12 retained
        slots inside a region, then thread 1 commits 8 plain stores.
      - Thread 1's first four stores take the free slots. Each of the last four
-       releases thread 0's oldest retained entry and enters one cycle later.
+       releases thread 0's oldest retained entry and takes its slot in the same
+       cycle.
