@@ -561,4 +561,31 @@ package nh_pkg;
     return base << offset;
   endfunction
 
+  // True when one of this cycle's flushes kills a uop of this thread and mask
+  function automatic logic nh_flush_kills(thread_t thread, br_mask_t mask,
+                                          nh_flush_t [NumFlushes-1:0] flush);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned f = 0; f < NumFlushes; f++) begin
+      if (flush[f].valid && flush[f].thread == thread &&
+          (flush[f].kind == FLUSH_THREAD || mask[flush[f].ckpt])) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // Mask with this cycle's correctly resolved branches of the thread cleared
+  function automatic br_mask_t nh_mask_resolve(thread_t thread, br_mask_t mask,
+                                               nh_resolve_t [NumResolves-1:0] resolve);
+    br_mask_t result;
+    result = mask;
+    for (int unsigned r = 0; r < NumResolves; r++) begin
+      if (resolve[r].valid && resolve[r].thread == thread) begin
+        result[resolve[r].ckpt] = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
 endpackage

@@ -71,30 +71,7 @@ module nh_sched
     br_mask_t mask;
   } load_stage_t;
 
-  function automatic logic killed(thread_t thread, br_mask_t mask,
-                                  nh_flush_t [NumFlushes-1:0] flush);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned f = 0; f < NumFlushes; f++) begin
-      if (flush[f].valid && flush[f].thread == thread &&
-          (flush[f].kind == FLUSH_THREAD || mask[flush[f].ckpt])) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
 
-  function automatic br_mask_t resolved(thread_t thread, br_mask_t mask,
-                                        nh_resolve_t [NumResolves-1:0] resolve);
-    br_mask_t result;
-    result = mask;
-    for (int unsigned r = 0; r < NumResolves; r++) begin
-      if (resolve[r].valid && resolve[r].thread == thread) begin
-        result[resolve[r].ckpt] = 1'b0;
-      end
-    end
-    return result;
-  endfunction
 
   function automatic int unsigned count_ones(logic [GroupWidth-1:0] bits);
     int unsigned total;
@@ -225,7 +202,7 @@ module nh_sched
           op: disp_uop_i[u].op,
           lat: disp_uop_i[u].lat,
           rob_idx: disp_uop_i[u].rob_idx,
-          br_mask: resolved(disp_uop_i[u].thread, disp_uop_i[u].br_mask, resolve_i),
+          br_mask: nh_mask_resolve(disp_uop_i[u].thread, disp_uop_i[u].br_mask, resolve_i),
           ckpt_valid: disp_uop_i[u].ckpt_valid,
           ckpt: disp_uop_i[u].ckpt,
           src1: disp_uop_i[u].src1,
@@ -499,18 +476,18 @@ module nh_sched
       load_stage_d[p][2] = '{
           valid: issue_o[port].valid,
           thread: issue_o[port].thread,
-          mask: resolved(issue_o[port].thread, issue_o[port].br_mask, resolve_i)
+          mask: nh_mask_resolve(issue_o[port].thread, issue_o[port].br_mask, resolve_i)
       };
       for (int unsigned k = 3; k <= LoadStages; k++) begin
         load_stage_d[p][k] = load_stage_q[p][k-1];
-        if (killed(load_stage_q[p][k-1].thread, load_stage_q[p][k-1].mask, flush_i)) begin
+        if (nh_flush_kills(load_stage_q[p][k-1].thread, load_stage_q[p][k-1].mask, flush_i)) begin
           load_stage_d[p][k].valid = 1'b0;
         end
         load_stage_d[p][k].mask =
-            resolved(load_stage_q[p][k-1].thread, load_stage_q[p][k-1].mask, resolve_i);
+            nh_mask_resolve(load_stage_q[p][k-1].thread, load_stage_q[p][k-1].mask, resolve_i);
       end
       wakeup[NumExecPorts+p] = spec_wakeup_i[p];
-      if (!load_stage_q[p][LoadStages].valid || killed(
+      if (!load_stage_q[p][LoadStages].valid || nh_flush_kills(
               load_stage_q[p][LoadStages].thread, load_stage_q[p][LoadStages].mask, flush_i
           )) begin
         wakeup[NumExecPorts+p].valid = 1'b0;
@@ -543,10 +520,12 @@ module nh_sched
       for (int unsigned p = 0; p < NumIssuePorts; p++) begin
         if (select_valid[p]) begin
           issue_q[p] <= select_uop[p];
-          issue_q[p].valid <= !killed(
+          issue_q[p].valid <= !nh_flush_kills(
               select_uop[p].thread, select_uop[p].br_mask, flush_i
           ) && !(|(select_shadow[p] & shadow_poison_i));
-          issue_q[p].br_mask <= resolved(select_uop[p].thread, select_uop[p].br_mask, resolve_i);
+          issue_q[p].br_mask <= nh_mask_resolve(
+              select_uop[p].thread, select_uop[p].br_mask, resolve_i
+          );
           issue_shadow_q[p] <= select_shadow[p] & ~shadow_confirm_i;
         end else begin
           issue_q[p].valid <= 1'b0;
@@ -567,7 +546,7 @@ module nh_sched
     for (int unsigned p = 0; p < NumIssuePorts; p++) begin
       issue_o[p] = issue_q[p];
       issue_o[p].valid = issue_q[p].valid && !(|(issue_shadow_q[p] & shadow_poison_i)) &&
-          !killed(issue_q[p].thread, issue_q[p].br_mask, flush_i);
+          !nh_flush_kills(issue_q[p].thread, issue_q[p].br_mask, flush_i);
       issue_payload_o[p] = issue_payload_q[p];
     end
   end
@@ -718,7 +697,7 @@ module nh_sched
     // Nothing poisoned or killed issues
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue_o[p].valid |-> !(|(issue_shadow_q[p] & shadow_poison_i)));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o[p].valid |-> !killed(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o[p].valid |-> !nh_flush_kills(
         issue_q[p].thread, issue_q[p].br_mask, flush_i
     ));
   end
@@ -736,7 +715,7 @@ module nh_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ld_reserve_i[p] |-> !ld_select_o[p].valid);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (load_stage_q[p][LoadStages].valid && !killed(
+        (load_stage_q[p][LoadStages].valid && !nh_flush_kills(
         load_stage_q[p][LoadStages].thread, load_stage_q[p][LoadStages].mask, flush_i
     )) |-> spec_wakeup_i[p].valid);
   end

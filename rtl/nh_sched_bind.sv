@@ -37,18 +37,6 @@ module nh_sched_bind
     KIND_LOAD
   } kind_e;
 
-  function automatic logic killed(thread_t thread, br_mask_t mask,
-                                  nh_flush_t [NumFlushes-1:0] flush);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned f = 0; f < NumFlushes; f++) begin
-      if (flush[f].valid && flush[f].thread == thread &&
-          (flush[f].kind == FLUSH_THREAD || mask[flush[f].ckpt])) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
 
   function automatic logic is_half_b(issue_port_e port);
     return port == ISSUE_INT2 || port == ISSUE_FP || port == ISSUE_LD1;
@@ -75,7 +63,7 @@ module nh_sched_bind
     end
     for (int unsigned u = 0; u < GroupWidth; u++) begin
       disp_alive[u] = disp_uop_i[u].valid &&
-          !killed(disp_uop_i[u].thread, disp_uop_i[u].br_mask, flush_i);
+          !nh_flush_kills(disp_uop_i[u].thread, disp_uop_i[u].br_mask, flush_i);
       disp_enters[u] = disp_alive[u] && !disp_uop_i[u].fe_exc && disp_uop_i[u].op != OP_MARKER;
       disp_kind[u] = KIND_INT;
       if (disp_uop_i[u].op == OP_FENCE || disp_uop_i[u].port == PORT_BRANCH) begin

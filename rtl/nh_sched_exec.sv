@@ -53,30 +53,7 @@ module nh_sched_exec
   logic select_killed;
   logic slot_wait;
 
-  function automatic logic killed(thread_t thread, br_mask_t mask,
-                                  nh_flush_t [NumFlushes-1:0] flush);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned f = 0; f < NumFlushes; f++) begin
-      if (flush[f].valid && flush[f].thread == thread &&
-          (flush[f].kind == FLUSH_THREAD || mask[flush[f].ckpt])) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
 
-  function automatic br_mask_t resolved(thread_t thread, br_mask_t mask,
-                                        nh_resolve_t [NumResolves-1:0] resolve);
-    br_mask_t result;
-    result = mask;
-    for (int unsigned r = 0; r < NumResolves; r++) begin
-      if (resolve[r].valid && resolve[r].thread == thread) begin
-        result[resolve[r].ckpt] = 1'b0;
-      end
-    end
-    return result;
-  endfunction
 
   // A waiting request holds back new bookings, so a steady stream of
   // multiplies cannot keep every future cycle booked and starve a divide
@@ -102,20 +79,20 @@ module nh_sched_exec
   end
 
   // Delayed wakeups of latency-3 and latency-4 uops
-  assign select_killed = killed(
+  assign select_killed = nh_flush_kills(
       select_thread_i, select_mask_i, flush_i
   ) || (|(select_shadow_i & poison_i));
 
   always_comb begin
     for (int unsigned k = 0; k < Depth; k++) begin
       pending_d[k] = (k + 1 < Depth) ? pending_q[k+1] : '0;
-      if (pending_d[k].valid && (killed(
+      if (pending_d[k].valid && (nh_flush_kills(
               pending_d[k].thread, pending_d[k].mask, flush_i
           ) || (|(pending_d[k].shadow & poison_i)))) begin
         pending_d[k].valid = 1'b0;
       end
       pending_d[k].shadow = pending_d[k].shadow & ~confirm_i;
-      pending_d[k].mask   = resolved(pending_d[k].thread, pending_d[k].mask, resolve_i);
+      pending_d[k].mask   = nh_mask_resolve(pending_d[k].thread, pending_d[k].mask, resolve_i);
     end
     if (select_valid_i && select_dst_i.valid && !select_killed &&
         (select_lat_i == LAT_3 || select_lat_i == LAT_4)) begin
@@ -124,7 +101,7 @@ module nh_sched_exec
           dst: select_dst_i,
           shadow: select_shadow_i & ~confirm_i,
           thread: select_thread_i,
-          mask: resolved(select_thread_i, select_mask_i, resolve_i)
+          mask: nh_mask_resolve(select_thread_i, select_mask_i, resolve_i)
       };
     end
   end
