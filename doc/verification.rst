@@ -208,7 +208,7 @@ that test when missed.
      - throughput_smt1
    * - Aggregate commits per cycle, SMT4
      - at least 3.6
-     - 3.997
+     - 4.000
      - throughput_smt4
    * - Load-to-use on a hit
      - 4 cycles
@@ -224,8 +224,9 @@ that test when missed.
      - sb_stall_region
    * - Mode change completion
      - at most 256 cycles
-     - 119 (SMT2 to SMT4), 120 (SMT4 to SMT2)
-     - mode_change, mode_change_down
+     - 119 (SMT2 to SMT4), 120 (SMT4 to SMT2), 121 (SMT4 to SMT1 with a
+       full retained SB)
+     - mode_change, mode_change_down, smt4_to_smt1_retained
    * - Longest commit gap of an unaffected thread
      - at most 32 cycles
      - 9
