@@ -74,12 +74,6 @@ module nh_freelist_class
     return sum[PregW-1:0];
   endfunction
 
-  function automatic logic [GroupCntW-1:0] count_ones(logic [GroupWidth-1:0] bits);
-    logic [GroupCntW-1:0] total;
-    total = '0;
-    for (int unsigned i = 0; i < GroupWidth; i++) total = total + GroupCntW'(bits[i]);
-    return total;
-  endfunction
 
   // Partition geometry, fixed at each rebuild
   preg_t quota_q;
@@ -124,12 +118,13 @@ module nh_freelist_class
   logic [GroupCntW-1:0] pop_to_ckpt;
 
   assign pop_idx   = pop_thread_i[ThreadIdxW-1:0];
-  assign pop_total = pop_valid_i ? count_ones(pop_i) : '0;
+  assign pop_total = pop_valid_i ? nh_group_count(pop_i) : '0;
 
   always_comb begin
     logic [GroupWidth-1:0] upto;
     for (int unsigned j = 0; j < GroupWidth; j++) upto[j] = (j <= 32'(alloc_i.ckpt_slot));
-    pop_to_ckpt = (pop_valid_i && pop_thread_i == alloc_i.thread) ? count_ones(pop_i & upto) : '0;
+    pop_to_ckpt = (pop_valid_i && pop_thread_i == alloc_i.thread) ? nh_group_count(pop_i & upto) :
+        '0;
   end
 
   // Commit pushes and committed pops
@@ -318,7 +313,7 @@ module nh_freelist_class
       end
       for (int unsigned t = 0; t < Threads; t++) begin
         if (mark_thread_i == thread_t'(t))
-          owned_count_q[t] <= owned_count_q[t] + PregW'(count_ones(mark_mapped));
+          owned_count_q[t] <= owned_count_q[t] + PregW'(nh_group_count(mark_mapped));
       end
     end else if (walking_q) begin
       owned_q <= owned_q >> GroupWidth;
@@ -446,7 +441,7 @@ module nh_freelist_class
   // happens when the R2 group is flushed, and a flushed thread is not taken
   // in R1 in the same cycle, so it keeps the flush off the R1 select path.
   logic [GroupCntW-1:0] pop_bits;
-  assign pop_bits = count_ones(pop_i);
+  assign pop_bits = nh_group_count(pop_i);
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin

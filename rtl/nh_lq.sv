@@ -139,18 +139,6 @@ module nh_lq
     return index;
   endfunction
 
-  function automatic xdata_t align_load(xdata_t dword, logic [2:0] offset, size_e size,
-                                        logic is_unsigned);
-    xdata_t shifted;
-    shifted = dword >> {offset, 3'b000};
-    case (size)
-      SIZE_B:  return is_unsigned ? {56'd0, shifted[7:0]} : {{56{shifted[7]}}, shifted[7:0]};
-      SIZE_H:  return is_unsigned ? {48'd0, shifted[15:0]} : {{48{shifted[15]}}, shifted[15:0]};
-      SIZE_W:  return is_unsigned ? {32'd0, shifted[31:0]} : {{32{shifted[31]}}, shifted[31:0]};
-      SIZE_D:  return shifted;
-      default: return shifted;
-    endcase
-  endfunction
 
   // Entries
   ld_state_e [Entries-1:0] state_q;
@@ -366,8 +354,8 @@ module nh_lq
   always_comb begin
     load_result_o[MissPort].valid = fill_out && dst_q[esel(fill_idx)].valid;
     load_result_o[MissPort].dst = dst_q[esel(fill_idx)];
-    load_result_o[MissPort].data = align_load(fill_q.data, paddr_q[esel(fill_idx)][2:0],
-                                              size_q[esel(fill_idx)], unsigned_q[esel(fill_idx)]);
+    load_result_o[MissPort].data = nh_align_load(fill_q.data, paddr_q[esel(fill_idx)][2:0], size_q[
+                                                 esel(fill_idx)], unsigned_q[esel(fill_idx)]);
 
     ld_wakeup_o.shadow = '0;
     complete_o[MissPort].exc = 1'b0;

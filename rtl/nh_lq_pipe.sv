@@ -81,18 +81,6 @@ module nh_lq_pipe
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic xdata_t align_load(xdata_t dword, logic [2:0] offset, size_e size,
-                                        logic is_unsigned);
-    xdata_t shifted;
-    shifted = dword >> {offset, 3'b000};
-    case (size)
-      SIZE_B:  return is_unsigned ? {56'd0, shifted[7:0]} : {{56{shifted[7]}}, shifted[7:0]};
-      SIZE_H:  return is_unsigned ? {48'd0, shifted[15:0]} : {{48{shifted[15]}}, shifted[15:0]};
-      SIZE_W:  return is_unsigned ? {32'd0, shifted[31:0]} : {{32{shifted[31]}}, shifted[31:0]};
-      SIZE_D:  return shifted;
-      default: return shifted;
-    endcase
-  endfunction
 
   typedef struct packed {
     logic valid;
@@ -241,7 +229,7 @@ module nh_lq_pipe
   always_comb begin
     load_result_o.valid = s4_alive && data_ok && s4_q.dst.valid;
     load_result_o.dst = s4_q.dst;
-    load_result_o.data = align_load(merged, s4_q.offset, s4_q.size, s4_q.is_unsigned);
+    load_result_o.data = nh_align_load(merged, s4_q.offset, s4_q.size, s4_q.is_unsigned);
 
     s4_event_o = s4_alive;
     s4_idx_o = s4_q.idx;

@@ -588,4 +588,26 @@ package nh_pkg;
     return result;
   endfunction
 
+  // Number of set bits in a group-wide vector
+  function automatic logic [GroupCntW-1:0] nh_group_count(logic [GroupWidth-1:0] bits);
+    logic [GroupCntW-1:0] total;
+    total = '0;
+    for (int unsigned i = 0; i < GroupWidth; i++) total = total + GroupCntW'(bits[i]);
+    return total;
+  endfunction
+
+  // Load data from its aligned doubleword, shifted down and extended
+  function automatic xdata_t nh_align_load(xdata_t dword, logic [2:0] offset, size_e size,
+                                           logic is_unsigned);
+    xdata_t shifted;
+    shifted = dword >> {offset, 3'b000};
+    case (size)
+      SIZE_B:  return is_unsigned ? {56'd0, shifted[7:0]} : {{56{shifted[7]}}, shifted[7:0]};
+      SIZE_H:  return is_unsigned ? {48'd0, shifted[15:0]} : {{48{shifted[15]}}, shifted[15:0]};
+      SIZE_W:  return is_unsigned ? {32'd0, shifted[31:0]} : {{32{shifted[31]}}, shifted[31:0]};
+      SIZE_D:  return shifted;
+      default: return shifted;
+    endcase
+  endfunction
+
 endpackage

@@ -108,12 +108,6 @@ module nh_rename
     return valid && rclass == RC_FP;
   endfunction
 
-  function automatic logic [GroupCntW-1:0] count_ones(logic [GroupWidth-1:0] bits);
-    logic [GroupCntW-1:0] total;
-    total = '0;
-    for (int unsigned i = 0; i < GroupWidth; i++) total = total + GroupCntW'(bits[i]);
-    return total;
-  endfunction
 
   function automatic br_mask_t ckpt_bits(nh_resolve_t [NumResolves-1:0] resolve);
     br_mask_t bits;
@@ -222,15 +216,15 @@ module nh_rename
         dst_int[j] = take[t][j] && areg_dst_int(fe_uop_i[t][j].dst);
         dst_fp[j] = take[t][j] && areg_dst_fp(fe_uop_i[t][j].dst.valid, fe_uop_i[t][j].dst.rclass);
       end
-      take_count[t] = count_ones(take[t]);
+      take_count[t] = nh_group_count(take[t]);
       sched_total = {1'b0, sched_avail_a_i[t]} + {1'b0, sched_avail_b_i[t]};
 
-      room_queues = CapW'(take_count[t]) <= rob_avail_i[t] &&
-          CapW'(count_ones(loads)) <= lq_avail_i[t] && CapW'(count_ones(stores)) <= sq_avail_i[t];
-      room_sched = CapW'(count_ones(sched_a)) <= sched_avail_a_i[t] &&
-          (CapW + 1)'(count_ones(sched_all)) <= sched_total;
-      room_regs = PregW'(count_ones(dst_int)) <= fl_avail_int_i[t] &&
-          PregW'(count_ones(dst_fp)) <= fl_avail_fp_i[t];
+      room_queues = CapW'(take_count[t]) <= rob_avail_i[t] && CapW'(nh_group_count(loads)) <=
+          lq_avail_i[t] && CapW'(nh_group_count(stores)) <= sq_avail_i[t];
+      room_sched = CapW'(nh_group_count(sched_a)) <= sched_avail_a_i[t] &&
+          (CapW + 1)'(nh_group_count(sched_all)) <= sched_total;
+      room_regs = PregW'(nh_group_count(dst_int)) <= fl_avail_int_i[t] &&
+          PregW'(nh_group_count(dst_fp)) <= fl_avail_fp_i[t];
       room_ckpt = !grp_ckpt[t] || (ckpt_any_free && ckpt_used_q[t] < ckpt_quota);
       fits[t] = room_queues && room_sched && room_regs && room_ckpt;
 

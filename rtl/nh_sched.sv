@@ -73,12 +73,6 @@ module nh_sched
 
 
 
-  function automatic int unsigned count_ones(logic [GroupWidth-1:0] bits);
-    int unsigned total;
-    total = 0;
-    for (int unsigned u = 0; u < GroupWidth; u++) total += 32'(bits[u]);
-    return total;
-  endfunction
 
   function automatic int unsigned min_of(int unsigned a, int unsigned b);
     return (a < b) ? a : b;
@@ -622,12 +616,14 @@ module nh_sched
       used_b = 32'(thread_count_q[t][1]) + 32'(placed_count_q[t][1]);
       any_count = 0;
       if (alloc_valid_q && alloc_thread_q == thread_t'(t)) begin
-        used_a += count_ones(alloc_a_only_q);
-        any_count += count_ones(alloc_sched_q & ~alloc_a_only_q);
+        used_a += 32'(nh_group_count(alloc_a_only_q));
+        any_count += 32'(nh_group_count(alloc_sched_q & ~alloc_a_only_q));
       end
       if (alloc_i.valid && alloc_i.thread == thread_t'(t)) begin
-        used_a += count_ones(alloc_i.uop_valid & alloc_i.to_sched & alloc_i.half_a_only);
-        any_count += count_ones(alloc_i.uop_valid & alloc_i.to_sched & ~alloc_i.half_a_only);
+        used_a += 32'(nh_group_count(alloc_i.uop_valid & alloc_i.to_sched & alloc_i.half_a_only));
+        any_count += 32'(nh_group_count(
+            alloc_i.uop_valid & alloc_i.to_sched & ~alloc_i.half_a_only
+        ));
       end
       room_half_a = (used_a + any_count < half_limit) ? half_limit - used_a - any_count : 0;
       room_half_b = (used_b + any_count < half_limit) ? half_limit - used_b - any_count : 0;
@@ -670,15 +666,15 @@ module nh_sched
   // Rename drops D-stage uops that a flush of the same cycle kills, so the
   // counts are compared only in cycles without a flush.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid_q && !flush_i[0].valid && !flush_i[1].valid |-> (count_ones(
+      alloc_valid_q && !flush_i[0].valid && !flush_i[1].valid |-> (nh_group_count(
       check_a_only
-  ) == count_ones(
+  ) == nh_group_count(
       alloc_a_only_q
   )));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid_q && !flush_i[0].valid && !flush_i[1].valid |-> (count_ones(
+      alloc_valid_q && !flush_i[0].valid && !flush_i[1].valid |-> (nh_group_count(
       check_enters
-  ) == count_ones(
+  ) == nh_group_count(
       alloc_sched_q
   )));
 
