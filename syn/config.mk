@@ -25,3 +25,7 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# Keep the unit hierarchy so that ABC maps each module on its own; the flat
+# netlist of the whole block takes ABC well over an hour.
+export SYNTH_HIERARCHICAL ?= 1
