@@ -2,6 +2,8 @@
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROPS := reg_state commit_order store_conservation sb_order reconfig_bound
 FORMAL_RUN := formal/run_prop.sh
+# Properties run at once. Each takes up to two cores while its simulation builds.
+FORMAL_JOBS ?= 1
 
 .PHONY: formal
 
@@ -11,8 +13,13 @@ formal:
 else
 # Every property runs even after a failure, and the target fails at the end
 formal:
-	@status=0; for prop in $(FORMAL_PROPS); do \
-		$(FORMAL_RUN) $$prop $(FORMAL_DIR) || status=1; \
+	@mkdir -p $(FORMAL_DIR); rm -f $(FORMAL_DIR)/*/result.txt; start=$$(date +%s); \
+	printf '%s\n' $(FORMAL_PROPS) | xargs -P $(FORMAL_JOBS) -I{} $(FORMAL_RUN) {} $(FORMAL_DIR) >/dev/null; \
+	status=$$?; \
+	for prop in $(FORMAL_PROPS); do \
+		cat $(FORMAL_DIR)/$$prop/result.txt 2>/dev/null || { echo "$$prop: no result"; status=1; }; \
 	done; \
-	grep -h . $(FORMAL_DIR)/*/result.txt; exit $$status
+	awk -v wall=$$(($$(date +%s) - start)) '{cpu += $$8} END {printf "formal: %d s wall, %d s cpu\n", wall, cpu}' \
+		$(FORMAL_DIR)/*/result.txt; \
+	exit $$status
 endif

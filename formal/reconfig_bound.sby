@@ -1,18 +1,24 @@
-# Reconfiguration bound of nh_reconfig (harness nh_fv_reconfig). Bounded
-# proof: BMC to depth 263 from reset, which covers the reset build and a change
-# committed in the first few cycles after it. A violation needs 257 busy
-# cycles, so shorter traces show nothing. PDR did not finish within the time
-# budget.
+# Reconfiguration bound through nh_regs, nh_reconfig, nh_sb and nh_freelist
+# (harness nh_fv_reconfig), for an NH_COMMIT at any cycle. The invariants task
+# proves the harness invariants by k-induction. The bound task assumes them and
+# proves the bound by k-induction, which succeeds once the depth exceeds the
+# longest run of busy cycles in which the count does not restart.
+
+[tasks]
+invariants
+bound
 
 [options]
-mode bmc
-depth 263
+mode prove
+invariants: depth 4
+bound: depth 20
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -f rtl/nh_smt.f nh_fv_reconfig.sv --top nh_fv_reconfig
+invariants: read_slang -D SYNTHESIS -D FORMAL -D CHECK_RECONFIG_INVARIANTS -f rtl/nh_smt.f nh_fv_reconfig.sv --top nh_fv_reconfig
+bound: read_slang -D SYNTHESIS -D FORMAL -f rtl/nh_smt.f nh_fv_reconfig.sv --top nh_fv_reconfig
 prep -top nh_fv_reconfig
 
 [files]

@@ -3,40 +3,54 @@ module nh_fv_reconfig_tb;
   import nh_pkg::*;
 
   localparam int unsigned Cycles = 50000;
+  localparam int unsigned Threads = NhCfgProof.threads;
+  localparam int unsigned SlotW = $clog2(NhCfgProof.sb_entries);
 
-  logic                         clk;
-  logic                         rst_n;
+  logic                                      clk;
+  logic                                      rst_n;
 
-  logic                         commit_req;
-  nh_regcfg_t                   shadow;
-  logic                         rebuild_done;
-  logic       [            1:0] rob_empty;
-  logic       [            1:0] rob_store_pending;
-  logic       [            1:0] lq_empty;
-  logic       [            1:0] sq_empty;
-  logic       [            1:0] sb_drained;
-  logic       [            1:0] sb_empty;
-  logic       [CommitWidth-1:0] commit_valid;
-  logic       [CommitWidth-1:0] commit_store;
-  thread_t    [CommitWidth-1:0] commit_thread;
+  logic                                      apb_go;
+  logic                                      apb_write;
+  logic          [                  2:0]     apb_pick;
+  logic          [                  3:0]     apb_data;
+  logic          [      CommitWidth-1:0]     commit_valid;
+  thread_t       [      CommitWidth-1:0]     commit_thread;
+  logic          [      CommitWidth-1:0][1:0] commit_op;
+  logic          [      CommitWidth-1:0]     commit_begin;
+  logic                                      store_dword;
+  logic          [                  1:0]     store_mask;
+  logic          [          Threads-1:0]     rob_empty;
+  logic          [          Threads-1:0]     rob_store_pending;
+  logic          [          Threads-1:0]     lq_empty;
+  logic          [          Threads-1:0]     sq_empty;
+  cache_status_e                             st_status;
+  logic                                      done_valid;
+  logic          [            SlotW-1:0]     done_slot;
+  preg_t         [       GroupWidth-1:0]     rmt_preg;
 
   nh_fv_reconfig #(
       .Cfg(NhCfgProof)
   ) u_fv (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .commit_req_i       (commit_req),
-      .shadow_i           (shadow),
-      .rebuild_done_i     (rebuild_done),
+      .apb_go_i           (apb_go),
+      .apb_write_i        (apb_write),
+      .apb_pick_i         (apb_pick),
+      .apb_data_i         (apb_data),
+      .commit_valid_i     (commit_valid),
+      .commit_thread_i    (commit_thread),
+      .commit_op_i        (commit_op),
+      .commit_begin_i     (commit_begin),
+      .store_dword_i      (store_dword),
+      .store_mask_i       (store_mask),
       .rob_empty_i        (rob_empty),
       .rob_store_pending_i(rob_store_pending),
       .lq_empty_i         (lq_empty),
       .sq_empty_i         (sq_empty),
-      .sb_drained_i       (sb_drained),
-      .sb_empty_i         (sb_empty),
-      .commit_valid_i     (commit_valid),
-      .commit_store_i     (commit_store),
-      .commit_thread_i    (commit_thread)
+      .st_status_i        (st_status),
+      .done_valid_i       (done_valid),
+      .done_slot_i        (done_slot),
+      .rmt_preg_i         (rmt_preg)
   );
 
   initial begin
@@ -45,64 +59,78 @@ module nh_fv_reconfig_tb;
   end
 
   // Slow inputs hold their value for a while, so quiesce steps can finish
-  // early as well as run into the environment bounds.
+  // early as well as run into the environment bounds. Misses are long and
+  // retries come in bursts, to keep stores outstanding across a change.
+  int unsigned miss_phase;
+
   task automatic drive();
-    commit_req = $urandom_range(0, 49) == 0;
-    if ($urandom_range(0, 3) == 0) begin
-      shadow = '0;
-      shadow.smt_mode = $urandom_range(0, 1) == 1 ? SMT2 : SMT1;
-      shadow.sched_policy = sched_policy_e'($urandom);
-      for (int t = 0; t < 2; t++) begin
-        shadow.cap_rob[t] = cap_t'($urandom_range(0, 9));
-        shadow.cap_sb[t]  = cap_t'($urandom_range(0, 9));
-        shadow.drain[t]   = drain_e'($urandom_range(0, 2));
-      end
+    apb_go = $urandom_range(0, 5) == 0;
+    apb_write = $urandom_range(0, 3) != 0;
+    apb_pick = 3'($urandom);
+    if ($urandom_range(0, 2) == 0) apb_pick = 3'd1;
+    apb_data = 4'($urandom);
+    if (apb_pick == 3'd0) apb_data = $urandom_range(0, 1) == 1 ? 4'd2 : 4'd1;
+    for (int c = 0; c < CommitWidth; c++) begin
+      commit_valid[c]  = $urandom_range(0, 2) == 0;
+      commit_thread[c] = thread_t'($urandom_range(0, Threads - 1));
+      commit_op[c]     = 2'($urandom_range(0, 9) < 4 ? 1 : $urandom_range(0, 3));
+      commit_begin[c]  = $urandom_range(0, 1) == 1;
     end
-    rebuild_done = $urandom_range(0, 39) == 0;
-    for (int t = 0; t < 2; t++) begin
-      if ($urandom_range(0, 9) == 0) rob_empty[t] = $urandom_range(0, 1) == 1;
+    store_dword = 1'($urandom);
+    store_mask  = 2'($urandom);
+    for (int t = 0; t < Threads; t++) begin
+      if ($urandom_range(0, 9) == 0) rob_empty[t] = $urandom_range(0, 2) == 0;
       if ($urandom_range(0, 9) == 0) rob_store_pending[t] = $urandom_range(0, 1) == 1;
       if ($urandom_range(0, 9) == 0) lq_empty[t] = $urandom_range(0, 1) == 1;
       if ($urandom_range(0, 9) == 0) sq_empty[t] = $urandom_range(0, 1) == 1;
-      if ($urandom_range(0, 9) == 0) sb_drained[t] = $urandom_range(0, 1) == 1;
-      if ($urandom_range(0, 9) == 0) sb_empty[t] = $urandom_range(0, 1) == 1;
     end
-    for (int c = 0; c < CommitWidth; c++) begin
-      commit_valid[c]  = $urandom_range(0, 1) == 1;
-      commit_store[c]  = $urandom_range(0, 29) == 0;
-      commit_thread[c] = thread_t'($urandom_range(0, 1));
-    end
+    miss_phase = (miss_phase + 1) % 400;
+    case ($urandom_range(0, 9))
+      0, 1, 2, 3: st_status = CACHE_HIT;
+      4, 5, 6: st_status = CACHE_MISS;
+      default: st_status = CACHE_RETRY;
+    endcase
+    if (miss_phase > 300) st_status = CACHE_RETRY;
+    done_valid = miss_phase < 250 && $urandom_range(0, 19) == 0;
+    done_slot = SlotW'($urandom);
+    for (int k = 0; k < GroupWidth; k++) rmt_preg[k] = preg_t'($urandom_range(0, 23));
   endtask
 
   int unsigned changes;
+  int unsigned finished;
+  logic was_busy;
+  int unsigned pending_changes;
   int unsigned longest;
-  int unsigned busy_run;
 
   initial begin
     rst_n = 1'b0;
-    shadow = '0;
-    shadow.smt_mode = SMT1;
     rob_empty = '0;
     rob_store_pending = '0;
     lq_empty = '0;
     sq_empty = '0;
-    sb_drained = '0;
-    sb_empty = '0;
+    miss_phase = 0;
     drive();
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     changes = 0;
+    finished = 0;
+    was_busy = 1'b0;
+    pending_changes = 0;
     longest = 0;
-    busy_run = 0;
     for (int unsigned n = 0; n < Cycles; n++) begin
       @(posedge clk);
-      if (u_fv.busy && u_fv.change_q > 9'(longest)) longest = int'(u_fv.change_q);
-      if (u_fv.done && !u_fv.busy && busy_run != 0) changes++;
-      busy_run = u_fv.busy ? busy_run + 1 : 0;
+      if (u_fv.busy && 32'(u_fv.change_q) > longest) longest = 32'(u_fv.change_q);
+      if (was_busy && !u_fv.busy) finished++;
+      was_busy = u_fv.busy;
+      if (u_fv.commit_accepted) begin
+        changes++;
+        if (|u_fv.pending_q) pending_changes++;
+      end
       #1 drive();
     end
-    $display("reconfig harness: %0d changes, longest count %0d cycles", changes, longest);
-    if (changes < 10) $fatal(1, "reconfig harness: too few changes completed");
+    $display("reconfig harness: %0d changes, %0d finished, %0d with stores outstanding, longest count %0d",
+             changes, finished, pending_changes, longest);
+    if (finished < 10 || pending_changes < 5) $fatal(1, "reconfig harness: too few changes");
     $display("PASS");
     $finish;
   end
