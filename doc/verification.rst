@@ -267,52 +267,190 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
 Formal
 ------
 
-``make formal`` runs five properties at the proof size (two threads, 8-entry
-queues, 24 registers per class) and ``make formal PROP=name`` runs one. Each
-property is an immediate assertion in a harness for SymbiYosys and the same
-property as concurrent SVA, run in Verilator on random stimulus that must
-exercise it. Every proof is bounded. Unbounded engines (abc pdr, k-induction)
-did not finish on any harness within 15 minutes and are not counted.
+``make formal`` runs five properties at the proof size (``NhCfgProof``: two
+threads, 8-entry queues, 24 registers per class) and ``make formal PROP=name``
+runs one. Each property is written twice in its harness under ``formal/``: as
+an immediate assertion with its tracking logic for SymbiYosys, and as
+concurrent SVA that a Verilator testbench in ``formal/sim/`` runs on random
+stimulus for tens of thousands of cycles. A property passes only when both
+pass. Each testbench also checks that the stimulus reached the case the
+property is about (sends of both watched stores, branch and thread flushes,
+changes with stores outstanding) and fails if it did not.
+
+The target reports one of three outcomes per property: ``proved unbounded``
+(sby in prove mode), ``bounded to depth N`` (sby in bmc mode, the accepted
+outcome for the properties listed so below), or ``FAIL``. A proof that
+errors, is undecided, or runs past ``FORMAL_TIMEOUT`` (1,200 seconds by
+default) is a failure, as is a testbench that fails an assertion, stops early
+or does not print its final ``PASS``. We checked this once with five broken
+copies of the harnesses, kept outside the repository: one with the expected
+commit sequence stepped by two, one with the mask comparison of a sent store
+inverted, one treating every store pair as sync, one expecting a quota one
+short, and one with a change bound of 20 cycles. Each Verilator run stopped
+at the first failing cycle with an assertion error and a nonzero exit, which
+the target reports as a failed simulation.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 37 15 30
+   :widths: 17 33 14 20 16
 
    * - Property
      - Harness
      - Engine
      - Result
-   * - sb_order
-     - nh_sb alone, an arbitrary watched pair of stores, a model of the region
-       flag and drain policy
-     - abc bmc3
-     - holds to depth 8
+     - Wall and CPU time
    * - store_conservation
+     - ``nh_sb`` alone, an arbitrary watched pair of stores, a model of the
+       region flag and drain policy
+     - smtbmc bitwuzla
+     - proved unbounded (k-induction, one step)
+     - 107 s, 58 s
+   * - sb_order
      - the same harness
-     - abc bmc3
-     - holds to depth 8
-   * - commit_order
-     - nh_rob alone with per-thread sequence tags, branch and thread flushes
-     - abc bmc3
-     - holds to depth 9
-   * - reg_state
-     - nh_rename and nh_freelist from the reset build, with an in-order ROB
-       model (about 7 cycles after the build)
-     - smtbmc yices
-     - holds to depth 16
+     - smtbmc bitwuzla
+     - proved unbounded (k-induction, one step)
+     - 94 s, 58 s
    * - reconfig_bound
-     - nh_reconfig alone, with stated bounds on the quiesce, drain and rebuild
-       handshakes
+     - ``nh_regs``, ``nh_reconfig``, ``nh_sb`` and ``nh_freelist``, APB
+       master, cache store port, contract of the ROB, LQ and SQ
+     - smtbmc bitwuzla
+     - proved unbounded (invariants in one step, bound in 15)
+     - 157 s, 132 s
+   * - commit_order
+     - ``nh_rob`` alone with per-thread sequence tags, branch and thread
+       flushes
      - abc bmc3
-     - holds to depth 263 (the reset build and a change committed just after
-       it)
+     - bounded to depth 9
+     - 200 s, 109 s
+   * - reg_state
+     - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
+       in-order ROB model
+     - smtbmc yices
+     - bounded to depth 16
+     - 428 s, 237 s
 
-Each harness lists its assumptions at its top. What they leave out: the SB
-harness uses two doublewords and does not check forwarding; the ROB harness
-runs SMT2 with fixed caps and no LQ redo or repartition; reg_state replaces the
-ROB by a model and has no mode-change rebuild with continuing threads. A
-one-line fault in a copy of each unit was caught by its property within the
-stated depth.
+The times are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
+989 s of wall time and 594 s of CPU time. They include the Verilator builds,
+which take most of the CPU time. That run shared an 8-core machine with other
+jobs at a load average near 27, so the wall times are several times what an
+idle machine needs. The CPU time is the better guide for a small CI machine.
+With ``FORMAL_JOBS=1`` at most two processes per property run at once (the
+proof and the simulation build), so two cores are enough.
+
+Reconfiguration bound
+~~~~~~~~~~~~~~~~~~~~~
+
+The harness (``nh_fv_reconfig``) wires ``nh_regs``, ``nh_reconfig``,
+``nh_sb`` and ``nh_freelist`` as in ``nh_smt``. A free APB master writes the
+mode, drain policies, SB caps, a ROB cap and NH_COMMIT, back to back or with
+idle cycles, so the solver chooses the cycle of every change. Stores commit
+into the real SB, and the cache answers each request with hit, miss or retry
+and reports dones in any order, so a change can start with stores queued,
+misses pending and retries going on. The ROB, LQ and SQ are replaced by their
+contract: commits follow the interface rules, and a thread told to flush for
+quiesce is empty within 16 cycles.
+
+The monitor uses only the ports of the units. It restarts its count at an NH_COMMIT accepted on
+the APB port and in every cycle in which a stopped thread has a committed
+store that has not performed. The harness counts those stores itself, from
+the store commits and the hits and dones on the cache port. Busy must drop before the
+count passes 256, the specification's bound. The specification gives no
+smaller figure for the proof size.
+
+A BMC from reset cannot reach a change committed late, and a violation needs
+at least 257 busy cycles, so we prove the bound by induction. The file
+``reconfig_bound.sby`` has two tasks:
+
+* ``invariants`` proves, by induction over one cycle, invariants that relate
+  the state of the units to each other and to the harness. The change sequence is busy
+  exactly when it is not idle, quiesce states belong to stopped, affected
+  threads inside a quiesce, the rebuild wait matches a running free-list
+  rebuild, the SB holds exactly the unperformed stores and cache misses
+  counted at its ports, and its age order is a strict order within each
+  thread.
+* ``bound`` assumes them and proves the bound together with a budget for the
+  count in each quiesce step. A thread still committing has a count no larger
+  than its quiet counter plus 12, a flushing thread no larger than 30 plus its
+  flush wait, and so on up to 102 for the whole change. The budgets are
+  proof aids and far looser than the bound. The long waits are timed by
+  counters, so the induction only has to bridge the short steps in between
+  (an SB done held for a few cycles, the release, the rebuild) and succeeds
+  over 15 cycles (depth 20 is allowed).
+
+Without the budgets, k-induction on the bound was still failing at depth 80
+after 33 minutes, and abc pdr did not converge in 15 minutes. By our count a
+change can stay busy for about 70 cycles without a restart of the count, and
+plain induction has to look back over all of them. As a
+check that the proof can fail, raising the controller's quiet wait from 16 to
+250 cycles in a copy of ``nh_reconfig`` makes the ``bound`` task fail.
+
+Note that the 16-cycle flush is an assumption about ``nh_rob`` and
+``nh_recover``, which this harness does not contain. It includes an AMO or SC
+at the ROB head that has already issued and has to complete. ``nh_rob`` holds
+the quiesce flush while any atomic is at the head, including an LR and an
+atomic that has not issued yet. An LR at the head that misses keeps the change
+waiting until its fill returns, and the interface places no bound on fills,
+so the full block can miss the bound in a case that this proof assumes away.
+
+Store buffer properties
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``store_conservation`` and ``sb_order`` share the harness ``nh_fv_sb``. The
+solver picks two stores of the stream to watch, A and a younger B, which carry
+the marks 1 and 2 in their data. Plain k-induction fails on them, because the
+step can start from an SB whose slots disagree with the harness. The harness
+therefore also asserts invariants, proved with each property: each watched
+store that has not performed sits in exactly one open slot with its mark,
+thread, address, mask and mode, in the slot the cache holds if it missed; the
+cache's misses match the SB's; our model of the region flag and drain policy
+matches the SB's; the age order is strict within a thread; and a younger B of
+A's thread is blocked by A exactly when one of them is sync or their bytes
+overlap. With these, both properties are proved by induction over one
+cycle. Dropping the overlap term from the SB's blocking rule in a copy of
+``nh_sb`` makes ``sb_order`` fail at step 4.
+
+Bounded properties
+~~~~~~~~~~~~~~~~~~
+
+``commit_order`` and ``reg_state`` are proved to bounded depths only. Neither
+abc pdr nor k-induction finished on them within ten minutes on one core:
+abc pdr on every harness stopped at its seventh to twelfth frame, and
+k-induction to depth 12 found unreachable states that break the step. The
+strengthening used for the SB and the reconfiguration bound needs the
+internal state of the unit, and ``nh_rob`` and ``nh_rename`` are being
+restructured, so we have not written it for these two yet.
+
+* ``commit_order`` holds for every trace of nine cycles from reset. A thread's
+  ROB partition has four entries at the proof size. Cover traces show that
+  both threads can fill their partitions and commit all four uops within
+  those nine cycles, but no thread commits a fifth, so an entry that is
+  allocated a second time is never seen to commit. The per-thread sequence
+  numbers are four bits wide and compared modulo 16, so their wrap is not an
+  issue.
+* ``reg_state`` holds for every trace of 16 cycles from reset. The reset build
+  of the free lists takes the first eight cycles, which leaves about seven
+  cycles of renaming, commits and flushes. Each thread owns 11 registers per
+  class, the ROB model holds four uops per thread and rename takes up to four
+  per cycle. Within that window a thread can use up its free list and get
+  registers back from commits and flushes, but a free list is not certain to
+  go all the way round. This is the weakest of the five results.
+
+What the harnesses leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each harness lists its assumptions at its top.
+
+* ``nh_fv_sb`` uses two doublewords and four byte masks, and does not check
+  forwarding.
+* ``nh_fv_rob`` runs SMT2 with fixed caps, and has no LQ redo or repartition.
+* ``nh_fv_regs`` replaces the ROB by an in-order model and has no mode-change
+  rebuild with continuing threads.
+* ``nh_fv_reconfig`` replaces the ROB, LQ, SQ and ``nh_recover`` by the
+  contract above, sends no trap flush or forwarding request to the SB, and
+  gives the free lists no renaming or commits, because every thread is idle
+  during a rebuild at two threads. The RMT reads return any register. The
+  monitor takes the stopped threads from ``thread_stop_o``, so it does not
+  check which threads a change affects. SMT4 does not exist at the proof size.
 
 Drain-rule models
 -----------------

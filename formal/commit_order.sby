@@ -1,6 +1,6 @@
 # Per-thread commit order of the ROB (nh_rob alone, harness nh_fv_rob).
-# Bounded proof: BMC to depth 9 from reset. PDR did not finish within the
-# time budget.
+# Bounded proof: BMC to depth 9 from reset. abc pdr and k-induction without
+# strengthening did not finish in ten minutes.
 
 [options]
 mode bmc

@@ -17,24 +17,24 @@ module nh_fv_reconfig
     input logic rst_ni,
 
     // Free stimulus, shaped below into what the contract allows
-    input logic                                      apb_go_i,
-    input logic                                      apb_write_i,
-    input logic            [            2:0]         apb_pick_i,
-    input logic            [            3:0]         apb_data_i,
-    input logic            [CommitWidth-1:0]         commit_valid_i,
-    input thread_t         [CommitWidth-1:0]         commit_thread_i,
-    input logic            [CommitWidth-1:0][   1:0] commit_op_i,
-    input logic            [CommitWidth-1:0]         commit_begin_i,
-    input logic                                      store_dword_i,
-    input logic            [            1:0]         store_mask_i,
-    input logic            [Cfg.threads-1:0]         rob_empty_i,
-    input logic            [Cfg.threads-1:0]         rob_store_pending_i,
-    input logic            [Cfg.threads-1:0]         lq_empty_i,
-    input logic            [Cfg.threads-1:0]         sq_empty_i,
-    input cache_status_e                             st_status_i,
-    input logic                                      done_valid_i,
-    input logic            [$clog2(Cfg.sb_entries)-1:0] done_slot_i,
-    input preg_t           [ GroupWidth-1:0]         rmt_preg_i
+    input logic                                            apb_go_i,
+    input logic                                            apb_write_i,
+    input logic          [                       2:0]      apb_pick_i,
+    input logic          [                       3:0]      apb_data_i,
+    input logic          [           CommitWidth-1:0]      commit_valid_i,
+    input thread_t       [           CommitWidth-1:0]      commit_thread_i,
+    input logic          [           CommitWidth-1:0][1:0] commit_op_i,
+    input logic          [           CommitWidth-1:0]      commit_begin_i,
+    input logic                                            store_dword_i,
+    input logic          [                       1:0]      store_mask_i,
+    input logic          [           Cfg.threads-1:0]      rob_empty_i,
+    input logic          [           Cfg.threads-1:0]      rob_store_pending_i,
+    input logic          [           Cfg.threads-1:0]      lq_empty_i,
+    input logic          [           Cfg.threads-1:0]      sq_empty_i,
+    input cache_status_e                                   st_status_i,
+    input logic                                            done_valid_i,
+    input logic          [$clog2(Cfg.sb_entries)-1:0]      done_slot_i,
+    input preg_t         [            GroupWidth-1:0]      rmt_preg_i
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -280,10 +280,10 @@ module nh_fv_reconfig
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       logic idle_forced;
-      idle_forced = (quiesce_flush[t] && 32'(flush_wait_q[t]) >= FlushBound) || idle_q[t];
+      idle_forced  = (quiesce_flush[t] && 32'(flush_wait_q[t]) >= FlushBound) || idle_q[t];
       rob_empty[t] = rob_empty_i[t] || idle_forced;
-      lq_empty[t] = lq_empty_i[t] || idle_forced;
-      sq_empty[t] = sq_empty_i[t] || idle_forced;
+      lq_empty[t]  = lq_empty_i[t] || idle_forced;
+      sq_empty[t]  = sq_empty_i[t] || idle_forced;
     end
 
     commit = '0;
@@ -323,12 +323,12 @@ module nh_fv_reconfig
         sb_enq.thread = commit[c].thread;
       end
     end
-    sb_enq.paddr = paddr_t'({store_dword_i, 3'b000});
-    sb_enq.mask  = mask_of(store_mask_i);
+    sb_enq.paddr  = paddr_t'({store_dword_i, 3'b000});
+    sb_enq.mask   = mask_of(store_mask_i);
 
     st_rsp.status = st_status_i == 2'd3 ? CACHE_RETRY : st_status_i;
     st_done.valid = done_valid_i && miss_held_q[done_slot_i];
-    st_done.slot = sb_idx_t'(done_slot_i);
+    st_done.slot  = sb_idx_t'(done_slot_i);
 
     for (int unsigned k = 0; k < GroupWidth; k++) begin
       rmt_preg[k] = 32'(rmt_preg_i[k]) < Cfg.int_pregs ? rmt_preg_i[k] : '0;
@@ -358,7 +358,7 @@ module nh_fv_reconfig
   // Stores of each thread in the SB and not yet performed, counted from the
   // store commits and the cache port
   pend_t [Threads-1:0] pending_q;
-  logic [Threads-1:0] store_pending;
+  logic  [Threads-1:0] store_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,7 +381,7 @@ module nh_fv_reconfig
 
   // Cycles of the change since the later of the accepted NH_COMMIT and the
   // last store of a stopped thread performing. Reset starts the default build.
-  logic commit_accepted;
+  logic   commit_accepted;
   count_t change_q;
 
   assign commit_accepted = psel && penable && apb_write_q && paddr == NH_COMMIT &&
@@ -436,7 +436,7 @@ module nh_fv_reconfig
   always_comb begin
     control_ok = 1'b1;
     rebuild_ok = 1'b1;
-    slots_ok = 1'b1;
+    slots_ok   = 1'b1;
 
     // Change sequence and per-thread quiesce
     if (u_reconfig.busy_q != (3'(u_reconfig.state_q) != StIdle)) control_ok = 1'b0;
@@ -492,10 +492,8 @@ module nh_fv_reconfig
         end
       end
     end
-    if (32'(u_reconfig.quiet_q[0]) > 16 || 32'(u_reconfig.quiet_q[Threads-1]) > 16) begin
-      control_ok = 1'b0;
-    end
     for (int unsigned t = 0; t < Threads; t++) begin
+      if (32'(u_reconfig.quiet_q[t]) > u_reconfig.QuietCycles) control_ok = 1'b0;
       if (3'(u_reconfig.qstate_q[t]) != QIdle && !thread_stop[t]) control_ok = 1'b0;
       if (32'(flush_wait_q[t]) > FlushBound) control_ok = 1'b0;
     end
@@ -506,33 +504,40 @@ module nh_fv_reconfig
   // aids, not requirements: each holds because the step ends within a few
   // cycles or is timed by a counter of the controller or of the harness, so
   // the induction that proves them with the bound need only look back a few
-  // cycles. Every budget stays far below ChangeBound.
+  // cycles. With the controller's 16 quiet cycles the largest budget is 102,
+  // far below ChangeBound.
   localparam logic [2:0] QCommit = 3'd1;
   localparam logic [2:0] QFlush = 3'd2;
   localparam logic [2:0] QDrain = 3'd3;
   localparam logic [2:0] QRelease = 3'd4;
   localparam int unsigned LagBudget = 12;
-  localparam int unsigned FlushBudget = 16 + LagBudget + 2;
-  localparam int unsigned DrainBudget = FlushBudget + FlushBound + LagBudget + 2;
-  localparam int unsigned ReleaseBudget = DrainBudget + 8;
-  localparam int unsigned QuiesceBudget = ReleaseBudget + 2;
-  localparam int unsigned ChangeBudget = QuiesceBudget + 32;
 
+  int unsigned flush_budget;
+  int unsigned drain_budget;
+  int unsigned release_budget;
+  int unsigned quiesce_budget;
+  int unsigned change_budget;
   logic budget_ok;
+
   always_comb begin
+    flush_budget = u_reconfig.QuietCycles + LagBudget + 2;
+    drain_budget = flush_budget + FlushBound + LagBudget + 2;
+    release_budget = drain_budget + 8;
+    quiesce_budget = release_budget + 2;
+    change_budget = quiesce_budget + 32;
+
     budget_ok = 1'b1;
     for (int unsigned t = 0; t < Threads; t++) begin
       case (3'(u_reconfig.qstate_q[t]))
-        QCommit:
-        if (32'(change_q) > 32'(u_reconfig.quiet_q[t]) + LagBudget) budget_ok = 1'b0;
-        QFlush: if (32'(change_q) > FlushBudget + 32'(flush_wait_q[t])) budget_ok = 1'b0;
-        QDrain: if (32'(change_q) > DrainBudget) budget_ok = 1'b0;
-        QRelease: if (32'(change_q) > ReleaseBudget) budget_ok = 1'b0;
-        default: ;
+        QCommit:  if (32'(change_q) > 32'(u_reconfig.quiet_q[t]) + LagBudget) budget_ok = 1'b0;
+        QFlush:   if (32'(change_q) > flush_budget + 32'(flush_wait_q[t])) budget_ok = 1'b0;
+        QDrain:   if (32'(change_q) > drain_budget) budget_ok = 1'b0;
+        QRelease: if (32'(change_q) > release_budget) budget_ok = 1'b0;
+        default:  ;
       endcase
     end
-    if (3'(u_reconfig.state_q) == StQuiesce && 32'(change_q) > QuiesceBudget) budget_ok = 1'b0;
-    if (busy && 32'(change_q) > ChangeBudget) budget_ok = 1'b0;
+    if (3'(u_reconfig.state_q) == StQuiesce && 32'(change_q) > quiesce_budget) budget_ok = 1'b0;
+    if (busy && 32'(change_q) > change_budget) budget_ok = 1'b0;
   end
 
 `ifdef FORMAL

@@ -341,6 +341,92 @@ module nh_fv_sb
     end
   end
 
+  // Strengthening invariants for the induction. Each holds in every
+  // reachable state and is proved with the property. They tie each watched
+  // store to exactly one SB slot that carries its mark and its fields, keep
+  // the cache's view of misses equal to the SB's, keep our region and policy
+  // model equal to the SB's, and make the age order a strict order within
+  // each thread, so a send is always a single slot.
+  logic [Slots-1:0] live_a;
+  logic [Slots-1:0] live_b;
+  logic [Slots-1:0] open_slot;
+
+  function automatic logic fields_ok(int unsigned slot, watch_t watch);
+    return u_sb.slot_thread_q[slot] == watch.thread &&
+        u_sb.slot_dword_q[slot] == (PaddrW - 3)'(watch.dword) &&
+        u_sb.slot_mask_q[slot] == mask_of(watch.mask) && u_sb.slot_region_q[slot] == !watch.sync;
+  endfunction
+
+  function automatic logic watch_slots_ok(watch_t watch, logic [Slots-1:0] marked);
+    logic ok;
+    ok = $countones(marked) <= 1;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      if (marked[i] && !fields_ok(i, watch)) ok = 1'b0;
+      if (marked[i] && u_sb.slot_miss_q[i] && !(watch.state == W_IN_CACHE && watch.slot == SlotW'(i))) begin
+        ok = 1'b0;
+      end
+      if (marked[i] && !u_sb.slot_miss_q[i] && watch.state != W_QUEUED) ok = 1'b0;
+    end
+    if (watch.state inside {W_QUEUED, W_IN_CACHE} && marked == '0) ok = 1'b0;
+    return ok;
+  endfunction
+
+  logic inv_ok;
+  always_comb begin
+    inv_ok = 1'b1;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      open_slot[i] = u_sb.slot_valid_q[i] && !u_sb.slot_performed_q[i] && !u_sb.slot_done_held_q[i];
+      live_a[i] = open_slot[i] && u_sb.slot_data_q[i] == xdata_t'(1);
+      live_b[i] = open_slot[i] && u_sb.slot_data_q[i] == xdata_t'(2);
+    end
+
+    // Watched stores and their slots
+    if (!watch_slots_ok(watch_a_q, live_a) || !watch_slots_ok(watch_b_q, live_b)) inv_ok = 1'b0;
+    if (watch_b_q.state != W_IDLE && watch_a_q.state == W_IDLE) inv_ok = 1'b0;
+
+    for (int unsigned i = 0; i < Slots; i++) begin
+      if (u_sb.slot_valid_q[i] && u_sb.slot_data_q[i] > xdata_t'(2)) inv_ok = 1'b0;
+      if (u_sb.slot_valid_q[i] && 32'(u_sb.slot_thread_q[i]) >= Threads) inv_ok = 1'b0;
+
+      // Misses held by the cache
+      if (miss_valid_q[i] != (open_slot[i] && u_sb.slot_miss_q[i])) inv_ok = 1'b0;
+      if (u_sb.slot_done_held_q[i] && !(u_sb.slot_valid_q[i] && u_sb.slot_miss_q[i] &&
+                                        !u_sb.slot_performed_q[i])) begin
+        inv_ok = 1'b0;
+      end
+
+      // Age order, and the blocking of B by an older unperformed A
+      for (int unsigned j = 0; j < Slots; j++) begin
+        if (u_sb.slot_valid_q[i] && u_sb.slot_valid_q[j]) begin
+          if (u_sb.slot_thread_q[i] != u_sb.slot_thread_q[j] && u_sb.older_q[i][j]) inv_ok = 1'b0;
+          if (u_sb.slot_thread_q[i] == u_sb.slot_thread_q[j] &&
+              u_sb.older_q[i][j] == (i == j || u_sb.older_q[j][i])) begin
+            inv_ok = 1'b0;
+          end
+        end
+        if (live_a[i] && live_b[j] && u_sb.slot_thread_q[i] == u_sb.slot_thread_q[j]) begin
+          if (!u_sb.older_q[j][i]) inv_ok = 1'b0;
+          if (u_sb.block_q[j][i] != (watch_a_q.sync || watch_b_q.sync ||
+                                     (watch_a_q.dword == watch_b_q.dword &&
+                                      |(mask_of(
+                  watch_a_q.mask
+              ) & mask_of(
+                  watch_b_q.mask
+              ))))) begin
+            inv_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Region flag and drain policy model
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (flag_q[t] != u_sb.region_flag_q[t]) inv_ok = 1'b0;
+      if (policy_q[t] != u_sb.drain_q[t]) inv_ok = 1'b0;
+      if (policy_q[t] == 2'd3) inv_ok = 1'b0;
+    end
+  end
+
 `ifdef FORMAL
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -348,6 +434,7 @@ module nh_fv_sb
   always_comb begin
     assume (rst_ni == !init_q);
     if (rst_ni) begin
+      assert (inv_ok);
 `ifdef CHECK_STORE_CONSERVATION
       assert (conservation_ok);
 `endif
@@ -362,6 +449,9 @@ module nh_fv_sb
 
   a_sb_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+
+  a_sb_invariants :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_ok);
 `endif
 
 endmodule

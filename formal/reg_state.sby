@@ -2,7 +2,8 @@
 # nh_freelist, harness nh_fv_regs with an in-order ROB model). Bounded proof:
 # BMC to depth 16 from reset. The reset build of the free lists takes the
 # first eight cycles, so renaming, commit and flushes are covered for about
-# seven cycles.
+# seven cycles. abc pdr and k-induction without strengthening did not finish
+# in ten minutes.
 
 [options]
 mode bmc

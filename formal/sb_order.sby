@@ -1,14 +1,14 @@
 # Drain order of the store buffer: overlapping stores and sync stores of a
-# thread perform in program order (nh_sb alone, harness nh_fv_sb).
-# Bounded proof: BMC to depth 8 from reset, so every trace of up to eight
-# cycles. PDR and k-induction did not finish within the time budget.
+# thread perform in program order (nh_sb alone, harness nh_fv_sb). Unbounded
+# proof by k-induction, strengthened by the harness invariants, which are
+# proved with it.
 
 [options]
-mode bmc
-depth 8
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -D CHECK_SB_ORDER -f rtl/nh_smt.f nh_fv_sb.sv --top nh_fv_sb

@@ -1,14 +1,14 @@
 # Store conservation in the store buffer: every enqueued store is sent to the
 # cache once, intact, and none is sent that was never enqueued (nh_sb alone,
-# harness nh_fv_sb). Bounded proof: BMC to depth 8 from reset. PDR and
-# k-induction did not finish within the time budget.
+# harness nh_fv_sb). Unbounded proof by k-induction, strengthened by the
+# harness invariants, which are proved with it.
 
 [options]
-mode bmc
-depth 8
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -D CHECK_STORE_CONSERVATION -f rtl/nh_smt.f nh_fv_sb.sv --top nh_fv_sb

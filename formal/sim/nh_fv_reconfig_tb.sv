@@ -6,27 +6,27 @@ module nh_fv_reconfig_tb;
   localparam int unsigned Threads = NhCfgProof.threads;
   localparam int unsigned SlotW = $clog2(NhCfgProof.sb_entries);
 
-  logic                                      clk;
-  logic                                      rst_n;
+  logic                                 clk;
+  logic                                 rst_n;
 
-  logic                                      apb_go;
-  logic                                      apb_write;
-  logic          [                  2:0]     apb_pick;
-  logic          [                  3:0]     apb_data;
-  logic          [      CommitWidth-1:0]     commit_valid;
-  thread_t       [      CommitWidth-1:0]     commit_thread;
-  logic          [      CommitWidth-1:0][1:0] commit_op;
-  logic          [      CommitWidth-1:0]     commit_begin;
-  logic                                      store_dword;
-  logic          [                  1:0]     store_mask;
-  logic          [          Threads-1:0]     rob_empty;
-  logic          [          Threads-1:0]     rob_store_pending;
-  logic          [          Threads-1:0]     lq_empty;
-  logic          [          Threads-1:0]     sq_empty;
-  cache_status_e                             st_status;
-  logic                                      done_valid;
-  logic          [            SlotW-1:0]     done_slot;
-  preg_t         [       GroupWidth-1:0]     rmt_preg;
+  logic                                 apb_go;
+  logic                                 apb_write;
+  logic          [            2:0]      apb_pick;
+  logic          [            3:0]      apb_data;
+  logic          [CommitWidth-1:0]      commit_valid;
+  thread_t       [CommitWidth-1:0]      commit_thread;
+  logic          [CommitWidth-1:0][1:0] commit_op;
+  logic          [CommitWidth-1:0]      commit_begin;
+  logic                                 store_dword;
+  logic          [            1:0]      store_mask;
+  logic          [    Threads-1:0]      rob_empty;
+  logic          [    Threads-1:0]      rob_store_pending;
+  logic          [    Threads-1:0]      lq_empty;
+  logic          [    Threads-1:0]      sq_empty;
+  cache_status_e                        st_status;
+  logic                                 done_valid;
+  logic          [      SlotW-1:0]      done_slot;
+  preg_t         [ GroupWidth-1:0]      rmt_preg;
 
   nh_fv_reconfig #(
       .Cfg(NhCfgProof)
@@ -85,14 +85,16 @@ module nh_fv_reconfig_tb;
       if ($urandom_range(0, 9) == 0) sq_empty[t] = $urandom_range(0, 1) == 1;
     end
     miss_phase = (miss_phase + 1) % 400;
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0, 1, 2, 3: st_status = CACHE_HIT;
       4, 5, 6: st_status = CACHE_MISS;
       default: st_status = CACHE_RETRY;
     endcase
     if (miss_phase > 300) st_status = CACHE_RETRY;
     done_valid = miss_phase < 250 && $urandom_range(0, 19) == 0;
-    done_slot = SlotW'($urandom);
+    done_slot  = SlotW'($urandom);
     for (int k = 0; k < GroupWidth; k++) rmt_preg[k] = preg_t'($urandom_range(0, 23));
   endtask
 
@@ -128,8 +130,9 @@ module nh_fv_reconfig_tb;
       end
       #1 drive();
     end
-    $display("reconfig harness: %0d changes, %0d finished, %0d with stores outstanding, longest count %0d",
-             changes, finished, pending_changes, longest);
+    $display(
+        "reconfig harness: %0d changes, %0d finished, %0d with stores outstanding, longest count %0d",
+        changes, finished, pending_changes, longest);
     if (finished < 10 || pending_changes < 5) $fatal(1, "reconfig harness: too few changes");
     $display("PASS");
     $finish;
