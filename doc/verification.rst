@@ -108,8 +108,17 @@ the suite.
        16-byte window
      - violation check
    * - snoop_windows
-     - Invalidations in every cycle with loads in flight, SMT2
-     - DR-3 (no data race is produced)
+     - SMT2 readers run ``ld flag; ld data`` while another core writes data
+       and then flag. The flag load misses, and the data invalidation lands in
+       pipe cycle 3, 4 or 5 of the data load, after it has completed, in its
+       miss-return cycle or one cycle later, with random invalidations
+       besides. Fails unless every placement produced a race in which the data
+       load read the old value and the flag load returned the new flag. With
+       the invalidation removed from the snoop compare in a scratch copy of
+       nh_lq_order (a deliberate test bug, never kept), the data loads of all
+       48 races committed the old data beside the new flag, the memory-order
+       checker reported each of them and the test failed
+     - DR-3
    * - retry_loads, retry_stores, store_miss
      - Cache retry storms on loads and stores, store misses
      - DR-14
@@ -144,13 +153,16 @@ the suite.
      - SMT2 with one thread's stores all missing for 150 cycles
      - DR-4
    * - stale_forward_miss
-     - Loads that miss and forward, with a narrow LQ cap so indices are
-       reused (the test does not yet count a reuse with a miss outstanding)
-     - R2-1
+     - Loads that miss and forward, then enough hitting loads to bring the LQ
+       tail round to their indices while the misses are out. Fails unless a
+       new load arrives at an index whose old miss has not returned. The cache
+       model flags any request at such an index
+     - R2-1, DR-5
    * - atomic_snoop
      - SMT2, ``ld Y`` (miss) and ``ld X`` against ``amoswap X; sd Y`` on the
-       other thread, and a load that runs ahead of its own thread's AMO (the
-       test does not confirm that the race was hit)
+       other thread, and a load that runs ahead of its own thread's AMO.
+       Fails unless a load of the other thread read X before the atomic write
+       and then committed or was flushed
      - R2-2
    * - trap_waits_stores
      - A region store missing for 150 cycles, then a trap; the exception flush
@@ -173,6 +185,38 @@ the suite.
      - SMT4 with frequent mispredicts and exceptions; fails unless some cycle
        had three or more flush causes
      - DR-9
+   * - region_end_sync_order
+     - SMT2 under DRAIN_REGION and DRAIN_REGION_RETAIN, ``begin; sd A``
+       (miss) ``; sd B; end; sd F``. F must not reach the store port before
+       the done of A. Fails unless an end marker committed while A missed and
+       F waited behind the miss
+     - R2-4
+   * - retained_forward_miss
+     - DRAIN_REGION_RETAIN, ``begin; sd D; sw D+4`` (miss) ``; lw D`` and
+       ``begin; sw D+4`` (miss) ``; sw D; lw D``, where the load's own cache
+       read misses for 300 cycles. Fails unless, in each order, the load
+       committed the kept bytes before its miss returned and while D+4 still
+       missed
+     -
+   * - smt4_to_smt1_replay_retained
+     - SMT4, DRAIN_REGION_RETAIN, four performed region stores per thread
+       (16 retained entries) and a load miss with a dependent pending. First
+       a ROB cap change of thread 3 alone, with the commit gap of threads 0 to
+       2 measured, then, after a reset, SMT4 to SMT1 with a miss pending on
+       every thread
+     - DR-1, DR-4, DR-11
+   * - dual_flush_threads
+     - SMT4 with random mispredicts on threads 0 and 1 and store-load
+       violations on threads 2 and 3. Fails unless a cycle had a branch flush
+       and an order flush on different threads
+     - DR-9
+   * - inval_completed_load
+     - A shared load hits and another core writes its line two cycles later,
+       while an older store waits in the SQ for its data or misses in the SB,
+       or, for contrast, while an older load misses. Behind the store the load
+       must not be flushed. Behind the missing load it must be flushed and
+       commit the new value
+     - DR-3
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
@@ -183,6 +227,57 @@ the suite.
        reference model, which must agree (checks the testbench, not the
        design)
      -
+
+Corner cases
+~~~~~~~~~~~~
+
+Each corner case of the requirements has a directed test of its own. The test
+counts the situation at the block's ports (cache, commit, flush and APB) and
+fails when it never arose, so a change of timing cannot turn it into a pass
+that tested nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Corner case
+     - Test
+     - Counted
+   * - A region end commits while an older region store misses and a younger
+       sync store is ready
+     - region_end_sync_order
+     - end markers committed while the region store missed, and cycles in
+       which the committed sync store waited behind that miss
+   * - A load forwards from a retained entry while an overlapping older store
+       still misses
+     - retained_forward_miss
+     - loads committed with their own cache miss still out, after the kept
+       store performed and while the other store missed
+   * - SMT4 to SMT1 requested with a replay pending and a full retained buffer
+     - smt4_to_smt1_replay_retained
+     - retained entries (16) and threads with a load miss out, at the
+       NH_COMMIT write
+   * - A mispredict flush and a violation flush on different threads in one
+       cycle
+     - dual_flush_threads
+     - cycles with both flushes on the flush outputs
+   * - An invalidation hits a completed load whose older store is still
+       queued
+     - inval_completed_load
+     - invalidations of a read, uncommitted load while its older store had
+       not performed
+
+A mode change affects every thread active before or after it, so SMT4 to SMT1
+leaves no unaffected thread whose commit gap could be measured. The third test
+therefore starts with a cap change of thread 3 alone, under the same retained
+entries and pending replay, and measures the gap of threads 0 to 2 there.
+
+For the last case *Newhaven-SMT microarchitecture specification*, section
+Snoop and the TSO rule, lets the load commit the value it read, because TSO
+lets a load pass an older store. The test therefore expects no flush there and
+leaves the value to the memory-order checker. The design reports the flush of a snooped load with
+reason ``REASON_ORDER``. The interface does not say which reason a snoop flush
+carries, so the tests accept either.
 
 Measured targets
 ----------------
@@ -225,12 +320,16 @@ that test when missed.
    * - Mode change completion
      - at most 256 cycles
      - 119 (SMT2 to SMT4), 120 (SMT4 to SMT2), 121 (SMT4 to SMT1 with a
-       full retained SB)
-     - mode_change, mode_change_down, smt4_to_smt1_retained
+       full retained SB), 111 (SMT4 to SMT1 with a full retained SB and a
+       load replay pending on every thread), 21 (ROB cap change of thread 3
+       with a replay pending)
+     - mode_change, mode_change_down, smt4_to_smt1_retained,
+       smt4_to_smt1_replay_retained
    * - Longest commit gap of an unaffected thread
      - at most 32 cycles
-     - 9
-     - commit_gap
+     - 9 (SMT2, store misses on the other thread), 3 (threads 0 to 2 during
+       the cap change of thread 3)
+     - commit_gap, smt4_to_smt1_replay_retained
 
 Unit testbenches
 ----------------

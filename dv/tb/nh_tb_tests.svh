@@ -566,91 +566,7 @@ function automatic void zero_dword(longint unsigned addr);
   nh_tb_mem::write_masked(addr, 8'hFF, 64'd0);
 endfunction
 
-// Forwarded loads whose cache misses are still out when their LQ index is reused
-task automatic run_stale_forward_miss();
-  bit used[Threads];
-  longint unsigned base;
-  nh_cfg_write(NH_CAP_LQ(0), 32'd4);
-  config_commit();
-  nh_tb_knobs::st_miss_pct  = 100;
-  nh_tb_knobs::st_miss_lat  = 200;
-  nh_tb_knobs::miss_lat_min = 300;
-  nh_tb_knobs::miss_lat_max = 300;
-  gen[0].start(0);
-  base = gen[0].data_base;
-  for (int i = 0; i < 8; i++) begin
-    int a;
-    int b;
-    a = 8 * i;
-    b = 1024 + 8 * i;
-    miss_addr[base+64'(a)] = 1;
-    miss_addr[base+64'(b)] = 1;
-
-    // Store, then a load forwarding from the SQ
-    emit_sd(0, 1 + i, a, RegBase);
-    emit_ld(0, 10, a, RegBase);
-    emit_add(0, 11, 11, 10);
-
-    // The same load again once the store sits in the SB waiting on its miss
-    for (int d = 0; d < 4; d++) gen[0].emit(enc_r(1, 1, 10, 4, 10, 'h33));
-    gen[0].emit(enc_i(0, 10, 7, 20, 'h13));
-    emit_add(0, 20, 20, RegBase);
-    emit_ld(0, 12, a, 20);
-    emit_add(0, 11, 11, 12);
-
-    // Hits, then a miss on a reused LQ index
-    emit_ld(0, 13, 512 + 8 * i, RegBase);
-    emit_ld(0, 14, 768 + 8 * i, RegBase);
-    emit_ld(0, 15, b, RegBase);
-    emit_add(0, 16, 16, 15);
-    emit_add(0, 16, 16, 13);
-  end
-  gen[0].finish();
-  start_steering();
-  for (int t = 0; t < Threads; t++) used[t] = t == 0;
-  start_programs(used);
-  wait_programs(100000);
-  finish_check();
-endtask
-
-// An AMO and a store of one thread against two loads of another
-task automatic run_atomic_snoop();
-  bit used[Threads];
-  set_mode(SMT2);
-  nh_tb_knobs::miss_lat_min = 40;
-  nh_tb_knobs::miss_lat_max = 200;
-  gen[0].start(0);
-  gen[1].start(1);
-  emit_addi(1, 5, 0, 1);
-  for (int i = 0; i < 15; i++) begin
-    int x;
-    int y;
-    x = 128 * i;
-    y = 128 * i + 64;
-    zero_dword(SharedBase + 64'(x));
-    zero_dword(SharedBase + 64'(y));
-    miss_addr[SharedBase+64'(y)] = 1;
-
-    emit_ld(0, 6, y, RegShared);
-    emit_ld(0, 7, x, RegShared);
-    emit_add(0, 8, 6, 7);
-
-    for (int d = 0; d < i % 5; d++) gen[1].emit(enc_r(1, 10, 10, 0, 10, 'h33));
-    emit_addi(1, RegAddr, RegShared, x);
-    gen[1].emit(enc_amo('b00001, 5, RegAddr, 1, 6));
-    emit_sd(1, 5, y, RegShared);
-    emit_ld(1, 7, x, RegShared);
-    emit_add(1, 8, 8, 7);
-  end
-  gen[0].finish();
-  gen[1].finish();
-  start_steering();
-  for (int t = 0; t < Threads; t++) used[t] = t < 2;
-  start_programs(used);
-  ref_model.set_shared_range(SharedBase, SharedBase + 64'h1000);
-  wait_programs(100000);
-  finish_check();
-endtask
+`include "nh_tb_corner_tests.svh"
 
 // A trap must wait until its thread's older stores have performed
 longint unsigned trap_pc[$];
@@ -998,13 +914,7 @@ task automatic run_test(string name);
       window(16);
       run_random(SMT1, 1000);
     end
-    "snoop_windows": begin
-      nh_tb_knobs::inval_rate  = 100;
-      nh_tb_knobs::ld_miss_pct = 30;
-      mix(30, 0, 0, 40, 20, 5, 0, 0, 0, 0, 0, 0, 0);
-      window(128);
-      run_random(SMT2, 800);
-    end
+    "snoop_windows": run_snoop_windows();
     "retry_loads": begin
       nh_tb_knobs::ld_retry_pct = 70;
       mix(40, 0, 0, 40, 10, 5, 0, 0, 0, 0, 0, 0, 0);
@@ -1137,6 +1047,11 @@ task automatic run_test(string name);
     "smt4_to_smt1_retained": run_smt4_to_smt1_retained();
     "restart_in_region": run_restart_in_region();
     "flush_storm": run_flush_storm();
+    "region_end_sync_order": run_region_end_sync_order();
+    "retained_forward_miss": run_retained_forward_miss();
+    "smt4_to_smt1_replay_retained": run_smt4_to_smt1_replay_retained();
+    "dual_flush_threads": run_dual_flush_threads();
+    "inval_completed_load": run_inval_completed_load();
     default: nh_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
