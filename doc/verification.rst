@@ -153,10 +153,11 @@ the suite.
      - SMT2 with one thread's stores all missing for 150 cycles
      - DR-4
    * - stale_forward_miss
-     - Loads that miss and forward, then enough hitting loads to bring the LQ
-       tail round to their indices while the misses are out. Fails unless a
-       new load arrives at an index whose old miss has not returned. The cache
-       model flags any request at such an index
+     - Loads that miss and forward, and missing loads on a mispredicted path,
+       then enough hitting loads to bring the LQ tail round to their indices
+       while the misses are out. Fails unless a new load arrives at such an
+       index, both after a forward and after a kill. The cache model flags any
+       request at an index whose miss is out
      - R2-1, DR-5
    * - atomic_snoop
      - SMT2, ``ld Y`` (miss) and ``ld X`` against ``amoswap X; sd Y`` on the
@@ -232,9 +233,9 @@ Corner cases
 ~~~~~~~~~~~~
 
 Each corner case of the requirements has a directed test of its own. The test
-counts the situation at the block's ports (cache, commit, flush and APB) and
-fails when it never arose, so a change of timing cannot turn it into a pass
-that tested nothing.
+counts the situation at the block's ports (cache, address result, commit,
+flush and APB) and fails when it never arose, so a change of timing cannot
+turn it into a pass that tested nothing.
 
 .. list-table::
    :header-rows: 1
@@ -275,9 +276,9 @@ entries and pending replay, and measures the gap of threads 0 to 2 there.
 For the last case *Newhaven-SMT microarchitecture specification*, section
 Snoop and the TSO rule, lets the load commit the value it read, because TSO
 lets a load pass an older store. The test therefore expects no flush there and
-leaves the value to the memory-order checker. The design reports the flush of a snooped load with
-reason ``REASON_ORDER``. The interface does not say which reason a snoop flush
-carries, so the tests accept either.
+leaves the value to the memory-order checker. The design reports the flush of
+a snooped load with reason ``REASON_ORDER``. The interface does not say which
+reason a snoop flush carries, so the tests accept either.
 
 Measured targets
 ----------------

@@ -147,9 +147,13 @@ task automatic run_region_end_sync_order();
   nh_tb_knobs::div_lat_max = 40;
   u_cache.steer_stores = 1;
 
-  // A divide holds the end marker back until the region store has been sent and missed
+  // A divide holds the end marker back until the region store has been sent and missed.
+  // It waits on an AMO at the end of the round before, which runs only once the buffer
+  // has drained, so the divide cannot finish early.
   for (int t = 0; t < 2; t++) begin
     gen[t].start(t);
+    zero_dword(gen[t].data_base + 64'd2040);
+    emit_addi(t, RegAddr, RegBase, 2040);
     for (int k = 0; k < SyncRounds; k++) begin
       miss_store[t][k] = gen[t].data_base + 64'(256 * k);
       hit_store[t][k] = miss_store[t][k] + 64;
@@ -166,13 +170,11 @@ task automatic run_region_end_sync_order();
       gen[t].emit(InsnMarkerBegin);
       emit_sd(t, 1 + k, 256 * k, RegBase);
       emit_sd(t, 5 + k, 256 * k + 64, RegBase);
-      emit_div(t, 25, 3, 4);
+      emit_div(t, 25, 26, 4);
       gen[t].emit(InsnMarkerEnd);
       emit_sd(t, 9 + k, 256 * k + 128, RegBase);
       emit_alu_filler(t, 8);
-
-      // The next round commits once this one has drained, so its miss is out at its end
-      gen[t].emit(InsnFence);
+      gen[t].emit(enc_amo('b00000, 0, RegAddr, 1, 26));
     end
     gen[t].finish();
     ends_seen[t] = 0;
