@@ -699,7 +699,7 @@ task automatic run_inval_completed_load();
             load_committed[k] = 1;
             if (k % 3 == 2 && counted[k] && committed_value(s) != new_value[k])
               nh_tb_log::error($sformatf(
-                               "load of %h committed %h after its flush, expected the new value %h",
+                               "load of %h behind a missing load committed %h, expected the new value %h",
                                shared_addr[k],
                                committed_value(s),
                                new_value[k]
