@@ -216,7 +216,9 @@ the suite.
        while an older store waits in the SQ for its data or misses in the SB,
        or, for contrast, while an older load misses. Behind the store the load
        must not be flushed. Behind the missing load it must be flushed and
-       commit the new value
+       commit the new value. The scratch copy without the invalidation snoop
+       (see snoop_windows) fails this test too, because the loads behind the
+       missing load commit the old value
      - DR-3
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
