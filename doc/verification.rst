@@ -515,9 +515,10 @@ Bounded properties
 ~~~~~~~~~~~~~~~~~~
 
 ``commit_order`` and ``reg_state`` are proved to bounded depths only. Neither
-abc pdr nor k-induction finished on them within ten minutes on one core:
-abc pdr on every harness stopped at its seventh to twelfth frame, and
-k-induction to depth 12 found unreachable states that break the step. The
+abc pdr nor k-induction finished on them within ten minutes. abc pdr reached
+frame 8 on ``commit_order`` and frame 13 on ``reg_state``. k-induction on
+``commit_order`` failed its step at every depth up to 12, and on
+``reg_state`` it had reached depth 8 when it was stopped. The
 strengthening used for the SB and the reconfiguration bound needs the
 internal state of the unit, and ``nh_rob`` and ``nh_rename`` are being
 restructured, so we have not written it for these two yet.
@@ -525,10 +526,14 @@ restructured, so we have not written it for these two yet.
 * ``commit_order`` holds for every trace of nine cycles from reset. A thread's
   ROB partition has four entries at the proof size. Cover traces show that
   both threads can fill their partitions and commit all four uops within
-  those nine cycles, but no thread commits a fifth, so an entry that is
-  allocated a second time is never seen to commit. The per-thread sequence
-  numbers are four bits wide and compared modulo 16, so their wrap is not an
-  issue.
+  those nine cycles. A thread's eighth allocation first appears in cycle 10
+  and its fifth commit, the first from a reused entry, in cycle 13, so the
+  depth does not reach the commit of a reused entry. A depth of 13 would
+  cover a full second turn of a partition, but with abc bmc3 the tenth step
+  alone took
+  more than nine minutes on the loaded machine, which does not fit the CI
+  budget. The per-thread sequence numbers are four bits wide and compared
+  modulo 16, so their wrap is not an issue.
 * ``reg_state`` holds for every trace of 16 cycles from reset. The reset build
   of the free lists takes the first eight cycles, which leaves about seven
   cycles of renaming, commits and flushes. Each thread owns 11 registers per
