@@ -406,35 +406,35 @@ the target reports as a failed simulation.
        region flag and drain policy
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 107 s, 58 s
+     - 77 s, 53 s
    * - sb_order
      - the same harness
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 94 s, 58 s
+     - 65 s, 44 s
    * - reconfig_bound
      - ``nh_regs``, ``nh_reconfig``, ``nh_sb`` and ``nh_freelist``, APB
        master, cache store port, contract of the ROB, LQ and SQ
      - smtbmc bitwuzla
      - proved unbounded (invariants in one step, bound in 15)
-     - 157 s, 132 s
+     - 99 s, 89 s
    * - commit_order
      - ``nh_rob`` alone with per-thread sequence tags, branch and thread
        flushes
      - abc bmc3
      - bounded to depth 9
-     - 200 s, 109 s
+     - 130 s, 92 s
    * - reg_state
      - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
        in-order ROB model
      - smtbmc yices
      - bounded to depth 16
-     - 428 s, 237 s
+     - 309 s, 195 s
 
 The times are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
-989 s of wall time and 594 s of CPU time. They include the Verilator builds,
+684 s of wall time and 473 s of CPU time. They include the Verilator builds,
 which take most of the CPU time. That run shared an 8-core machine with other
-jobs at a load average near 27, so the wall times are several times what an
+jobs at a load average above 20, so the wall times are several times what an
 idle machine needs. The CPU time is the better guide for a small CI machine.
 With ``FORMAL_JOBS=1`` at most two processes per property run at once (the
 proof and the simulation build), so two cores are enough.

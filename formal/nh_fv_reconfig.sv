@@ -403,11 +403,14 @@ module nh_fv_reconfig
   assign bound_ok = !busy || 32'(change_q) <= ChangeBound;
 
   // Strengthening invariants for the induction. Each holds in every
-  // reachable state and is proved with the bound. Together they rule out the
-  // unreachable states in which a change could wait forever without the count
-  // restarting: a sequence that waits on a thread it never started, a rebuild
-  // wait with the free lists idle, or an SB whose own view of unperformed
-  // stores differs from the one counted at its ports.
+  // reachable state, and the invariants task proves them on their own before
+  // the bound task assumes them. Together they rule out the unreachable states
+  // in which a change could wait forever without the count restarting: a
+  // sequence that waits on a thread it never started, a rebuild wait with the
+  // free lists idle, or an SB whose own view of unperformed stores differs
+  // from the one counted at its ports. The state codes below copy the enums
+  // of nh_reconfig and nh_freelist, which the proof front end cannot name
+  // across the hierarchy.
   localparam logic [2:0] StIdle = 3'd0;
   localparam logic [2:0] StQuiesce = 3'd1;
   localparam logic [2:0] StRebuildWait = 3'd4;
