@@ -27,7 +27,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - hang
      - The quiesce waits until every SB entry of the thread has performed (not
        left) and then releases the thread's retained entries.
-     - nh_sb_pipe model (quiesce check), unit-sb (retained entries released at a mode change), smt4_to_smt1_retained
+     - nh_sb_pipe model (quiesce check), unit-sb (retained entries released at a mode change), smt4_to_smt1_retained, smt4_to_smt1_replay_retained
    * - DR-2
      - A thread stopped inside a region and restarted later still has its
        region flag set. Its plain ``sd data; sd flag`` then enter as region
@@ -48,7 +48,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
        its miss data. The snoop covers pipe cycles 3 to 5 and the miss-return
        register, and the cache orders an invalidation after every load read in
        the same cycle.
-     - snoop_windows and random_smt2/4 (random invalidations in every window; no data race is produced), unit-lsq invalidation runs
+     - snoop_windows (real races in each window, and a run with the snoop mark removed fails), inval_completed_load, random_smt2/4, unit-lsq invalidation runs
    * - DR-4
      - Stores and branches can use only half A of the scheduler. In SMT2 or
        SMT4, threads whose stores wait on misses fill half A, and another
@@ -56,7 +56,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - bound missed
      - Besides its cap, a thread holds at most 32 divided by the number of
        active threads entries in each half.
-     - commit_gap (SMT2, longest gap 9 cycles)
+     - commit_gap (SMT2, longest gap 9 cycles), smt4_to_smt1_replay_retained
    * - DR-5
      - A load killed with a 150-cycle miss outstanding leaves its LQ index,
        which is reused twice before the data returns. A generation count
@@ -99,7 +99,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - One pending-flush register per thread, two serviced per cycle. The ROB
        does not commit a mispredicted branch or a marked load until its flush
        has been taken.
-     - unit-rob (three and more pending flushes), mispredict_mem and random_smt4 (random), flush_storm
+     - unit-rob (three and more pending flushes), mispredict_mem and random_smt4 (random), flush_storm, dual_flush_threads
    * - DR-10
      - With 4 SB slots per thread in SMT4 and a miss on every fifth store, a
        thread can never have two misses outstanding, so REGION saves about 1%
@@ -117,7 +117,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The uncommitted rest of the thread is flushed and refetched (see
        R2-5). Killed misses are left to the stale bits. The bound counts from
        the later of NH_COMMIT and the last affected store performing.
-     - mode_change, mode_change_down (no load-miss chain after the last store); reconfig_wrong_path_store, which fails (known issue)
+     - mode_change, mode_change_down (no load-miss chain after the last store), reconfig_wrong_path_store, smt4_to_smt1_replay_retained
    * - DR-12
      - Three integer ports cannot take four integer uops per cycle, and three
        replayed dependents on one port cannot all issue by R+3.
@@ -154,7 +154,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
        request forwards, fails to forward or is killed. Any later request at
        that index, a resend included, is held until the stale data has been
        dropped.
-     - stale_miss, forward_overlap (random), unit-lsq, stale_forward_miss (index reuse not counted)
+     - stale_miss, forward_overlap (random), unit-lsq, stale_forward_miss (counts every index reused with its miss outstanding)
    * - R2-2
      - An AMO or SC writes a line inside the shared L1 without going through
        the SB. Another thread's younger load of that line that completed
@@ -165,7 +165,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The cache reports each AMO or SC write (thread and line) on an
        atomic-write port. It is compared with other threads' loads like an SB
        store, and marks the younger loads of its own thread on that line.
-     - fence_atomics and random_smt2 (an AMO followed by a load of its line was caught by this path), atomic_snoop (race not confirmed)
+     - fence_atomics and random_smt2 (an AMO followed by a load of its line was caught by this path), atomic_snoop (counts loads that read the line before the write)
    * - R2-3
      - ``ld B; ld D`` where ``ld D`` forwards from an older ``sd D`` still in
        the SQ while ``ld B`` misses. The store performs, another thread writes
@@ -186,7 +186,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - Each SB slot has a retain bit, set on entry in a region under
        REGION_RETAIN and cleared in all the thread's slots at region end.
        Without it a performed entry leaves as soon as it is oldest.
-     - nh_drain model (RETAIN_BIT counterexample), nh_sb_pipe model, region_relaxed
+     - nh_drain model (RETAIN_BIT counterexample), nh_sb_pipe model, region_relaxed, region_end_sync_order
    * - R2-5
      - The quiesce let commit run until the thread's youngest store had
        committed. A store waiting on a long chain of misses can hold that past
@@ -197,7 +197,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
        committed for 16 cycles, the thread is flushed from its ROB head,
        uncommitted stores included, and refetched. An AMO or SC that has
        already issued completes first.
-     - unit-sb reconfiguration test, formal reconfig_bound (bounded); reconfig_wrong_path_store, which fails (known issue)
+     - unit-sb reconfiguration test, formal reconfig_bound, reconfig_wrong_path_store
    * - R2-6
      - ``begin; sd A`` (miss) ``; ld X`` (page fault). The flush and redirect
        run the trap handler while the region store A is still invisible, so
