@@ -315,6 +315,10 @@ Where requests meet
        at the head.
    * - A store moving from the SQ to the SB in a load's search cycle
      - The search finds it in the SQ. It is never missed by both.
+   * - A store answered hit and a ``st_done_i`` in the same cycle
+     - Both stores have performed. The SB reports the hit to the LQ first and
+       the done one cycle later, and drives no store request while a done
+       report is held back.
    * - Invalidation in the cycle of a load's cache read (pipe cycle 3)
      - The load has the old data and counts as having read in that cycle. It
        is compared with the invalidation and marked if an older load, fence or

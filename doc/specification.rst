@@ -360,6 +360,12 @@ program order among a thread's slots. Stores enter at commit, one per cycle,
 into any free slot while the thread is under its SB cap, and leave in program
 order per thread.
 
+A second 16x16 matrix, the block matrix, holds for each slot the older entries
+that must perform before it may be sent. Its row is written once, when the
+store enters, from the store's mode and a compare of its doubleword address and
+byte mask with every slot of its thread. After that the send logic only masks
+each row with the unperformed slots and never compares addresses.
+
 Each thread has a committed region flag. The begin marker sets it at commit,
 and the end marker, a fence, AMO, LR, SC or a trap clears it. On entry a store
 copies the flag into its mode bit, forced to sync when the thread's drain
@@ -399,8 +405,8 @@ thread, performed or not.
      - the flush and redirect wait until every SB entry of the thread has
        performed
    * - Policy change
-     - applied to a thread in a cycle in which it is outside a region and
-       commits no begin marker
+     - taken from the live configuration in every cycle that the thread
+       starts outside a region, and in the cycle its region ends
 
 The send logic reads the state at the start of the cycle. So an entry that
 enters in cycle N can be sent in N+1, and a hit or a done in cycle N makes a
@@ -419,7 +425,16 @@ SB-stall counter counts.
 
 A store and a marker of one thread can commit in the same cycle, the marker
 last. The store takes the flag as it was before the marker. A region end in the
-same cycle also clears the new store's retain bit.
+same cycle also clears the new store's retain bit. A policy taken in the cycle
+of a begin marker therefore governs the whole region that the marker opens,
+and the store of that cycle is a sync store under either policy.
+
+The store from the SQ head arrives late in its cycle, behind the commit pick.
+So for every thread we prepare, from the slot state alone, the slot its store
+would take (free or released), the age row it would write and its mode and
+retain bits, and the arriving store only selects its thread's set. The byte
+compare for its block row is the one address-dependent step left in the entry
+cycle.
 
 An example under DRAIN_REGION. Thread 0 commits ``begin; sd A; sd B; sd A';
 end; sd F``, where A misses and B hits. A is sent and answered miss. B, a region

@@ -190,24 +190,34 @@ module nh_sb
 
   // Entry and eviction
   thread_t enq_thread;
-  logic enq_under_cap;
   slot_vec_t free_slots;
   slot_vec_t evictable;
-  slot_vec_t enq_own_evict;
-  slot_vec_t alloc_vec;
-  slot_vec_t evict_vec;
+  slot_vec_t plain_done;
   slot_vec_t natural_leave;
-  slot_vec_t leave_vec;
+  slot_vec_t free_pick;
+  slot_vec_t any_evict_pick;
+  slot_vec_t [Threads-1:0] target;
+  logic [Threads-1:0] target_evicts;
+  slot_vec_t [Threads-1:0] target_older;
+  logic [Threads-1:0] target_region;
+  logic [Threads-1:0] target_retain;
+  thread_t [Threads-1:0] target_owner;
+  count_t [Threads-1:0] count_kept;
+  count_t [Threads-1:0] count_up;
+  count_t [Threads-1:0] count_down;
   logic enq_take;
+  logic enq_evicts;
   logic enq_region;
   logic enq_retain;
+  slot_vec_t alloc_vec;
+  slot_vec_t evict_vec;
+  slot_vec_t leave_vec;
   slot_vec_t enq_older;
   slot_vec_t enq_block;
 
   assign enq_thread = sb_enq_i.thread;
   assign free_slots = ~slot_valid_q;
   assign evictable  = head & slot_performed_q & slot_retain_q;
-  slot_vec_t plain_done;
 
   // A performed entry that is not retained leaves together with every older
   // entry of its thread that leaves, all in one cycle. Held back even one
@@ -219,43 +229,55 @@ module nh_sb
     end
   end
 
+  // Everything a store of each thread would need on entry is prepared from
+  // the slot state alone. The store arrives late in the cycle behind the
+  // commit pick, so it only selects its thread's row here.
+  assign free_pick = lowest_set(free_slots);
+  assign any_evict_pick = lowest_set(evictable);
+
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       logic under_cap;
+      slot_vec_t own_evict;
       under_cap = cap_t'(count_q[t]) < live_i.cap_sb[t];
-      can_accept_o[t] = (under_cap && (|free_slots || |evictable)) || |(evictable & thread_slots[t]);
+      own_evict = evictable & thread_slots[t];
+      can_accept_o[t] = (under_cap && (|free_slots || |evictable)) || |own_evict;
       drained_o[t] = !(|(thread_slots[t] & ~slot_performed_q));
       empty_o[t] = !(|thread_slots[t]);
+
+      if (under_cap && |free_slots) begin
+        target[t] = free_pick;
+        target_evicts[t] = 1'b0;
+      end else if (|own_evict) begin
+        target[t] = own_evict;
+        target_evicts[t] = 1'b1;
+      end else begin
+        target[t] = any_evict_pick;
+        target_evicts[t] = 1'b1;
+      end
+      target_older[t] = slot_valid_q & ~natural_leave & thread_slots[t] & ~target[t];
+      target_owner[t] = |own_evict ? thread_t'(t) : slot_thread_q[ssel(slot_index(any_evict_pick))];
+      count_kept[t] = count_q[t] - slot_count(natural_leave & thread_slots[t]);
+      count_up[t] = count_kept[t] + count_t'(1);
+      count_down[t] = count_kept[t] - count_t'(1);
+
+      // A store committed behind a fence or atomic of the same cycle has left
+      // the region, so we enter it as sync.
+      target_region[t] = region_flag_q[t] && !serial_now[t] && drain_is_region(drain_q[t]);
+      target_retain[t] = target_region[t] && drain_q[t] == DRAIN_REGION_RETAIN && !retain_clear[t];
     end
   end
 
   always_comb begin
-    enq_under_cap = cap_t'(count_q[tsel(enq_thread)]) < live_i.cap_sb[enq_thread];
-    enq_own_evict = evictable & thread_slots[tsel(enq_thread)];
-    enq_take = sb_enq_i.valid && can_accept_o[tsel(enq_thread)];
-    alloc_vec = '0;
-    evict_vec = '0;
-    if (enq_take) begin
-      if (enq_under_cap && |free_slots) begin
-        alloc_vec = lowest_set(free_slots);
-      end else if (|enq_own_evict) begin
-        alloc_vec = enq_own_evict;
-        evict_vec = enq_own_evict;
-      end else begin
-        alloc_vec = lowest_set(evictable);
-        evict_vec = alloc_vec;
-      end
-    end
-    leave_vec = natural_leave | evict_vec;
+    enq_take   = sb_enq_i.valid && can_accept_o[tsel(enq_thread)];
+    enq_evicts = enq_take && target_evicts[tsel(enq_thread)];
+    alloc_vec  = enq_take ? target[tsel(enq_thread)] : '0;
+    evict_vec  = enq_evicts ? target[tsel(enq_thread)] : '0;
+    leave_vec  = natural_leave | evict_vec;
 
-    // A store committed behind a fence or atomic of the same cycle has left
-    // the region, so we enter it as sync.
-    enq_region = region_flag_q[tsel(enq_thread)] && !serial_now[tsel(enq_thread)] &&
-        drain_is_region(drain_q[tsel(enq_thread)]);
-    enq_retain = enq_region && drain_q[tsel(enq_thread)] == DRAIN_REGION_RETAIN &&
-        !retain_clear[tsel(enq_thread)];
-
-    enq_older = slot_valid_q & ~leave_vec & thread_slots[tsel(enq_thread)];
+    enq_region = target_region[tsel(enq_thread)];
+    enq_retain = target_retain[tsel(enq_thread)];
+    enq_older  = target_older[tsel(enq_thread)];
     for (int unsigned j = 0; j < Slots; j++) begin
       logic overlap;
       overlap = slot_dword_q[j] == sb_enq_i.paddr[PaddrW-1:3] && |(slot_mask_q[j] & sb_enq_i.mask);
@@ -435,8 +457,13 @@ module nh_sb
       region_flag_q <= region_flag_d;
       drain_q <= drain_d;
       for (int unsigned t = 0; t < Threads; t++) begin
-        count_q[t] <= count_q[t] + count_t'(enq_take && enq_thread == thread_t'(t)) -
-            slot_count(leave_vec & thread_slots[t]);
+        logic entered;
+        logic evicted;
+        entered = enq_take && enq_thread == thread_t'(t);
+        evicted = enq_evicts && target_owner[tsel(enq_thread)] == thread_t'(t);
+        if (entered && !evicted) count_q[t] <= count_up[t];
+        else if (evicted && !entered) count_q[t] <= count_down[t];
+        else count_q[t] <= count_kept[t];
       end
       if (send_valid) rr_q <= (send_thread + thread_t'(1)) & thread_t'(Threads - 1);
 
