@@ -436,6 +436,14 @@ retain bits, and the arriving store only selects its thread's set. The byte
 compare for its block row is the one address-dependent step left in the entry
 cycle.
 
+The commit pick in turn waits on the SB's room and drain signals. To keep them
+short, four summaries are computed from the next slot state at the end of each
+cycle and held in flops: whether any slot is free, whether any slot is
+releasable, whether each thread's oldest entry is releasable, and whether each
+thread is drained. They equal what the slot state would give in the cycle they
+are used, so no answer changes timing. The room signal to commit is then only
+the cap compare and an OR of these flops.
+
 An example under DRAIN_REGION. Thread 0 commits ``begin; sd A; sd B; sd A';
 end; sd F``, where A misses and B hits. A is sent and answered miss. B, a region
 store to another line, is sent next and performs. A', which overlaps A, waits.

@@ -76,7 +76,7 @@ module nh_sb
   byte_mask_t [Slots-1:0] slot_mask_q;
   xdata_t [Slots-1:0] slot_data_q;
 
-  // Row i holds the older entries of the same thread (older_q) and the older
+  // Row i holds the valid older entries of the same thread (older_q) and the older
   // entries that must perform before slot i may be sent (block_q).
   slot_vec_t [Slots-1:0] older_q;
   slot_vec_t [Slots-1:0] block_q;
@@ -114,8 +114,14 @@ module nh_sb
     return index;
   endfunction
 
+  // Written as one OR per bit rather than as an add, which maps to a ripple
+  // chain that the can-accept OR then shares
   function automatic slot_vec_t lowest_set(slot_vec_t vector);
-    return vector & (~vector + slot_vec_t'(1));
+    slot_vec_t lowest;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      lowest[i] = vector[i] && !(|(vector & ((slot_vec_t'(1) << i) - slot_vec_t'(1))));
+    end
+    return lowest;
   endfunction
 
   // Per-slot views
@@ -134,7 +140,7 @@ module nh_sb
 
     unperformed = slot_valid_q & ~slot_performed_q;
     for (int unsigned i = 0; i < Slots; i++) begin
-      head[i]  = slot_valid_q[i] && !(|(older_q[i] & slot_valid_q));
+      head[i]  = slot_valid_q[i] && !(|older_q[i]);
       ready[i] = unperformed[i] && !slot_miss_q[i] && !(|(block_q[i] & unperformed));
     end
     for (int unsigned i = 0; i < Slots; i++) begin
@@ -225,7 +231,7 @@ module nh_sb
   assign plain_done = slot_valid_q & slot_performed_q & ~slot_retain_q;
   always_comb begin
     for (int unsigned i = 0; i < Slots; i++) begin
-      natural_leave[i] = plain_done[i] && !(|(older_q[i] & slot_valid_q & ~plain_done));
+      natural_leave[i] = plain_done[i] && !(|(older_q[i] & ~plain_done));
     end
   end
 
@@ -235,20 +241,28 @@ module nh_sb
   assign free_pick = lowest_set(free_slots);
   assign any_evict_pick = lowest_set(evictable);
 
+  // Whether any slot is free or releasable, and each thread's releasable
+  // head, come from flops that hold them for this cycle (see below). The
+  // commit pick waits on can_accept_o.
+  logic any_free_q;
+  logic any_evict_q;
+  logic [Threads-1:0] own_evict_q;
+  logic [Threads-1:0] drained_q;
+
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       logic under_cap;
       slot_vec_t own_evict;
       under_cap = cap_t'(count_q[t]) < live_i.cap_sb[t];
       own_evict = evictable & thread_slots[t];
-      can_accept_o[t] = (under_cap && (|free_slots || |evictable)) || |own_evict;
-      drained_o[t] = !(|(thread_slots[t] & ~slot_performed_q));
+      can_accept_o[t] = (under_cap && (any_free_q || any_evict_q)) || own_evict_q[t];
+      drained_o[t] = drained_q[t];
       empty_o[t] = !(|thread_slots[t]);
 
-      if (under_cap && |free_slots) begin
+      if (under_cap && any_free_q) begin
         target[t] = free_pick;
         target_evicts[t] = 1'b0;
-      end else if (|own_evict) begin
+      end else if (own_evict_q[t]) begin
         target[t] = own_evict;
         target_evicts[t] = 1'b1;
       end else begin
@@ -256,7 +270,8 @@ module nh_sb
         target_evicts[t] = 1'b1;
       end
       target_older[t] = slot_valid_q & ~natural_leave & thread_slots[t] & ~target[t];
-      target_owner[t] = |own_evict ? thread_t'(t) : slot_thread_q[ssel(slot_index(any_evict_pick))];
+      target_owner[t] = own_evict_q[t] ? thread_t'(t) :
+          slot_thread_q[ssel(slot_index(any_evict_pick))];
       count_kept[t] = count_q[t] - slot_count(natural_leave & thread_slots[t]);
       count_up[t] = count_kept[t] + count_t'(1);
       count_down[t] = count_kept[t] - count_t'(1);
@@ -351,6 +366,49 @@ module nh_sb
     report_slot = slot_index(report_vec);
   end
 
+  // Summaries for the next cycle, from the next slot state. A slot that
+  // enters is unperformed, and one that leaves is performed, so neither can
+  // be releasable or make its thread undrained.
+  slot_vec_t valid_next;
+  slot_vec_t evict_next;
+  logic any_free_d;
+  logic any_evict_d;
+  logic [Threads-1:0] own_evict_d;
+  logic [Threads-1:0] drained_d;
+
+  always_comb begin
+    valid_next = (slot_valid_q & ~leave_vec) | alloc_vec;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      evict_next[i] = slot_valid_q[i] && !leave_vec[i] && !alloc_vec[i] &&
+          !(|(older_q[i] & ~leave_vec)) && (slot_performed_q[i] || report_vec[i]) &&
+          slot_retain_q[i];
+    end
+    any_free_d = !(&valid_next);
+
+    // The region end comes from this cycle's commit, so it is applied per
+    // thread after the slot OR.
+    for (int unsigned t = 0; t < Threads; t++) begin
+      own_evict_d[t] = |(evict_next & thread_slots[t]) && !retain_clear[t];
+      drained_d[t] = !(|(thread_slots[t] & ~slot_performed_q & ~report_vec)) &&
+          !(enq_take && enq_thread == thread_t'(t));
+    end
+    any_evict_d = |own_evict_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      any_free_q  <= 1'b1;
+      any_evict_q <= 1'b0;
+      own_evict_q <= '0;
+      drained_q   <= '1;
+    end else begin
+      any_free_q  <= any_free_d;
+      any_evict_q <= any_evict_d;
+      own_evict_q <= own_evict_d;
+      drained_q   <= drained_d;
+    end
+  end
+
   // Forwarding search, pipe cycle 3
   nh_fwd_rsp_t [NumLoadPipes-1:0] fwd_rsp_d;
 
@@ -421,12 +479,12 @@ module nh_sb
           block_q[i] <= enq_block;
         end
 
-        // A new entry is younger than every other
+        // A new entry is younger than every other, and a leaving one is no
+        // longer older than anything. Rows then name valid slots only, which
+        // keeps the valid bits off the head and can-accept paths.
         for (int unsigned j = 0; j < Slots; j++) begin
-          if (alloc_vec[j] && i != j) begin
-            older_q[i][j] <= 1'b0;
-            block_q[i][j] <= 1'b0;
-          end
+          if ((alloc_vec[j] || leave_vec[j]) && i != j) older_q[i][j] <= 1'b0;
+          if (alloc_vec[j] && i != j) block_q[i][j] <= 1'b0;
         end
       end
       slot_done_held_q <= done_held_d;
@@ -578,12 +636,32 @@ module nh_sb
         slot_thread_q[i]
     )] && slot_region_q[i]);
 
+    a_older_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_q[i] |-> (older_q[i] & ~(slot_valid_q & thread_slots[tsel(
+        slot_thread_q[i]
+    )])) == '0);
+
     a_thread_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_valid_q[i] |-> int'(slot_thread_q[i]) < int'(Threads));
   end
 
+  a_free_summary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_free_q == |free_slots);
+
+  a_evict_summary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_evict_q == |evictable);
+
   for (genvar t = 0; t < Threads; t++) begin : gen_thread_checks
+    a_own_evict_summary :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      own_evict_q[t] == |(evictable & thread_slots[t]));
+
+    a_drained_summary :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drained_q[t] == !(|(thread_slots[t] & ~slot_performed_q)));
+
     a_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_q[t]) == $countones(
         thread_slots[t]

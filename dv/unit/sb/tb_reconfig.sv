@@ -104,6 +104,23 @@ module tb_reconfig;
   longint last_perform;
   longint commit_total[Threads];
 
+  // Counter phase: random steps on every thread, summed at the clock edge
+  // the counters see them
+  bit counter_phase;
+  logic [31:0] commit_sum[Threads];
+  logic [31:0] stall_sum[Threads];
+  logic [31:0] commit_seen[Threads];
+  logic [31:0] stall_seen[Threads];
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      for (int t = 0; t < Threads; t++) begin
+        commit_sum[t] += 32'(commit_count[t]);
+        stall_sum[t] += 32'(sb_stall[t]);
+      end
+    end
+  end
+
   function automatic void fail(string what);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, what);
@@ -150,6 +167,10 @@ module tb_reconfig;
           commit_count[t] = 1;
           commit_total[t]++;
         end
+        if (counter_phase) begin
+          commit_count[t] = GroupCntW'($urandom_range(CommitWidth));
+          sb_stall[t] = 1'($urandom_range(1));
+        end
         if (quiesce_flush[t]) begin
           rob_uops[t]   = 0;
           rob_stores[t] = 0;
@@ -192,6 +213,8 @@ module tb_reconfig;
     #1;
     read_data = prdata;
     error = pslverr;
+    commit_seen = commit_sum;
+    stall_seen = stall_sum;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -284,7 +307,10 @@ module tb_reconfig;
       restarts[t] = 0;
       ever_stopped[t] = 1'b0;
       commit_total[t] = 0;
+      commit_sum[t] = '0;
+      stall_sum[t] = '0;
     end
+    counter_phase = 1'b0;
 
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
@@ -381,6 +407,23 @@ module tb_reconfig;
     apb(1'b0, NH_COUNTER_BASE + NH_CNT_COMMIT_OFS, 0, data, error);
     if (error || longint'(data) > commit_total[0] || longint'(data) + 4 < commit_total[0])
       fail($sformatf("commit counter %0d, model %0d", data, commit_total[0]));
+
+    // Every counter, exactly, under steps of 0 to 4 commits per cycle
+    counter_phase = 1'b1;
+    for (int round = 0; round < 200; round++) begin
+      repeat ($urandom_range(40)) @(negedge clk);
+      for (int t = 0; t < Threads; t++) begin
+        apb(1'b0, NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_COMMIT_OFS, 0, data,
+            error);
+        if (error || data !== commit_seen[t])
+          fail($sformatf("thread %0d commit counter %0h, model %0h", t, data, commit_seen[t]));
+        apb(1'b0, NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_SB_STALL_OFS, 0,
+            data, error);
+        if (error || data !== stall_seen[t])
+          fail($sformatf("thread %0d stall counter %0h, model %0h", t, data, stall_seen[t]));
+      end
+    end
+    counter_phase = 1'b0;
 
     $display("tb_reconfig: %0d errors", errors);
     if (errors != 0) begin
