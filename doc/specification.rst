@@ -425,9 +425,10 @@ SB-stall counter counts.
 
 A store and a marker of one thread can commit in the same cycle, the marker
 last. The store takes the flag as it was before the marker. A region end in the
-same cycle also clears the new store's retain bit. A policy taken in the cycle
-of a begin marker therefore governs the whole region that the marker opens,
-and the store of that cycle is a sync store under either policy.
+same cycle also clears the new store's retain bit. Because the policy is also
+taken in the cycle of a begin marker, a new policy governs the whole region
+that the marker opens. The store of that cycle is a sync store under either
+policy.
 
 The store from the SQ head arrives late in its cycle, behind the commit pick.
 So for every thread we prepare, from the slot state alone, the slot its store

@@ -187,30 +187,15 @@ module nh_regs
     end
   end
 
-  // Event counters, wrapping. The steps come straight from the commit pick,
-  // late in the cycle, so only the low bits add them. The high part is
-  // incremented ahead of time and picked by the carry.
-  localparam int unsigned CounterW = $bits(word_t);
-  localparam int unsigned CounterLowW = GroupCntW;
-
-  function automatic word_t counter_step(word_t count, logic [GroupCntW-1:0] step);
-    logic [CounterLowW:0] low;
-    logic [CounterW-CounterLowW-1:0] high;
-    logic [CounterW-CounterLowW-1:0] high_next;
-    high = count[CounterW-1:CounterLowW];
-    high_next = high + 1'b1;
-    low = {1'b0, count[CounterLowW-1:0]} + (CounterLowW + 1)'(step);
-    return {low[CounterLowW] ? high_next : high, low[CounterLowW-1:0]};
-  endfunction
-
+  // Event counters, wrapping
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_counter_q <= '0;
       stall_counter_q  <= '0;
     end else begin
       for (int unsigned t = 0; t < Threads; t++) begin
-        commit_counter_q[t] <= counter_step(commit_counter_q[t], commit_count_i[t]);
-        stall_counter_q[t]  <= counter_step(stall_counter_q[t], GroupCntW'(sb_stall_i[t]));
+        commit_counter_q[t] <= commit_counter_q[t] + word_t'(commit_count_i[t]);
+        stall_counter_q[t]  <= stall_counter_q[t] + word_t'(sb_stall_i[t]);
       end
     end
   end
