@@ -114,8 +114,8 @@ module nh_sb
     return index;
   endfunction
 
-  // Written as one OR per bit rather than as an add, which maps to a ripple
-  // chain that the can-accept OR then shares
+  // One OR per bit rather than an add, to keep a ripple carry chain out of
+  // the slot picks
   function automatic slot_vec_t lowest_set(slot_vec_t vector);
     slot_vec_t lowest;
     for (int unsigned i = 0; i < Slots; i++) begin
