@@ -17,7 +17,7 @@ SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-
 
 sim-build: $(SIM_BIN)
 
-$(SIM_BIN): $(TB_SRCS) dv/tb/nh_tb_tests.svh $(RTL_SRCS)
+$(SIM_BIN): $(TB_SRCS) $(wildcard dv/tb/*.svh) $(RTL_SRCS)
 	@mkdir -p $(SIM_DIR)
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(SIM_FLAGS) $(RTL_SRCS) $(TB_SRCS) -o $(abspath $(SIM_BIN)) >$(SIM_DIR)/build.log 2>&1 \
 		|| { tail -40 $(SIM_DIR)/build.log; exit 1; }
@@ -32,8 +32,8 @@ ifdef TEST
 test: $(SIM_BIN)
 	-@$(MAKE) --no-print-directory $(HDR_DUMP)
 	$(SIM_BIN) +TEST=$(TEST) +SEED=$(or $(SEED),1) +verilator+seed+$(or $(SEED),1) \
-		+verilator+rand+reset+2 +HDR_DUMP=$(HDR_DUMP) +WORKDIR=$(SIM_DIR) | tee $(SIM_DIR)/$(TEST).log
-	@grep -q "^PASS $(TEST)$$" $(SIM_DIR)/$(TEST).log
+		+verilator+rand+reset+2 +HDR_DUMP=$(HDR_DUMP) +WORKDIR=$(SIM_DIR) | tee $(SIM_DIR)/$(TEST)_$(or $(SEED),1).log
+	@grep -q "^PASS $(TEST)$$" $(SIM_DIR)/$(TEST)_$(or $(SEED),1).log
 else
 test: $(SIM_BIN)
 	-@$(MAKE) --no-print-directory $(HDR_DUMP)

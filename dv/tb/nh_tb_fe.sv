@@ -36,6 +36,7 @@ module nh_tb_fe
   bit drop_buffer[Threads];
   longint unsigned exit_pc[Threads];
   int taken_uops[Threads];
+  longint unsigned bubbles;
 
   // Test control
   function automatic void start(int thread, longint unsigned pc, longint unsigned exit_at);
@@ -89,14 +90,19 @@ module nh_tb_fe
     return item;
   endfunction
 
+  // With offer_in_reset set, a started thread fetches and offers its groups while rst_ni
+  // is low, so the block sees a group offered in every cycle of the reset and the build
+  bit offer_in_reset = 0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+    if (!rst_ni && !offer_in_reset) begin
       for (int t = 0; t < Threads; t++) begin
         buffer[t].delete();
         fetch_stop[t] = 0;
         drop_buffer[t] = 0;
         taken_uops[t] = 0;
       end
+      bubbles = 0;
     end else begin
       // Take
       if (fe_take_valid_i) begin
@@ -133,9 +139,12 @@ module nh_tb_fe
         end
       end
 
-      // Fetch up to a group per thread
+      // Fetch up to a group per thread, with a bubble now and then
       for (int t = 0; t < Threads; t++) begin
-        if (running[t] && !(int'($urandom % 100) < nh_tb_knobs::fe_bubble_pct)) begin
+        bit bubble;
+        bubble = running[t] && int'($urandom % 100) < nh_tb_knobs::fe_bubble_pct;
+        if (running[t] && bubble && buffer[t].size() < BufferDepth && !fetch_stop[t]) bubbles++;
+        if (running[t] && !bubble) begin
           for (int i = 0; i < GroupWidth; i++) begin
             if (buffer[t].size() < BufferDepth && !fetch_stop[t]) buffer[t].push_back(fetch_one(t));
           end
@@ -145,12 +154,12 @@ module nh_tb_fe
 
     // Group presented to rename in the next cycle
     for (int t = 0; t < Threads; t++) begin
-      fe_valid_o[t] <= rst_ni && running[t] && buffer[t].size() > 0;
+      fe_valid_o[t] <= (rst_ni || offer_in_reset) && running[t] && buffer[t].size() > 0;
       for (int i = 0; i < GroupWidth; i++) begin
         fe_uop_o[t][i] <= '0;
         fe_payload_o[t][i] <= '0;
         fe_tag_o[t][i] <= '0;
-        if (rst_ni && i < buffer[t].size()) begin
+        if ((rst_ni || offer_in_reset) && i < buffer[t].size()) begin
           fe_uop_o[t][i] <= buffer[t][i].uop;
           fe_payload_o[t][i] <= buffer[t][i].payload;
           fe_tag_o[t][i] <= buffer[t][i].payload.pc;

@@ -72,25 +72,6 @@ task automatic run_throughput(smt_mode_e mode, real min_commits, real min_rename
   finish_check();
 endtask
 
-// Store kernel SB-full stall cycles under one drain policy
-task automatic store_kernel_stalls(drain_e policy, output longint unsigned stalls);
-  bit used[Threads];
-  logic [31:0] value;
-  nh_tb_knobs::st_miss_every = 5;
-  nh_tb_knobs::st_miss_lat   = 150;
-  if (policy != DRAIN_STRICT) begin
-    set_drain(0, policy);
-    config_commit();
-  end
-  for (int t = 0; t < Threads; t++) used[t] = t == 0;
-  gen[0].gen_store_kernel(0, 40, 10);
-  start_programs(used);
-  wait_programs(200000);
-  finish_check();
-  nh_cfg_read(NH_CNT_SB_STALL(0), value);
-  stalls = longint'(value);
-endtask
-
 task automatic run_apb_access();
   logic [31:0] value;
   bit err;
@@ -191,62 +172,32 @@ task automatic run_regs_header();
   if (found < 12 + 6 * Threads) nh_tb_log::error($sformatf("header dump has %0d values", found));
 endtask
 
-// Reset in mid-traffic, a transfer in the first cycle after it, then a clean rerun
-task automatic run_reset_midtraffic();
-  bit used[Threads];
-  logic [31:0] value;
-  for (int t = 0; t < Threads; t++) used[t] = t == 0;
-  gen[0].length = 600;
-  gen[0].gen_random(0);
-  start_programs(used);
-  repeat (150 + $urandom % 200) @(posedge clk);
-
-  ref_model = null;
-  tso = null;
-  u_fe.stop_all();
-  rst_n <= 1'b0;
-  repeat (3) @(posedge clk);
-  nh_tb_mem::clear();
-  clear_run();
-  rst_n <= 1'b1;
-  nh_cfg_read(NH_STATUS, value);
-  nh_cfg_write(NH_SCHED_POLICY, 32'(POLICY_ROUND_ROBIN));
-
-  gen[0].gen_random(0);
-  start_programs(used);
-  wait_programs(100000);
-  finish_check();
-endtask
-
-// Quiesce and rebuild while traffic runs, with its completion time
+// Quiesce and rebuild while traffic and backpressure run, with its completion time
 task automatic run_mode_change(smt_mode_e from_mode, smt_mode_e to_mode);
   bit used[Threads];
-  logic [31:0] status;
   longint unsigned begin_cycle;
-  longint unsigned last_store;
   int count;
   count = from_mode == SMT1 ? 1 : from_mode == SMT2 ? 2 : 4;
   if (from_mode != SMT1) set_mode(from_mode);
+  nh_tb_knobs::ld_miss_pct = 10;
+  nh_tb_knobs::st_miss_pct = 10;
+  nh_tb_knobs::pred_random_pct = 20;
   for (int t = 0; t < Threads; t++) begin
     used[t] = t < count;
     gen[t].length = 2000;
     if (used[t]) gen[t].gen_random(t);
   end
+  backpressure_start();
   start_programs(used);
   repeat (300) @(posedge clk);
   nh_cfg_write(NH_SMT_MODE, 32'(to_mode));
   wait_not_busy(200);
+  for (int t = 0; t < Threads; t++)
+  if (used[t] && thread_done[t])
+    nh_tb_log::error($sformatf("thread %0d ended before the mode change", t));
   nh_cfg_write(NH_COMMIT, 1);
-  begin_cycle = cycle;
-  do begin
-    nh_cfg_read(NH_STATUS, status);
-  end while (!status[StatusDoneBit] && cycle - begin_cycle < 20000);
-  if (!status[StatusDoneBit]) nh_tb_log::error("mode change did not finish");
-
-  // Every thread is affected by a mode change, so the bound counts from the later of
-  // NH_COMMIT and the last store performed before done
-  last_store = last_perform_cycle > begin_cycle ? last_perform_cycle : begin_cycle;
-  target_max("mode_change_cycles", real'(cycle - last_store), 256.0);
+  begin_cycle = apb_access_cycle;
+  finish_reconfig(begin_cycle);
 
   // Threads outside the new mode end at the quiesce, with every committed store performed
   for (int t = 0; t < Threads; t++) begin
@@ -256,6 +207,7 @@ task automatic run_mode_change(smt_mode_e from_mode, smt_mode_e to_mode);
     end
   end
   wait_programs(200000);
+  backpressure_check();
   finish_check();
 endtask
 
@@ -718,18 +670,6 @@ task automatic run_trap_waits_stores();
   finish_check();
 endtask
 
-// Quiesce and rebuild checked against the completion bound
-task automatic finish_reconfig(longint unsigned begin_cycle);
-  logic [31:0] status;
-  longint unsigned last_store;
-  do begin
-    nh_cfg_read(NH_STATUS, status);
-  end while (!status[StatusDoneBit] && cycle - begin_cycle < 20000);
-  if (!status[StatusDoneBit]) nh_tb_log::error("mode change did not finish");
-  last_store = last_perform_cycle > begin_cycle ? last_perform_cycle : begin_cycle;
-  target_max("mode_change_cycles", real'(cycle - last_store), 256.0);
-endtask
-
 // Mode change while a thread waits on load misses ahead of a wrong-path store
 task automatic run_reconfig_wrong_path_store();
   bit used[Threads];
@@ -930,9 +870,9 @@ task automatic run_flush_storm();
   if (busy_cycles == 0) nh_tb_log::error("no cycle had three or more flush causes");
 endtask
 
+`include "nh_tb_stress_tests.svh"
+
 task automatic run_test(string name);
-  longint unsigned strict_stalls;
-  longint unsigned region_stalls;
   mix(50, 5, 2, 15, 10, 8, 2, 0, 0, 0, 0, 0, 0);
   window(256);
   unique case (name)
@@ -1072,7 +1012,7 @@ task automatic run_test(string name);
       nh_tb_knobs::st_miss_pct = 10;
       nh_tb_knobs::pred_random_pct = 20;
       mix(40, 5, 2, 15, 12, 8, 2, 5, 1, 1, 1, 2, 1);
-      run_random(SMT1, 3000);
+      run_random_pressure(SMT1, 3000);
     end
     "random_smt2": begin
       nh_tb_knobs::ld_miss_pct = 10;
@@ -1080,7 +1020,7 @@ task automatic run_test(string name);
       nh_tb_knobs::pred_random_pct = 20;
       nh_tb_knobs::inval_rate = 10;
       mix(40, 5, 2, 15, 12, 8, 2, 5, 1, 1, 1, 2, 1);
-      run_random(SMT2, 2000);
+      run_random_pressure(SMT2, 2000);
     end
     "random_smt4": begin
       nh_tb_knobs::ld_miss_pct = 10;
@@ -1088,23 +1028,9 @@ task automatic run_test(string name);
       nh_tb_knobs::pred_random_pct = 20;
       nh_tb_knobs::inval_rate = 10;
       mix(40, 5, 2, 15, 12, 8, 2, 5, 1, 1, 1, 2, 1);
-      run_random(SMT4, 1500);
+      run_random_pressure(SMT4, 1500);
     end
-    "sb_stall_region": begin
-      store_kernel_stalls(DRAIN_STRICT, strict_stalls);
-      ref_model = null;
-      tso = null;
-      u_fe.stop_all();
-      apply_reset(3);
-      nh_tb_mem::clear();
-      clear_run();
-      store_kernel_stalls(DRAIN_REGION, region_stalls);
-      measure("sb_full_stalls_strict", real'(strict_stalls));
-      measure("sb_full_stalls_region", real'(region_stalls));
-      if (strict_stalls == 0) nh_tb_log::error("store kernel saw no SB-full stall under STRICT");
-      target_max("sb_full_stall_ratio",
-                 real'(region_stalls) / real'(strict_stalls > 0 ? strict_stalls : 1), 0.5);
-    end
+    "sb_stall_region": run_sb_stall_region();
     "mode_change": run_mode_change(SMT2, SMT4);
     "mode_change_down": run_mode_change(SMT4, SMT2);
     "commit_gap": begin
@@ -1137,6 +1063,11 @@ task automatic run_test(string name);
     "smt4_to_smt1_retained": run_smt4_to_smt1_retained();
     "restart_in_region": run_restart_in_region();
     "flush_storm": run_flush_storm();
+    "reconfig_smt4_to_smt2": run_reconfig_smt4_to_smt2();
+    "reset_smt4_regions": run_reset_smt4_regions();
+    "miss_return_on_kill": run_miss_return_on_kill();
+    "commit_sample_cycle": run_commit_sample_cycle();
+    "full_partitions": run_full_partitions();
     default: nh_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -470,9 +470,18 @@ module nh_tb_top;
     end
   end
 
-  // APB driver
+  // APB driver. Tests and the background traffic share the port one transfer at a time,
+  // and an NH_COMMIT waits while a background shadow write is not yet restored.
+  semaphore apb_bus = new(1);
+  longint unsigned apb_access_cycle;
+  semaphore shadow_lock = new(1);
+
   task automatic apb_transfer(input bit write, input apb_addr_t addr, input logic [31:0] wdata,
                               output logic [31:0] rdata, output bit err);
+    bit commit_write;
+    commit_write = write && addr == NH_COMMIT;
+    if (commit_write) shadow_lock.get(1);
+    apb_bus.get(1);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -482,13 +491,16 @@ module nh_tb_top;
     penable <= 1'b1;
     do @(posedge clk); while (!pready);
     rdata = prdata;
-    err   = pslverr;
+    err = pslverr;
+    apb_access_cycle = cycle;
 
     // Return to idle for a cycle. Two nonblocking writes to psel in one time step from
     // this task were seen to commit out of order, so we never make them.
     psel <= 1'b0;
     penable <= 1'b0;
     @(posedge clk);
+    apb_bus.put(1);
+    if (commit_write) shadow_lock.put(1);
   endtask
 
   task automatic nh_cfg_write(input apb_addr_t addr, input logic [31:0] data);
@@ -687,6 +699,586 @@ module nh_tb_top;
     if (value > maximum)
       nh_tb_log::error($sformatf("%s %0.3f above its target %0.3f", name, value, maximum));
   endfunction
+
+  // Port activity, reset rules and backpressure counts
+  longint unsigned commits_since_reset[Threads];
+  longint unsigned ld_retries;
+  longint unsigned st_retries;
+  longint unsigned slot_denials;
+  longint unsigned apb_noise_reads;
+  longint unsigned apb_noise_writes;
+  longint unsigned reset_release_cycle;
+  longint unsigned first_take_cycle;
+  longint unsigned first_active_cycle;
+
+  function automatic string outputs_active();
+    if (fe_take_valid) return "fe_take_valid_o";
+    if (exec_slot_gnt != '0) return "exec_slot_gnt_o";
+    if (st_req.valid) return "st_req_o";
+    for (int p = 0; p < NumIssuePorts; p++) if (issue[p].valid) return "issue_o";
+    for (int s = 0; s < CommitWidth; s++) if (commit[s].valid) return "commit_o";
+    for (int f = 0; f < NumFlushes; f++) if (flush[f].valid) return "flush_o";
+    for (int r = 0; r < NumResolves; r++) if (resolve[r].valid) return "resolve_o";
+    for (int p = 0; p < NumLoadPipes; p++) if (ld_req[p].valid) return "ld_req_o";
+    for (int l = 0; l < NumLoadResults; l++) if (load_result[l].valid) return "load_result_o";
+    return "";
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (commits_since_reset[t]) commits_since_reset[t] = 0;
+      reset_release_cycle = cycle + 1;
+      first_take_cycle = '1;
+      first_active_cycle = '1;
+      // The first edge is the one that resets the flops, since rst_ni starts low
+      if (cycle > 0 && outputs_active() != "")
+        nh_tb_log::error($sformatf("%s is active while rst_ni is low", outputs_active()));
+      if (cycle > 0 && pready) nh_tb_log::error("PREADY is high while rst_ni is low");
+    end else begin
+      for (int s = 0; s < CommitWidth; s++)
+      if (commit[s].valid) commits_since_reset[commit[s].thread]++;
+      for (int p = 0; p < NumLoadPipes; p++)
+      if (ld_rsp[p].valid && ld_rsp[p].status == CACHE_RETRY) ld_retries++;
+      if (st_req.valid && st_rsp.status == CACHE_RETRY) st_retries++;
+      for (int p = 0; p < NumExecPorts; p++)
+      if (exec_slot_req[p].valid && !exec_slot_gnt[p]) slot_denials++;
+      if (fe_take_valid && first_take_cycle == '1) first_take_cycle = cycle;
+      if (outputs_active() != "" && first_active_cycle == '1) first_active_cycle = cycle;
+    end
+  end
+
+  // SB-full stall cycles as seen from the ports. Per thread we keep the uops taken and
+  // not yet committed, and a model of the thread's SB entries. An entry occupies its slot
+  // from the cycle after its commit through the cycle after it and every older entry of its
+  // thread have performed (hit in the request cycle, or the done cycle of a miss). A stall
+  // cycle is one in which the oldest uop is a completed store, the thread's SB entries
+  // fill its cap or the pool is full, and nothing of the thread commits. Straight-line
+  // code without retained entries only: a branch flush stops the count.
+  typedef struct {
+    logic [63:0] pc;
+    bit is_store;
+    longint done_cycle;
+  } stall_uop_t;
+
+  typedef struct {
+    longint unsigned addr;
+    byte unsigned mask;
+    xdata_t lanes;
+    bit sent;
+    sb_idx_t slot;
+    longint event_cycle;
+  } sb_model_t;
+
+  bit stall_track_on;
+  bit stall_track_lost[Threads];
+  stall_uop_t stall_uops[Threads][$];
+  sb_model_t sb_model[Threads][$];
+  int sb_model_cap[Threads];
+  longint unsigned sb_stall_cycles[Threads];
+  longint unsigned sb_stall_episodes[Threads];
+  longint unsigned done_with_request;
+  bit sb_stall_last[Threads];
+  logic [63:0] st_issue_pc[Threads][256];
+
+  function automatic void stall_track_start(int cap);
+    stall_track_on = 1;
+    for (int t = 0; t < Threads; t++) begin
+      stall_track_lost[t] = 0;
+      stall_uops[t].delete();
+      sb_model[t].delete();
+      sb_model_cap[t] = cap;
+      sb_stall_cycles[t] = 0;
+      sb_stall_episodes[t] = 0;
+      sb_stall_last[t] = 0;
+    end
+    done_with_request = 0;
+  endfunction
+
+  function automatic bit sb_model_full(int thread);
+    int total;
+    total = 0;
+    for (int t = 0; t < Threads; t++) total += sb_model[t].size();
+    return sb_model[thread].size() >= sb_model_cap[thread] || total >= int'(Cfg.sb_entries);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < Threads; t++) begin
+        stall_uops[t].delete();
+        sb_model[t].delete();
+      end
+    end else if (stall_track_on) begin
+      bit committed[Threads];
+      foreach (committed[t]) committed[t] = 0;
+      for (int s = 0; s < CommitWidth; s++) if (commit[s].valid) committed[commit[s].thread] = 1;
+
+      // Stall of this cycle, from the state at its start
+      for (int t = 0; t < Threads; t++) begin
+        bit stalled;
+        stalled = !stall_track_lost[t] && stall_uops[t].size() > 0 && !committed[t] &&
+            stall_uops[t][0].is_store && stall_uops[t][0].done_cycle >= 0 &&
+            longint'(cycle) > stall_uops[t][0].done_cycle && sb_model_full(t);
+        if (stalled) sb_stall_cycles[t]++;
+        if (stalled && trace) $display("%0d sbstall t%0d count %0d", cycle, t, sb_stall_cycles[t]);
+        if (stalled && !sb_stall_last[t]) sb_stall_episodes[t]++;
+        sb_stall_last[t] = stalled;
+      end
+
+      // Commits, oldest first, and stores into the SB model
+      for (int s = 0; s < CommitWidth; s++) begin
+        if (commit[s].valid) begin
+          int t;
+          t = int'(commit[s].thread);
+          if (stall_uops[t].size() == 0 || stall_uops[t][0].pc != commit_tag[s]) begin
+            if (!stall_track_lost[t])
+              nh_tb_log::error($sformatf("stall count: thread %0d committed %h out of order", t,
+                                         commit_tag[s]));
+            stall_track_lost[t] = 1;
+          end else begin
+            void'(stall_uops[t].pop_front());
+          end
+          if (commit[s].is_store) begin
+            sb_model_t entry;
+            longint unsigned addr;
+            addr = mem_st_addr[commit[s].sq_idx];
+            entry.addr = addr & ~64'd7;
+            entry.mask = nh_byte_mask(mem_st_size[commit[s].sq_idx], addr[2:0]);
+            entry.lanes = lanes_of(entry.mask, mem_st_data[commit[s].sq_idx] << (8 * addr[2:0]));
+            entry.sent = 0;
+            entry.slot = '0;
+            entry.event_cycle = -1;
+            sb_model[t].push_back(entry);
+          end
+        end
+      end
+
+      // Store port and dones
+      if (st_req.valid && st_rsp.status != CACHE_RETRY) begin
+        int t;
+        bit found;
+        t = int'(st_req.thread);
+        found = 0;
+        foreach (sb_model[t][k]) begin
+          if (!sb_model[t][k].sent && sb_model[t][k].event_cycle < 0 &&
+              sb_model[t][k].addr == (64'(st_req.paddr) & ~64'd7) &&
+              sb_model[t][k].mask == st_req.mask &&
+              sb_model[t][k].lanes == lanes_of(st_req.mask, st_req.data)) begin
+            if (st_rsp.status == CACHE_HIT) sb_model[t][k].event_cycle = longint'(cycle);
+            else begin
+              sb_model[t][k].sent = 1;
+              sb_model[t][k].slot = st_req.slot;
+            end
+            found = 1;
+            break;
+          end
+        end
+        if (!found && !stall_track_lost[t]) begin
+          nh_tb_log::error($sformatf("stall count: store to %h from thread %0d is not in the SB model",
+                                     st_req.paddr, t));
+          stall_track_lost[t] = 1;
+        end
+      end
+      if (st_done.valid && st_req.valid) done_with_request++;
+      if (st_done.valid) begin
+        for (int t = 0; t < Threads; t++) begin
+          foreach (sb_model[t][k]) begin
+            if (sb_model[t][k].sent && sb_model[t][k].event_cycle < 0 &&
+                sb_model[t][k].slot == st_done.slot)
+              sb_model[t][k].event_cycle = longint'(cycle);
+          end
+        end
+      end
+
+      // Entries whose leave cycle has passed
+      for (int t = 0; t < Threads; t++) begin
+        longint latest;
+        latest = -1;
+        while (sb_model[t].size() > 0 && sb_model[t][0].event_cycle >= 0) begin
+          if (sb_model[t][0].event_cycle > latest) latest = sb_model[t][0].event_cycle;
+          if (latest + 1 > longint'(cycle)) break;
+          void'(sb_model[t].pop_front());
+        end
+      end
+
+      // Store completion by address result
+      if (issue[ISSUE_ST].valid)
+        st_issue_pc[issue[ISSUE_ST].thread][issue[ISSUE_ST].rob_idx] = issue_payload[ISSUE_ST].pc;
+      if (addr_result[NumAddrPorts-1].valid) begin
+        int t;
+        logic [63:0] pc;
+        t  = int'(addr_result[NumAddrPorts-1].thread);
+        pc = st_issue_pc[t][addr_result[NumAddrPorts-1].rob_idx];
+        foreach (stall_uops[t][k]) begin
+          if (stall_uops[t][k].is_store && stall_uops[t][k].done_cycle < 0 &&
+              stall_uops[t][k].pc == pc) begin
+            stall_uops[t][k].done_cycle = longint'(cycle);
+            break;
+          end
+        end
+      end
+
+      // Groups taken, and flushes
+      if (fe_take_valid) begin
+        for (int i = 0; i < int'(fe_take_count); i++) begin
+          stall_uop_t uop;
+          uop.pc = fe_tag[fe_take_thread][i];
+          uop.is_store = fe_uop[fe_take_thread][i].op == OP_STORE;
+          uop.done_cycle = -1;
+          stall_uops[fe_take_thread].push_back(uop);
+        end
+      end
+      for (int f = 0; f < NumFlushes; f++) begin
+        if (flush[f].valid) begin
+          stall_uops[flush[f].thread].delete();
+          if (flush[f].kind == FLUSH_BRANCH) stall_track_lost[flush[f].thread] = 1;
+        end
+      end
+    end
+  end
+
+  // SB performs by cycle and thread, for the reconfiguration bound
+  typedef struct {
+    longint unsigned cycle;
+    int thread;
+  } sb_perform_t;
+
+  sb_perform_t sb_perform_log[$];
+  int miss_slot_thread[16];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (st_req.valid && st_rsp.status == CACHE_HIT)
+        sb_perform_log.push_back('{cycle: cycle, thread: int'(st_req.thread)});
+      if (st_req.valid && st_rsp.status == CACHE_MISS)
+        miss_slot_thread[st_req.slot] = int'(st_req.thread);
+      if (st_done.valid)
+        sb_perform_log.push_back('{cycle: cycle, thread: miss_slot_thread[st_done.slot]});
+      while (sb_perform_log.size() > 512) void'(sb_perform_log.pop_front());
+    end
+  end
+
+  // Stale LQ indices, from the rule of the specification. No cache request goes to an
+  // index while a miss at it is outstanding, a load issued on a pipe sends its request two
+  // cycles later unless such a miss is outstanding, and the return of a miss whose load was
+  // killed, in the return cycle or before, writes no load result.
+  typedef struct {
+    bit valid;
+    thread_t thread;
+    br_mask_t mask;
+  } lq_live_t;
+
+  bit stale_check_on = 1;
+  bit miss_outstanding[64];
+  bit miss_dead[64];
+  bit kill_cycle_index[64];
+  lq_live_t lq_live[64];
+  nh_ld_req_t ld_req_last[NumLoadPipes];
+  bit req_dead[NumLoadPipes];
+  bit addr_exc_last[NumLoadPipes];
+  longint unsigned load_issue_at[NumLoadPipes][$];
+  lq_idx_t load_issue_idx[NumLoadPipes][$];
+  thread_t load_issue_thread[NumLoadPipes][$];
+  longint unsigned thread_flush_cycle[Threads];
+  bit drop_expected;
+  longint unsigned kill_cycle_returns;
+  longint unsigned kill_cycle_reuses;
+  longint unsigned stale_returns;
+  longint unsigned stale_holds;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (miss_outstanding[i]) begin
+        miss_outstanding[i] = 0;
+        miss_dead[i] = 0;
+        kill_cycle_index[i] = 0;
+        lq_live[i] = '{default: 0};
+      end
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        ld_req_last[p] = '0;
+        req_dead[p] = 0;
+        addr_exc_last[p] = 0;
+        load_issue_at[p].delete();
+        load_issue_idx[p].delete();
+        load_issue_thread[p].delete();
+      end
+      foreach (thread_flush_cycle[t]) thread_flush_cycle[t] = 0;
+      drop_expected = 0;
+    end else if (stale_check_on) begin
+      bit dead_now[NumLoadPipes];
+      bit drop_next;
+      bit kill_cycle_now;
+
+      // Requests against outstanding misses
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        if (ld_req[p].valid && miss_outstanding[ld_req[p].lq_idx])
+          nh_tb_log::error($sformatf("cache request at LQ index %0d while its miss is outstanding",
+                                     ld_req[p].lq_idx));
+      end
+
+      // Pipe requests two cycles after issue, unless held
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        while (load_issue_at[p].size() > 0 && load_issue_at[p][0] + 2 < cycle) begin
+          void'(load_issue_at[p].pop_front());
+          void'(load_issue_idx[p].pop_front());
+          void'(load_issue_thread[p].pop_front());
+        end
+        if (load_issue_at[p].size() > 0 && load_issue_at[p][0] + 2 == cycle) begin
+          lq_idx_t idx;
+          thread_t thread;
+          idx = load_issue_idx[p][0];
+          thread = load_issue_thread[p][0];
+          if (thread_flush_cycle[thread] + 2 >= cycle || addr_exc_last[p]) begin
+            // killed or faulting on its way to the cache
+          end else if (miss_outstanding[idx]) begin
+            stale_holds++;
+          end else if (!ld_req[p].valid || ld_req[p].lq_idx != idx) begin
+            nh_tb_log::error($sformatf(
+                             "load at LQ index %0d issued in cycle %0d sent no request in pipe cycle 3",
+                             idx, cycle - 2));
+          end else if (kill_cycle_index[idx]) begin
+            kill_cycle_reuses++;
+            kill_cycle_index[idx] = 0;
+          end
+        end
+        addr_exc_last[p] = addr_result[p].valid && addr_result[p].exc;
+      end
+
+      // The miss return of the cycle before
+      if (drop_expected && load_result[NumLoadResults-1].valid)
+        nh_tb_log::error("the miss return of a killed load wrote a load result");
+
+      // Misses answered this cycle
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        if (ld_rsp[p].valid && ld_rsp[p].status == CACHE_MISS && ld_req_last[p].valid) begin
+          miss_outstanding[ld_req_last[p].lq_idx] = 1;
+          if (req_dead[p]) miss_dead[ld_req_last[p].lq_idx] = 1;
+        end
+      end
+
+      // Flush kills. A kill in the cycle of the load's own return leaves nothing stale.
+      foreach (dead_now[p]) dead_now[p] = 0;
+      kill_cycle_now = 0;
+      for (int f = 0; f < NumFlushes; f++) begin
+        if (flush[f].valid) begin
+          thread_flush_cycle[flush[f].thread] = cycle;
+          foreach (lq_live[i]) begin
+            if (lq_live[i].valid && lq_live[i].thread == flush[f].thread &&
+                (flush[f].kind == FLUSH_THREAD || lq_live[i].mask[flush[f].ckpt])) begin
+              lq_live[i].valid = 0;
+              for (int p = 0; p < NumLoadPipes; p++)
+              if (ld_req[p].valid && ld_req[p].lq_idx == lq_idx_t'(i)) dead_now[p] = 1;
+              if (miss_outstanding[i] && !miss_dead[i]) begin
+                if (ld_fill.valid && ld_fill.lq_idx == lq_idx_t'(i)) begin
+                  kill_cycle_returns++;
+                  kill_cycle_index[i] = 1;
+                  kill_cycle_now = 1;
+                end
+                miss_dead[i] = 1;
+              end
+            end
+          end
+        end
+      end
+
+      // Miss returns
+      drop_next = 0;
+      if (ld_fill.valid) begin
+        if (miss_dead[ld_fill.lq_idx]) begin
+          drop_next = 1;
+          if (!kill_cycle_now) stale_returns++;
+        end
+        miss_outstanding[ld_fill.lq_idx] = 0;
+        miss_dead[ld_fill.lq_idx] = 0;
+      end
+      drop_expected = drop_next;
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        req_dead[p] = dead_now[p];
+        ld_req_last[p] = ld_req[p];
+      end
+
+      // Resolves, commits and new loads
+      for (int r = 0; r < NumResolves; r++) begin
+        if (resolve[r].valid) begin
+          foreach (lq_live[i])
+          if (lq_live[i].thread == resolve[r].thread) lq_live[i].mask[resolve[r].ckpt] = 1'b0;
+        end
+      end
+      for (int s = 0; s < CommitWidth; s++)
+      if (commit[s].valid && commit[s].is_load) lq_live[commit[s].lq_idx].valid = 0;
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        nh_issue_t iss;
+        iss = issue[ISSUE_LD0+p];
+        if (iss.valid) begin
+          lq_live[iss.lq_idx].valid = 1;
+          lq_live[iss.lq_idx].thread = iss.thread;
+          lq_live[iss.lq_idx].mask = iss.br_mask;
+          for (int r = 0; r < NumResolves; r++)
+          if (resolve[r].valid && resolve[r].thread == iss.thread)
+            lq_live[iss.lq_idx].mask[resolve[r].ckpt] = 1'b0;
+          load_issue_at[p].push_back(cycle);
+          load_issue_idx[p].push_back(iss.lq_idx);
+          load_issue_thread[p].push_back(iss.thread);
+        end
+      end
+    end
+  end
+
+  // Background APB traffic that changes no behaviour: status and counter reads, and
+  // shadow writes that are read back and restored before any NH_COMMIT can go out
+  bit apb_noise_run;
+  bit apb_noise_started;
+  bit apb_noise_idle = 1;
+  logic [31:0] noise_stall_seen[Threads];
+
+  task automatic apb_noise_action();
+    logic [31:0] value;
+    logic [31:0] saved;
+    int t;
+    int pick;
+    t = int'($urandom % Threads);
+    pick = int'($urandom % 4);
+    unique case (pick)
+      0: begin
+        nh_cfg_read(NH_STATUS, value);
+        if (value[31:7] != 0 || value[3] != 0)
+          nh_tb_log::error($sformatf("NH_STATUS reserved bits read %h", value));
+        apb_noise_reads++;
+      end
+      1: begin
+        longint unsigned low;
+        longint unsigned high;
+        low = commits_since_reset[t];
+        nh_cfg_read(NH_CNT_COMMIT(t), value);
+        high = commits_since_reset[t];
+        if (value < 32'(low) || value > 32'(high))
+          nh_tb_log::error($sformatf("NH_CNT_COMMIT(%0d) read %0d, commits seen %0d to %0d", t,
+                                     value, low, high));
+        apb_noise_reads++;
+      end
+      2: begin
+        nh_cfg_read(NH_CNT_SB_STALL(t), value);
+        if (value < noise_stall_seen[t])
+          nh_tb_log::error($sformatf("NH_CNT_SB_STALL(%0d) went back from %0d to %0d", t,
+                                     noise_stall_seen[t], value));
+        noise_stall_seen[t] = value;
+        apb_noise_reads++;
+      end
+      default: begin
+        apb_addr_t addr;
+        logic [31:0] mask;
+        logic [31:0] wdata;
+        int which;
+        which = int'($urandom % 7);
+        unique case (which)
+          0: begin
+            addr = NH_CAP_ROB(t);
+            mask = 32'hFF;
+          end
+          1: begin
+            addr = NH_CAP_LQ(t);
+            mask = 32'hFF;
+          end
+          2: begin
+            addr = NH_CAP_SQ(t);
+            mask = 32'hFF;
+          end
+          3: begin
+            addr = NH_CAP_SCHED(t);
+            mask = 32'hFF;
+          end
+          4: begin
+            addr = NH_CAP_SB(t);
+            mask = 32'hFF;
+          end
+          5: begin
+            addr = NH_DRAIN(t);
+            mask = 32'h3;
+          end
+          default: begin
+            addr = NH_SCHED_POLICY;
+            mask = 32'h1;
+          end
+        endcase
+        wdata = $urandom;
+        if (addr == NH_DRAIN(t) && wdata[1:0] == 2'd3) wdata[1:0] = 2'd2;
+        shadow_lock.get(1);
+        nh_cfg_read(addr, saved);
+        nh_cfg_write(addr, wdata);
+        nh_cfg_read(addr, value);
+        if (value != (wdata & mask))
+          nh_tb_log::error($sformatf("shadow %03h reads %h after a write of %h", addr, value, wdata));
+        nh_cfg_write(addr, saved);
+        shadow_lock.put(1);
+        apb_noise_reads += 2;
+        apb_noise_writes += 2;
+      end
+    endcase
+  endtask
+
+  task automatic apb_noise();
+    forever begin
+      wait (apb_noise_run);
+      apb_noise_idle = 0;
+      repeat (4 + $urandom % 24) @(posedge clk);
+      if (apb_noise_run && rst_n) apb_noise_action();
+      apb_noise_idle = 1;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic apb_noise_start();
+    foreach (noise_stall_seen[t]) noise_stall_seen[t] = 0;
+    apb_noise_run = 1;
+    if (!apb_noise_started) begin
+      apb_noise_started = 1;
+      fork
+        apb_noise();
+      join_none
+    end
+  endtask
+
+  task automatic apb_noise_stop();
+    apb_noise_run = 0;
+    wait (apb_noise_idle);
+  endtask
+
+  // Backpressure on every port a test can slow down, each counted so a run shows it fired
+  longint unsigned bp_base[6];
+
+  function automatic void backpressure_counts(output longint unsigned counts[6]);
+    counts[0] = ld_retries;
+    counts[1] = st_retries;
+    counts[2] = slot_denials;
+    counts[3] = u_fe.bubbles;
+    counts[4] = apb_noise_reads;
+    counts[5] = apb_noise_writes;
+  endfunction
+
+  task automatic backpressure_start();
+    nh_tb_knobs::ld_retry_pct  = 4;
+    nh_tb_knobs::st_retry_pct  = 15;
+    nh_tb_knobs::fe_bubble_pct = 8;
+    backpressure_counts(bp_base);
+    apb_noise_start();
+  endtask
+
+  task automatic backpressure_check();
+    longint unsigned counts[6];
+    string names[6] = '{
+        "ld_retry",
+        "st_retry",
+        "slot_denial",
+        "fe_bubble",
+        "apb_read",
+        "apb_write"
+    };
+    apb_noise_stop();
+    backpressure_counts(counts);
+    for (int k = 0; k < 6; k++) begin
+      $display("KNOB %s %0d", names[k], counts[k] - bp_base[k]);
+      if (counts[k] == bp_base[k]) nh_tb_log::error($sformatf("backpressure %s never fired", names[k]));
+    end
+  endtask
 
   `include "nh_tb_tests.svh"
 
