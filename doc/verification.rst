@@ -78,7 +78,8 @@ Some checks watch the ports in every test, whatever its stimulus:
 * While ``rst_ni`` is low, no output port is active and PREADY is low.
 * No cache request goes to an LQ index while a miss at that index is
   outstanding, every load issued on a load pipe sends its request two cycles
-  later unless such a miss holds it, and the return of a miss whose load was
+  later unless such a miss holds it (or the load faults or its thread is
+  flushed on the way), and the return of a miss whose load was
   killed in the return cycle or earlier writes no load result. This follows the
   stale-index rule of the specification from the ports alone.
 
@@ -255,7 +256,8 @@ Measured targets
 ----------------
 
 Each target below is measured by the named test under ``make test`` and fails
-that test when missed.
+that test when missed. Where a test runs on several seeds, the range over its
+seeds is given.
 
 .. list-table::
    :header-rows: 1
@@ -287,13 +289,15 @@ that test when missed.
      - load_miss_replay
    * - SB-full stall cycles, REGION against STRICT
      - at least 50% fewer
-     - 2585 against 11424 (77% fewer)
+     - 2584 against 11424 (77% fewer), counted at the ports
      - sb_stall_region
    * - Mode change completion
      - at most 256 cycles
-     - 119 (SMT2 to SMT4), 120 (SMT4 to SMT2), 121 (SMT4 to SMT1 with a
-       full retained SB)
-     - mode_change, mode_change_down, smt4_to_smt1_retained
+     - 114 to 118 (SMT2 to SMT4), 114 to 115 (SMT4 to SMT2), 118 to 133
+       (SMT4 to SMT2 in reconfig_smt4_to_smt2), 120 (SMT4 to SMT1 with a full
+       retained SB), 12 to 30 (cap change of one thread)
+     - mode_change, mode_change_down, reconfig_smt4_to_smt2,
+       smt4_to_smt1_retained
    * - Longest commit gap of an unaffected thread
      - at most 32 cycles
      - 9 (commit_gap), 5 to 26 (threads 0 to 2 during the cap change of

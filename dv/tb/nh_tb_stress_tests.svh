@@ -130,7 +130,7 @@ task automatic run_reconfig_smt4_to_smt2();
 
   // Only thread 3 misses while its cap changes, so the others always have ready work
   steer_thread_mask = 4'b1000;
-  steer_thread_on = 1;
+  steer_thread_on   = 1;
   fork
     steer_thread_misses();
   join_none
@@ -147,7 +147,8 @@ task automatic run_reconfig_smt4_to_smt2();
   finish_reconfig_of(begin_cycle, 4'b1000, "cap_change");
   gap_watch_on = 0;
   for (int t = 0; t < 3; t++) begin
-    if (thread_done[t]) nh_tb_log::error($sformatf("thread %0d ended before the cap change did", t));
+    if (thread_done[t])
+      nh_tb_log::error($sformatf("thread %0d ended before the cap change did", t));
     target_max($sformatf("commit_gap_t%0d", t), real'(gap_watch_max[t]), 32.0);
   end
 
@@ -163,7 +164,7 @@ task automatic run_reconfig_smt4_to_smt2();
   nh_cfg_write(NH_SMT_MODE, 32'(SMT2));
   wait_not_busy(200);
   for (int t = 0; t < Threads; t++)
-  if (thread_done[t]) nh_tb_log::error($sformatf("thread %0d ended before the mode change", t));
+    if (thread_done[t]) nh_tb_log::error($sformatf("thread %0d ended before the mode change", t));
   nh_cfg_write(NH_COMMIT, 1);
   begin_cycle = apb_access_cycle;
   gap_watch_start(4'b0011);
@@ -171,8 +172,8 @@ task automatic run_reconfig_smt4_to_smt2();
   gap_watch_on = 0;
 
   // A mode change affects every thread, so this gap is reported but has no target
-  measure("commit_gap_mode_change", real'(gap_watch_max[0] > gap_watch_max[1] ?
-                                          gap_watch_max[0] : gap_watch_max[1]));
+  measure("commit_gap_mode_change",
+          real'(gap_watch_max[0] > gap_watch_max[1] ? gap_watch_max[0] : gap_watch_max[1]));
   for (int t = 2; t < Threads; t++) begin
     thread_used[t] = 0;
     ref_model.stop_thread(t);
@@ -202,7 +203,7 @@ task automatic store_kernel_stalls(drain_e policy, output longint unsigned stall
   start_programs(used);
 
   // The counter is also read while the kernel runs, so a difference shows where it starts
-  stall_poll_run = 1;
+  stall_poll_run  = 1;
   stall_poll_idle = 0;
   fork
     begin
@@ -214,7 +215,8 @@ task automatic store_kernel_stalls(drain_e policy, output longint unsigned stall
         low = sb_stall_cycles[0];
         nh_cfg_read(NH_CNT_SB_STALL(0), value);
         high = sb_stall_cycles[0];
-        if (trace) $display("%0d sbcounter %0d ports %0d to %0d", apb_access_cycle, value, low, high);
+        if (trace)
+          $display("%0d sbcounter %0d ports %0d to %0d", apb_access_cycle, value, low, high);
         if ((longint'(value) + 1 < low || longint'(value) > high) && shown < 5) begin
           $display("stall count: counter %0d in cycle %0d, ports %0d to %0d", value,
                    apb_access_cycle, low, high);
@@ -241,11 +243,16 @@ task automatic store_kernel_stalls(drain_e policy, output longint unsigned stall
   // A done that meets a store request was seen to free its slot one cycle later than the
   // leave rule gives, so the counter may run ahead by one cycle for each such done.
   if (longint'(value) < stalls || longint'(value) > stalls + done_with_request)
-    nh_tb_log::error($sformatf("%s: NH_CNT_SB_STALL(0) reads %0d, the ports show %0d (%0d allowed above)",
-                               policy.name(), value, stalls, done_with_request));
+    nh_tb_log::error($sformatf(
+                     "%s: NH_CNT_SB_STALL(0) reads %0d, the ports show %0d (%0d allowed above)",
+                     policy.name(),
+                     value,
+                     stalls,
+                     done_with_request
+                     ));
 endtask
 
-// Returns the current program's thread-0 cycle count of SB-full stalls under STRICT and REGION
+// SB-full stall cycles of the store kernel under STRICT and then REGION, against the target
 task automatic run_sb_stall_region();
   longint unsigned strict_stalls;
   longint unsigned region_stalls;
@@ -277,8 +284,10 @@ task automatic reset_in_traffic(bit at_return);
   end
   if (at_return && !(ld_fill.valid || st_done.valid))
     nh_tb_log::error("no miss return came to put the reset against");
-  if (at_return) $display("reset asserted in cycle %0d with fill %0d done %0d", cycle,
-                          ld_fill.valid, st_done.valid);
+  if (at_return)
+    $display(
+        "reset asserted in cycle %0d with fill %0d done %0d", cycle, ld_fill.valid, st_done.valid
+    );
   ref_model = null;
   tso = null;
   u_fe.stop_all();
@@ -301,7 +310,6 @@ endtask
 task automatic release_with_access(bit write, apb_addr_t addr, logic [31:0] wdata,
                                    logic [31:0] expected);
   logic [31:0] value;
-  bit err;
   longint unsigned busy_seen;
   longint unsigned idle_seen;
   apb_bus.get(1);
@@ -311,17 +319,18 @@ task automatic release_with_access(bit write, apb_addr_t addr, logic [31:0] wdat
   paddr <= addr;
   pwdata <= wdata;
   @(posedge clk);
-  rst_n <= 1'b1;
+  rst_n   <= 1'b1;
   penable <= 1'b1;
   @(posedge clk);
   if (cycle != reset_release_cycle)
-    nh_tb_log::error($sformatf("access phase in cycle %0d, release in %0d", cycle,
-                               reset_release_cycle));
+    nh_tb_log::error($sformatf(
+                     "access phase in cycle %0d, release in %0d", cycle, reset_release_cycle));
   if (!pready) nh_tb_log::error("PREADY low in the first cycle after reset");
   if (pslverr) nh_tb_log::error("PSLVERR in the first cycle after reset");
   if (!write && prdata != expected)
-    nh_tb_log::error($sformatf("read of %03h in the first cycle after reset returned %h, not %h",
-                               addr, prdata, expected));
+    nh_tb_log::error(
+        $sformatf(
+        "read of %03h in the first cycle after reset returned %h, not %h", addr, prdata, expected));
   psel <= 1'b0;
   penable <= 1'b0;
   @(posedge clk);
@@ -329,8 +338,8 @@ task automatic release_with_access(bit write, apb_addr_t addr, logic [31:0] wdat
   if (write) begin
     nh_cfg_read(addr, value);
     if (value != expected)
-      nh_tb_log::error($sformatf("write of %03h in the first cycle after reset reads back %h",
-                                 addr, value));
+      nh_tb_log::error($sformatf(
+                       "write of %03h in the first cycle after reset reads back %h", addr, value));
   end
 
   // Build after reset
@@ -347,14 +356,18 @@ task automatic release_with_access(bit write, apb_addr_t addr, logic [31:0] wdat
   if (idle_seen == 0) nh_tb_log::error("the build after reset did not end");
   if (value[6:4] != 3'(SMT1)) nh_tb_log::error($sformatf("live mode %0d after reset", value[6:4]));
   wait (first_take_cycle != '1 || cycle > idle_seen + 200);
-  $display("reset released in cycle %0d, busy read in %0d, idle in %0d, first output %0d, first take %0d",
-           reset_release_cycle, busy_seen, idle_seen, first_active_cycle, first_take_cycle);
+  $display(
+      "reset released in cycle %0d, busy read in %0d, idle in %0d, first output %0d, first take %0d",
+      reset_release_cycle, busy_seen, idle_seen, first_active_cycle, first_take_cycle);
   if (first_active_cycle <= busy_seen)
     nh_tb_log::error("an output was active during the build after reset");
   if (first_take_cycle == '1) nh_tb_log::error("the offered group was never taken");
   else if (first_take_cycle > idle_seen)
-    nh_tb_log::error($sformatf("the group offered through the build was taken in cycle %0d, after %0d",
-                               first_take_cycle, idle_seen));
+    nh_tb_log::error($sformatf(
+                     "the group offered through the build was taken in cycle %0d, after %0d",
+                     first_take_cycle,
+                     idle_seen
+                     ));
 endtask
 
 // Random program on thread 0 offered from inside the reset, so the first cycle after the
@@ -374,14 +387,13 @@ task automatic run_reset_smt4_regions();
   bit region_queued;
   longint unsigned begin_cycle;
   set_mode(SMT4);
-  for (int t = 0; t < Threads; t++)
-  set_drain(t, t % 2 == 0 ? DRAIN_REGION : DRAIN_REGION_RETAIN);
+  for (int t = 0; t < Threads; t++) set_drain(t, t % 2 == 0 ? DRAIN_REGION : DRAIN_REGION_RETAIN);
   config_commit();
-  nh_tb_knobs::ld_miss_pct = 30;
+  nh_tb_knobs::ld_miss_pct  = 30;
   nh_tb_knobs::miss_lat_min = 40;
   nh_tb_knobs::miss_lat_max = 120;
-  nh_tb_knobs::st_miss_pct = 40;
-  nh_tb_knobs::st_miss_lat = 150;
+  nh_tb_knobs::st_miss_pct  = 40;
+  nh_tb_knobs::st_miss_lat  = 150;
   mix(30, 3, 1, 20, 25, 6, 1, 0, 0, 0, 0, 10, 0);
   for (int t = 0; t < Threads; t++) begin
     used[t] = 1;
@@ -448,10 +460,12 @@ task automatic run_reset_midtraffic();
       // NH_COMMIT during the build is refused and sets the error bit
       wait (rst_n);
       repeat (4) @(posedge clk);
-      apb_transfer(1, NH_COMMIT, 32'd1, value, err);
       nh_cfg_read(NH_STATUS, value);
-      if (value[StatusBusyBit] && !err) nh_tb_log::error("NH_COMMIT during the build was accepted");
-      if (err && !value[StatusErrorBit]) nh_tb_log::error("a refused NH_COMMIT left error clear");
+      if (!value[StatusBusyBit]) nh_tb_log::error("the build had ended before NH_COMMIT was tried");
+      apb_transfer(1, NH_COMMIT, 32'd1, value, err);
+      if (!err) nh_tb_log::error("NH_COMMIT during the build was accepted");
+      nh_cfg_read(NH_STATUS, value);
+      if (!value[StatusErrorBit]) nh_tb_log::error("a refused NH_COMMIT left NH_STATUS.error clear");
     end
   join
   u_fe.offer_in_reset = 0;
@@ -510,9 +524,9 @@ task automatic apb_burst(input bit write[], input apb_addr_t addr[], input logic
   psel <= 1'b1;
   for (int i = 0; i < count; i++) begin
     penable <= 1'b0;
-    pwrite <= write[i];
-    paddr <= addr[i];
-    pwdata <= wdata[i];
+    pwrite  <= write[i];
+    paddr   <= addr[i];
+    pwdata  <= wdata[i];
     @(posedge clk);
     penable <= 1'b1;
     do @(posedge clk); while (!pready);
@@ -541,8 +555,8 @@ always @(posedge clk) begin
   if (!rst_n || !occupancy_on) begin
     for (int t = 0; t < Threads; t++) begin
       rob_inflight[t] = 0;
-      lq_inflight[t] = 0;
-      sq_inflight[t] = 0;
+      lq_inflight[t]  = 0;
+      sq_inflight[t]  = 0;
     end
   end else begin
     for (int s = 0; s < CommitWidth; s++) begin
@@ -557,8 +571,8 @@ always @(posedge clk) begin
         if (flush[f].kind != FLUSH_THREAD)
           nh_tb_log::error("occupancy count: unexpected branch flush");
         rob_inflight[flush[f].thread] = 0;
-        lq_inflight[flush[f].thread] = 0;
-        sq_inflight[flush[f].thread] = 0;
+        lq_inflight[flush[f].thread]  = 0;
+        sq_inflight[flush[f].thread]  = 0;
       end
     end
     if (fe_take_valid) begin
@@ -582,8 +596,8 @@ end
 function automatic void occupancy_start();
   for (int t = 0; t < Threads; t++) begin
     rob_inflight_max[t] = 0;
-    lq_inflight_max[t] = 0;
-    sq_inflight_max[t] = 0;
+    lq_inflight_max[t]  = 0;
+    sq_inflight_max[t]  = 0;
     foreach (lq_index_seen[t][i]) lq_index_seen[t][i] = 0;
     foreach (sq_index_seen[t][i]) sq_index_seen[t][i] = 0;
   end
@@ -652,24 +666,50 @@ task automatic full_partitions_mode(smt_mode_e mode);
     sq_indices = 0;
     foreach (lq_index_seen[t][i]) lq_indices += int'(lq_index_seen[t][i]);
     foreach (sq_index_seen[t][i]) sq_indices += int'(sq_index_seen[t][i]);
-    $display("%s thread %0d: ROB %0d of %0d, LQ %0d of %0d (%0d indices), SQ %0d of %0d (%0d indices)",
-             mode.name(), t, rob_inflight_max[t], rob_part, lq_inflight_max[t], lq_part,
-             lq_indices, sq_inflight_max[t], sq_part, sq_indices);
+    $display(
+        "%s thread %0d: ROB %0d of %0d, LQ %0d of %0d (%0d indices), SQ %0d of %0d (%0d indices)",
+        mode.name(), t, rob_inflight_max[t], rob_part, lq_inflight_max[t], lq_part, lq_indices,
+        sq_inflight_max[t], sq_part, sq_indices);
     if (rob_inflight_max[t] != rob_part)
-      nh_tb_log::error($sformatf("%s thread %0d: ROB held %0d uops, partition %0d", mode.name(), t,
-                                 rob_inflight_max[t], rob_part));
+      nh_tb_log::error($sformatf(
+                       "%s thread %0d: ROB held %0d uops, partition %0d",
+                       mode.name(),
+                       t,
+                       rob_inflight_max[t],
+                       rob_part
+                       ));
     if (lq_inflight_max[t] != lq_part)
-      nh_tb_log::error($sformatf("%s thread %0d: LQ held %0d loads, partition %0d", mode.name(), t,
-                                 lq_inflight_max[t], lq_part));
+      nh_tb_log::error($sformatf(
+                       "%s thread %0d: LQ held %0d loads, partition %0d",
+                       mode.name(),
+                       t,
+                       lq_inflight_max[t],
+                       lq_part
+                       ));
     if (sq_inflight_max[t] != sq_part)
-      nh_tb_log::error($sformatf("%s thread %0d: SQ held %0d stores, partition %0d", mode.name(),
-                                 t, sq_inflight_max[t], sq_part));
+      nh_tb_log::error($sformatf(
+                       "%s thread %0d: SQ held %0d stores, partition %0d",
+                       mode.name(),
+                       t,
+                       sq_inflight_max[t],
+                       sq_part
+                       ));
     if (lq_indices != lq_part)
-      nh_tb_log::error($sformatf("%s thread %0d: loads used %0d LQ indices, partition %0d",
-                                 mode.name(), t, lq_indices, lq_part));
+      nh_tb_log::error($sformatf(
+                       "%s thread %0d: loads used %0d LQ indices, partition %0d",
+                       mode.name(),
+                       t,
+                       lq_indices,
+                       lq_part
+                       ));
     if (sq_indices != sq_part)
-      nh_tb_log::error($sformatf("%s thread %0d: stores used %0d SQ indices, partition %0d",
-                                 mode.name(), t, sq_indices, sq_part));
+      nh_tb_log::error($sformatf(
+                       "%s thread %0d: stores used %0d SQ indices, partition %0d",
+                       mode.name(),
+                       t,
+                       sq_indices,
+                       sq_part
+                       ));
   end
   clear_run();
 endtask
@@ -693,14 +733,15 @@ task automatic commit_sample_pair(apb_addr_t addr, logic [31:0] early, logic [31
   wait_not_busy(200);
   apb_burst(write, addrs, data, rdata, err, access);
   foreach (err[i])
-  if (err[i]) nh_tb_log::error($sformatf("burst access %0d to %03h answered PSLVERR", i, addrs[i]));
+    if (err[i])
+      nh_tb_log::error($sformatf("burst access %0d to %03h answered PSLVERR", i, addrs[i]));
   if (access[1] != access[0] + 2 || access[2] != access[1] + 2)
     nh_tb_log::error("burst accesses were not back to back");
   wait_config_done(400);
   nh_cfg_read(addr, value);
   if (value != late)
-    nh_tb_log::error($sformatf("shadow %03h reads %h, the write after NH_COMMIT was %h", addr,
-                               value, late));
+    nh_tb_log::error($sformatf(
+                     "shadow %03h reads %h, the write after NH_COMMIT was %h", addr, value, late));
 endtask
 
 // Thread 0 program that fills its ROB behind a missing load, for a ROB cap check
@@ -721,8 +762,9 @@ task automatic rob_cap_run(int expected_cap);
   occupancy_on = 0;
   $display("ROB cap %0d: thread 0 held %0d uops", expected_cap, rob_inflight_max[0]);
   if (rob_inflight_max[0] != expected_cap)
-    nh_tb_log::error($sformatf("thread 0 held %0d uops under a ROB cap of %0d",
-                               rob_inflight_max[0], expected_cap));
+    nh_tb_log::error(
+        $sformatf("thread 0 held %0d uops under a ROB cap of %0d", rob_inflight_max[0], expected_cap
+        ));
   clear_run();
 endtask
 

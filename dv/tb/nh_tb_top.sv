@@ -701,7 +701,7 @@ module nh_tb_top;
   endfunction
 
   // Port activity, reset rules and backpressure counts
-  longint unsigned commits_since_reset[Threads];
+  longint unsigned commits_since_reset [Threads];
   longint unsigned ld_retries;
   longint unsigned st_retries;
   longint unsigned slot_denials;
@@ -831,8 +831,8 @@ module nh_tb_top;
           t = int'(commit[s].thread);
           if (stall_uops[t].size() == 0 || stall_uops[t][0].pc != commit_tag[s]) begin
             if (!stall_track_lost[t])
-              nh_tb_log::error($sformatf("stall count: thread %0d committed %h out of order", t,
-                                         commit_tag[s]));
+              nh_tb_log::error(
+                  $sformatf("stall count: thread %0d committed %h out of order", t, commit_tag[s]));
             stall_track_lost[t] = 1;
           end else begin
             void'(stall_uops[t].pop_front());
@@ -862,7 +862,9 @@ module nh_tb_top;
           if (!sb_model[t][k].sent && sb_model[t][k].event_cycle < 0 &&
               sb_model[t][k].addr == (64'(st_req.paddr) & ~64'd7) &&
               sb_model[t][k].mask == st_req.mask &&
-              sb_model[t][k].lanes == lanes_of(st_req.mask, st_req.data)) begin
+              sb_model[t][k].lanes == lanes_of(
+                  st_req.mask, st_req.data
+              )) begin
             if (st_rsp.status == CACHE_HIT) sb_model[t][k].event_cycle = longint'(cycle);
             else begin
               sb_model[t][k].sent = 1;
@@ -873,8 +875,9 @@ module nh_tb_top;
           end
         end
         if (!found && !stall_track_lost[t]) begin
-          nh_tb_log::error($sformatf("stall count: store to %h from thread %0d is not in the SB model",
-                                     st_req.paddr, t));
+          nh_tb_log::error(
+              $sformatf(
+              "stall count: store to %h from thread %0d is not in the SB model", st_req.paddr, t));
           stall_track_lost[t] = 1;
         end
       end
@@ -953,7 +956,7 @@ module nh_tb_top;
         miss_slot_thread[st_req.slot] = int'(st_req.thread);
       if (st_done.valid)
         sb_perform_log.push_back('{cycle: cycle, thread: miss_slot_thread[st_done.slot]});
-      while (sb_perform_log.size() > 512) void'(sb_perform_log.pop_front());
+      while (sb_perform_log.size() > 2048) void'(sb_perform_log.pop_front());
     end
   end
 
@@ -1011,8 +1014,9 @@ module nh_tb_top;
       // Requests against outstanding misses
       for (int p = 0; p < NumLoadPipes; p++) begin
         if (ld_req[p].valid && miss_outstanding[ld_req[p].lq_idx])
-          nh_tb_log::error($sformatf("cache request at LQ index %0d while its miss is outstanding",
-                                     ld_req[p].lq_idx));
+          nh_tb_log::error(
+              $sformatf(
+              "cache request at LQ index %0d while its miss is outstanding", ld_req[p].lq_idx));
       end
 
       // Pipe requests two cycles after issue, unless held
@@ -1034,7 +1038,9 @@ module nh_tb_top;
           end else if (!ld_req[p].valid || ld_req[p].lq_idx != idx) begin
             nh_tb_log::error($sformatf(
                              "load at LQ index %0d issued in cycle %0d sent no request in pipe cycle 3",
-                             idx, cycle - 2));
+                             idx,
+                             cycle - 2
+                             ));
           end else if (kill_cycle_index[idx]) begin
             kill_cycle_reuses++;
             kill_cycle_index[idx] = 0;
@@ -1109,9 +1115,9 @@ module nh_tb_top;
         nh_issue_t iss;
         iss = issue[ISSUE_LD0+p];
         if (iss.valid) begin
-          lq_live[iss.lq_idx].valid = 1;
+          lq_live[iss.lq_idx].valid  = 1;
           lq_live[iss.lq_idx].thread = iss.thread;
-          lq_live[iss.lq_idx].mask = iss.br_mask;
+          lq_live[iss.lq_idx].mask   = iss.br_mask;
           for (int r = 0; r < NumResolves; r++)
           if (resolve[r].valid && resolve[r].thread == iss.thread)
             lq_live[iss.lq_idx].mask[resolve[r].ckpt] = 1'b0;
@@ -1151,15 +1157,17 @@ module nh_tb_top;
         nh_cfg_read(NH_CNT_COMMIT(t), value);
         high = commits_since_reset[t];
         if (value < 32'(low) || value > 32'(high))
-          nh_tb_log::error($sformatf("NH_CNT_COMMIT(%0d) read %0d, commits seen %0d to %0d", t,
-                                     value, low, high));
+          nh_tb_log::error(
+              $sformatf("NH_CNT_COMMIT(%0d) read %0d, commits seen %0d to %0d", t, value, low, high
+              ));
         apb_noise_reads++;
       end
       2: begin
         nh_cfg_read(NH_CNT_SB_STALL(t), value);
         if (value < noise_stall_seen[t])
-          nh_tb_log::error($sformatf("NH_CNT_SB_STALL(%0d) went back from %0d to %0d", t,
-                                     noise_stall_seen[t], value));
+          nh_tb_log::error(
+              $sformatf(
+              "NH_CNT_SB_STALL(%0d) went back from %0d to %0d", t, noise_stall_seen[t], value));
         noise_stall_seen[t] = value;
         apb_noise_reads++;
       end
@@ -1206,7 +1214,8 @@ module nh_tb_top;
         nh_cfg_write(addr, wdata);
         nh_cfg_read(addr, value);
         if (value != (wdata & mask))
-          nh_tb_log::error($sformatf("shadow %03h reads %h after a write of %h", addr, value, wdata));
+          nh_tb_log::error($sformatf("shadow %03h reads %h after a write of %h", addr, value, wdata
+                           ));
         nh_cfg_write(addr, saved);
         shadow_lock.put(1);
         apb_noise_reads += 2;
@@ -1276,7 +1285,8 @@ module nh_tb_top;
     backpressure_counts(counts);
     for (int k = 0; k < 6; k++) begin
       $display("KNOB %s %0d", names[k], counts[k] - bp_base[k]);
-      if (counts[k] == bp_base[k]) nh_tb_log::error($sformatf("backpressure %s never fired", names[k]));
+      if (counts[k] == bp_base[k])
+        nh_tb_log::error($sformatf("backpressure %s never fired", names[k]));
     end
   endtask
 
