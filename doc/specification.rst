@@ -531,11 +531,14 @@ throughout. NH_STATUS shows busy from NH_COMMIT until the restart, then done.
 The whole change must end within 256 cycles of the later of NH_COMMIT and the
 last affected store performing.
 
-For example, SMT4 to SMT2 with thread 2 inside a retaining region that fills its
-four slots: threads 0 and 1 keep running. Threads 2 and 3 stop renaming and are
-flushed after their stores stop committing. Thread 2's retained entries are
-released once all have performed, the free lists are rebuilt for two threads,
-and threads 0 and 1 continue in their new partitions.
+For example, take SMT4 to SMT2 with thread 2 inside a retaining region that
+fills its four slots. Every partition changes, so all four threads stop
+renaming and are flushed after their stores stop committing. Thread 2's
+retained entries are released once all have performed, the free lists are
+rebuilt for two threads, and threads 0 and 1 restart in their new, larger
+partitions. Only a cap change leaves other threads running. A ROB cap change of
+thread 3 stops thread 3 alone, while threads 0 to 2 keep renaming and
+committing.
 
 Reset
 -----
