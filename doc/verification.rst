@@ -565,8 +565,8 @@ at least 257 busy cycles, so we prove the bound by induction. The file
   exactly when it is not idle, quiesce states belong to stopped, affected
   threads inside a quiesce, the rebuild wait matches a running free-list
   rebuild, the SB holds exactly the unperformed stores and cache misses
-  counted at its ports, and its age order is a strict order within each
-  thread.
+  counted at its ports, its room and drain summaries match its slots, and its
+  age order is a strict order within each thread.
 * ``bound`` assumes them and proves the bound together with a budget for the
   count in each quiesce step. A thread still committing has a count no larger
   than its quiet counter plus 12, a flushing thread no larger than 30 plus its
@@ -601,7 +601,8 @@ step can start from an SB whose slots disagree with the harness. The harness
 therefore also asserts invariants, proved with each property: each watched
 store that has not performed sits in exactly one open slot with its mark,
 thread, address, mask and mode, in the slot the cache holds if it missed; the
-cache's misses match the SB's; our model of the region flag and drain policy
+cache's misses match the SB's; the room and drain summaries that the SB keeps
+in flops match its slots; our model of the region flag and drain policy
 matches the SB's; the age order is strict within a thread; and a younger B of
 A's thread is blocked by A exactly when one of them is sync or their bytes
 overlap. With these, both properties are proved by induction over one

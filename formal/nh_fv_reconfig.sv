@@ -484,10 +484,11 @@ module nh_fv_reconfig
       end
       // Age order: within a thread, of any two entries exactly one is older
       for (int unsigned j = 0; j < Slots; j++) begin
+        if (u_sb.slot_valid_q[i] && u_sb.older_q[i][j] && !(u_sb.slot_valid_q[j] &&
+                                                            u_sb.slot_thread_q[i] == u_sb.slot_thread_q[j])) begin
+          slots_ok = 1'b0;
+        end
         if (u_sb.slot_valid_q[i] && u_sb.slot_valid_q[j]) begin
-          if (u_sb.slot_thread_q[i] != u_sb.slot_thread_q[j] && u_sb.older_q[i][j]) begin
-            slots_ok = 1'b0;
-          end
           if (u_sb.slot_thread_q[i] == u_sb.slot_thread_q[j] &&
               u_sb.older_q[i][j] == (i == j || u_sb.older_q[j][i])) begin
             slots_ok = 1'b0;
@@ -499,6 +500,16 @@ module nh_fv_reconfig
       if (32'(u_reconfig.quiet_q[t]) > u_reconfig.QuietCycles) control_ok = 1'b0;
       if (3'(u_reconfig.qstate_q[t]) != QIdle && !thread_stop[t]) control_ok = 1'b0;
       if (32'(flush_wait_q[t]) > FlushBound) control_ok = 1'b0;
+    end
+    // Room and drain summaries that the SB holds in flops
+    if (u_sb.any_free_q != |u_sb.free_slots || u_sb.any_evict_q != |u_sb.evictable) begin
+      slots_ok = 1'b0;
+    end
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (u_sb.own_evict_q[t] != |(u_sb.evictable & u_sb.thread_slots[t])) slots_ok = 1'b0;
+      if (u_sb.drained_q[t] != !(|(u_sb.thread_slots[t] & ~u_sb.slot_performed_q))) begin
+        slots_ok = 1'b0;
+      end
     end
     helpers_ok = control_ok && rebuild_ok && slots_ok;
   end

@@ -397,8 +397,11 @@ module nh_fv_sb
 
       // Age order, and the blocking of B by an older unperformed A
       for (int unsigned j = 0; j < Slots; j++) begin
+        if (u_sb.slot_valid_q[i] && u_sb.older_q[i][j] && !(u_sb.slot_valid_q[j] &&
+                                                            u_sb.slot_thread_q[i] == u_sb.slot_thread_q[j])) begin
+          inv_ok = 1'b0;
+        end
         if (u_sb.slot_valid_q[i] && u_sb.slot_valid_q[j]) begin
-          if (u_sb.slot_thread_q[i] != u_sb.slot_thread_q[j] && u_sb.older_q[i][j]) inv_ok = 1'b0;
           if (u_sb.slot_thread_q[i] == u_sb.slot_thread_q[j] &&
               u_sb.older_q[i][j] == (i == j || u_sb.older_q[j][i])) begin
             inv_ok = 1'b0;
@@ -417,6 +420,13 @@ module nh_fv_sb
           end
         end
       end
+    end
+
+    // Room and drain summaries that the SB holds in flops
+    if (u_sb.any_free_q != |u_sb.free_slots || u_sb.any_evict_q != |u_sb.evictable) inv_ok = 1'b0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (u_sb.own_evict_q[t] != |(u_sb.evictable & u_sb.thread_slots[t])) inv_ok = 1'b0;
+      if (u_sb.drained_q[t] != !(|(u_sb.thread_slots[t] & ~u_sb.slot_performed_q))) inv_ok = 1'b0;
     end
 
     // Region flag and drain policy model
