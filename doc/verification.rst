@@ -503,36 +503,36 @@ the target reports as a failed simulation.
        region flag and drain policy
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 77 s, 53 s
+     - 46 s, 50 s
    * - sb_order
      - the same harness
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 65 s, 44 s
+     - 48 s, 50 s
    * - reconfig_bound
      - ``nh_regs``, ``nh_reconfig``, ``nh_sb`` and ``nh_freelist``, APB
        master, cache store port, contract of the ROB, LQ and SQ
      - smtbmc bitwuzla
      - proved unbounded (invariants in one step, bound in 15)
-     - 99 s, 89 s
+     - 71 s, 104 s
    * - commit_order
      - ``nh_rob`` alone with per-thread sequence tags, branch and thread
        flushes
      - abc bmc3
      - bounded to depth 9
-     - 130 s, 92 s
+     - 82 s, 93 s
    * - reg_state
      - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
        in-order ROB model
      - smtbmc yices
      - bounded to depth 16
-     - 309 s, 195 s
+     - 163 s, 192 s
 
 The times are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
-684 s of wall time and 473 s of CPU time. They include the Verilator builds,
+415 s of wall time and 489 s of CPU time. They include the Verilator builds,
 which take most of the CPU time. That run shared an 8-core machine with other
-jobs at a load average above 20, so the wall times are several times what an
-idle machine needs. The CPU time is the better guide for a small CI machine.
+jobs at a load average of about 16, so its wall times are longer than an idle
+machine needs. The CPU time is the better guide for a small CI machine.
 With ``FORMAL_JOBS=1`` at most two processes per property run at once (the
 proof and the simulation build), so two cores are enough.
 
