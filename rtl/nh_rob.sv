@@ -1,11 +1,11 @@
 // Partitioned reorder buffer with 4-wide commit across threads
 //
 // Each thread owns one partition of the global index space, kept as a circular
-// buffer of head and tail offsets. The payload sits in four RAM banks by index,
-// so a group writes one entry per bank, and completion, exception and
-// mispredict state sits in flops. Commit reads the payload through a window of
-// one register per thread and bank, refilled a cycle ahead from the RAMs, and
-// nh_rob_commit picks up to four entries across threads from those windows.
+// buffer of head and tail offsets. The payload sits in RAM banks read through a
+// per-thread commit window (nh_rob_window), and completion, exception and
+// mispredict state sits in flops (nh_rob_entry). nh_rob_commit picks up to four
+// entries across threads from the windows, and nh_rob_flush raises thread
+// flushes from the head.
 module nh_rob
   import nh_pkg::*;
 #(
@@ -172,24 +172,12 @@ module nh_rob
     return op == OP_FENCE || op == OP_AMO || op == OP_LR || op == OP_SC;
   endfunction
 
-  function automatic logic is_atomic(op_e op);
-    return op == OP_AMO || op == OP_LR || op == OP_SC;
-  endfunction
-
   // Thread pointers, as offsets within the partition
   rob_idx_t [Threads-1:0] head_q;
   rob_idx_t [Threads-1:0] tail_q;
   dist_t [Threads-1:0] count_q;
   dist_t [Threads-1:0] written_q;
   thread_t first_q;
-
-  // Entry state
-  logic [Entries-1:0] done_q;
-  logic [Entries-1:0] exc_q;
-  logic [Entries-1:0] mispredict_q;
-  logic [Entries-1:0] ordered_q;
-  logic [Entries-1:0] store_like_q;
-  cause_t [Entries-1:0] cause_q;
 
   // Flushes seen this cycle, per thread
   logic [Threads-1:0] flush_thread;
@@ -247,15 +235,42 @@ module nh_rob
     end
   end
 
-  // Payload banks
+  // Entry state
+  logic [GroupWidth-1:0] alloc_write;
+  logic [Entries-1:0] done_q;
+  logic [Entries-1:0] exc_q;
+  logic [Entries-1:0] mispredict_q;
+  logic [Entries-1:0] ordered_q;
+  logic [Entries-1:0] store_like_q;
+  cause_t [Entries-1:0] cause_q;
+
+  assign alloc_write = alloc_here[alloc_thread] ? alloc_i.uop_valid : '0;
+
+  nh_rob_entry #(
+      .Cfg(Cfg)
+  ) u_entry (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .exec_result_i(exec_result_i),
+      .lq_complete_i(lq_complete_i),
+      .sq_complete_i(sq_complete_i),
+      .flush_i      (flush_i),
+      .disp_uop_i   (disp_uop_i),
+      .flush_any_i  (flush_any),
+      .alloc_valid_i(alloc_write),
+      .alloc_idx_i  (alloc_rob_idx_o),
+      .done_o       (done_q),
+      .exc_o        (exc_q),
+      .mispredict_o (mispredict_q),
+      .ordered_o    (ordered_q),
+      .store_like_o (store_like_q),
+      .cause_o      (cause_q)
+  );
+
+  // Payload writes at dispatch
   payload_t [Banks-1:0] bank_wdata;
   logic [Banks-1:0] bank_we;
   row_t [Banks-1:0] bank_waddr;
-  logic [Banks-1:0] bank_re;
-  row_t [Banks-1:0] bank_raddr;
-  payload_t [Banks-1:0] bank_rdata;
-  logic [Banks-1:0] read_valid_q;
-  thread_t [Banks-1:0] read_thread_q;
 
   always_comb begin
     bank_we = '0;
@@ -278,44 +293,37 @@ module nh_rob
     end
   end
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    nh_ram_1r1w #(
-        .Depth (Rows),
-        .data_t(payload_t)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (bank_we[b]),
-        .waddr_i(bank_waddr[b]),
-        .wdata_i(bank_wdata[b]),
-        .re_i   (bank_re[b]),
-        .raddr_i(bank_raddr[b]),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  // Commit window: one payload register per thread and bank. The bank's read
-  // data stands in for an empty register when the read was for that thread.
-  payload_t [Threads-1:0][Banks-1:0] window_q;
-  logic [Threads-1:0][Banks-1:0] window_valid_q;
-  logic [Threads-1:0][Banks-1:0] in_flight;
-  logic [Threads-1:0][Banks-1:0] bank_avail;
-  payload_t [Threads-1:0][Banks-1:0] bank_payload;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned b = 0; b < Banks; b++) begin
-        in_flight[t][b] = read_valid_q[b] && 32'(read_thread_q[b]) == t;
-        bank_avail[t][b] = window_valid_q[t][b] || in_flight[t][b];
-        bank_payload[t][b] = window_valid_q[t][b] ? window_q[t][b] : bank_rdata[b];
-      end
-    end
-  end
-
-  // Window slots in age order
+  // Commit window
+  logic [Threads-1:0][GroupCntW-1:0] take_count;
   rob_idx_t [Threads-1:0][GroupWidth-1:0] slot_idx;
   payload_t [Threads-1:0][GroupWidth-1:0] slot_payload;
   logic [Threads-1:0][GroupWidth-1:0] slot_present;
+
+  nh_rob_window #(
+      .Cfg      (Cfg),
+      .payload_t(payload_t)
+  ) u_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .thread_active_i(thread_active),
+      .flush_any_i    (flush_any),
+      .repartition_i  (repartition_i),
+      .part_base_i    (part_base),
+      .part_size_i    (part_size),
+      .head_i         (head_q),
+      .count_i        (count_q),
+      .written_i      (written_q),
+      .first_i        (first_q),
+      .bank_we_i      (bank_we),
+      .bank_waddr_i   (bank_waddr),
+      .bank_wdata_i   (bank_wdata),
+      .take_count_i   (take_count),
+      .slot_idx_o     (slot_idx),
+      .slot_payload_o (slot_payload),
+      .slot_present_o (slot_present)
+  );
+
+  // Commit readiness per window slot
   logic [Threads-1:0][GroupWidth-1:0] slot_ready;
   logic [Threads-1:0][GroupWidth-1:0] slot_store;
   logic [Threads-1:0][GroupWidth-1:0] slot_marker;
@@ -324,13 +332,6 @@ module nh_rob
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned j = 0; j < GroupWidth; j++) begin
-        automatic rob_idx_t idx = part_base[t] + wrap_add(head_q[t], dist_t'(j), part_size);
-        automatic int unsigned bank = 32'(idx[1:0]);
-        slot_idx[t][j] = idx;
-        slot_payload[t][j] = bank_payload[t][bank];
-        slot_present[t][j] = (dist_t'(j) < count_q[t]) && bank_avail[t][bank];
-      end
       head_present[t] = thread_active[t] && slot_present[t][0];
     end
   end
@@ -361,37 +362,48 @@ module nh_rob
   end
 
   // Thread flush requests from the head
-  nh_flush_req_t [Threads-1:0] req_q;
-  fe_tag_t [Threads-1:0] req_tag_q;
-  nh_flush_req_t [Threads-1:0] req_raise;
+  op_e [Threads-1:0] head_op;
+  logic [Threads-1:0] head_redo;
+  logic [Threads-1:0] head_done;
+  logic [Threads-1:0] head_exc;
+  cause_t [Threads-1:0] head_cause;
+  fe_tag_t head_tag[Threads];
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      automatic op_e head_op = slot_payload[t][0].op;
-      automatic logic [LqSelW-1:0] head_lq = slot_payload[t][0].lq_idx[LqSelW-1:0];
       automatic logic [EntryW-1:0] entry = slot_idx[t][0][EntryW-1:0];
-      req_raise[t] = '0;
-      if (!req_q[t].valid && head_present[t]) begin
-        if (done_q[entry] && exc_q[entry] && sb_drained_i[t]) begin
-          req_raise[t].valid  = 1'b1;
-          req_raise[t].reason = REASON_EXCEPTION;
-          req_raise[t].cause  = cause_q[entry];
-        end else if (head_op == OP_LOAD && lq_redo_i[head_lq]) begin
-          req_raise[t].valid  = 1'b1;
-          req_raise[t].reason = REASON_ORDER;
-        end else if (quiesce_flush_i[t] && !is_atomic(head_op)) begin
-          req_raise[t].valid  = 1'b1;
-          req_raise[t].reason = REASON_RECONFIG;
-        end
-      end
-      // A quiesce request may find a completed head, which must not commit
-      // under it, so the head tag we send stays the oldest uop flushed.
-      commit_block[t] = req_q[t].valid || req_raise[t].valid;
+      head_op[t] = slot_payload[t][0].op;
+      head_redo[t] = lq_redo_i[slot_payload[t][0].lq_idx[LqSelW-1:0]];
+      head_done[t] = done_q[entry];
+      head_exc[t] = exc_q[entry];
+      head_cause[t] = cause_q[entry];
+      head_tag[t] = slot_payload[t][0].tag;
     end
   end
 
+  nh_rob_flush #(
+      .Cfg     (Cfg),
+      .fe_tag_t(fe_tag_t)
+  ) u_flush (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .thread_active_i(thread_active),
+      .flush_thread_i (flush_thread),
+      .head_present_i (head_present),
+      .head_op_i      (head_op),
+      .head_redo_i    (head_redo),
+      .head_done_i    (head_done),
+      .head_exc_i     (head_exc),
+      .head_cause_i   (head_cause),
+      .head_tag_i     (head_tag),
+      .sb_drained_i   (sb_drained_i),
+      .quiesce_flush_i(quiesce_flush_i),
+      .req_o          (flush_req_o),
+      .req_tag_o      (flush_req_tag_o),
+      .commit_block_o (commit_block)
+  );
+
   // Commit selection
-  logic [Threads-1:0][GroupCntW-1:0] take_count;
   logic [CommitWidth-1:0] out_valid;
   thread_t [CommitWidth-1:0] out_thread;
   logic [CommitWidth-1:0][1:0] out_slot;
@@ -430,63 +442,6 @@ module nh_rob
       commit_o[s].sq_idx = payload.sq_idx;
       commit_o[s].marker_begin = payload.marker_begin;
       commit_tag_o[s] = payload.tag;
-    end
-  end
-
-  // Window entries consumed by this cycle's commits
-  logic [Threads-1:0][Banks-1:0] consumed;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned b = 0; b < Banks; b++) begin
-        automatic logic [1:0] slot = 2'(b) - head_q[t][1:0];
-        consumed[t][b] = {1'b0, slot} < take_count[t];
-      end
-    end
-  end
-
-  thread_sel_t [Banks-1:0] read_pick;
-
-  // Window refill. A bank reads for the thread whose window register is empty
-  // first, then for one whose register is full, so the next entry is ready
-  // when the register is consumed. Threads are tried from the commit pointer.
-  always_comb begin
-    bank_re = '0;
-    bank_raddr = '0;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      automatic logic [Threads-1:0] want_now = '0;
-      automatic logic [Threads-1:0] want_ahead = '0;
-      automatic rob_idx_t [Threads-1:0] target;
-      automatic thread_sel_t pick = '0;
-      automatic logic found = 1'b0;
-      for (int unsigned t = 0; t < Threads; t++) begin
-        automatic logic [1:0] slot = 2'(b) - head_q[t][1:0];
-        automatic dist_t held = dist_t'(window_valid_q[t][b]) + dist_t'(in_flight[t][b]);
-        automatic dist_t rel = dist_t'(slot) + (held << 2);
-        automatic
-        logic
-        readable = thread_active[t] && !flush_any[t] && held < dist_t'(2) && rel < written_q[t];
-        target[t] = part_base[t] + wrap_add(head_q[t], rel, part_size);
-        want_now[t] = readable && held == '0;
-        want_ahead[t] = readable && held != '0;
-      end
-      for (int unsigned step = 0; step < Threads; step++) begin
-        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) & (Threads - 1));
-        if (!found && want_now[t]) begin
-          found = 1'b1;
-          pick  = t;
-        end
-      end
-      for (int unsigned step = 0; step < Threads; step++) begin
-        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) & (Threads - 1));
-        if (!found && want_ahead[t]) begin
-          found = 1'b1;
-          pick  = t;
-        end
-      end
-      bank_re[b] = found;
-      bank_raddr[b] = row_t'(target[pick] >> 2);
-      read_pick[b] = pick;
     end
   end
 
@@ -547,185 +502,12 @@ module nh_rob
       count_q <= '0;
       written_q <= '0;
       first_q <= '0;
-      read_valid_q <= '0;
-      read_thread_q <= '0;
-      window_valid_q <= '0;
     end else begin
       head_q <= head_next;
       tail_q <= tail_next;
       count_q <= count_next;
       written_q <= written_next;
       first_q <= first_next;
-      for (int unsigned b = 0; b < Banks; b++) begin
-        read_valid_q[b]  <= bank_re[b] && !repartition_i;
-        read_thread_q[b] <= thread_t'(read_pick[b]);
-      end
-      for (int unsigned t = 0; t < Threads; t++) begin
-        for (int unsigned b = 0; b < Banks; b++) begin
-          if (flush_any[t] || repartition_i) begin
-            window_valid_q[t][b] <= 1'b0;
-          end else if (window_valid_q[t][b]) begin
-            if (consumed[t][b]) begin
-              window_valid_q[t][b] <= in_flight[t][b];
-            end
-          end else begin
-            window_valid_q[t][b] <= in_flight[t][b] && !consumed[t][b];
-          end
-        end
-      end
-    end
-  end
-
-  // The window payload is qualified by its valid bit and needs no reset
-  always_ff @(posedge clk_i) begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned b = 0; b < Banks; b++) begin
-        if (in_flight[t][b] && (!window_valid_q[t][b] || consumed[t][b])) begin
-          window_q[t][b] <= bank_rdata[b];
-        end
-      end
-    end
-  end
-
-  // Completion sources
-  logic [NumCompletions-1:0] comp_valid;
-  rob_idx_t [NumCompletions-1:0] comp_idx;
-  logic [NumCompletions-1:0] comp_exc;
-  cause_t [NumCompletions-1:0] comp_cause;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumExecPorts; p++) begin
-      comp_valid[p] = exec_result_i[p].valid;
-      comp_idx[p]   = exec_result_i[p].rob_idx;
-      comp_exc[p]   = exec_result_i[p].exc;
-      comp_cause[p] = exec_result_i[p].cause;
-    end
-    for (int unsigned p = 0; p < NumLoadResults; p++) begin
-      comp_valid[NumExecPorts+p] = lq_complete_i[p].valid;
-      comp_idx[NumExecPorts+p]   = lq_complete_i[p].rob_idx;
-      comp_exc[NumExecPorts+p]   = lq_complete_i[p].exc;
-      comp_cause[NumExecPorts+p] = lq_complete_i[p].cause;
-    end
-    comp_valid[NumCompletions-1] = sq_complete_i.valid;
-    comp_idx[NumCompletions-1]   = sq_complete_i.rob_idx;
-    comp_exc[NumCompletions-1]   = sq_complete_i.exc;
-    comp_cause[NumCompletions-1] = sq_complete_i.cause;
-  end
-
-  // Entry state update. Allocation clears an entry and wins over any late
-  // completion aimed at its previous occupant.
-  logic   [Entries-1:0] done_next;
-  logic   [Entries-1:0] exc_next;
-  logic   [Entries-1:0] mispredict_next;
-  logic   [Entries-1:0] ordered_next;
-  logic   [Entries-1:0] store_like_next;
-  cause_t [Entries-1:0] cause_next;
-
-  always_comb begin
-    done_next = done_q;
-    exc_next = exc_q;
-    mispredict_next = mispredict_q;
-    ordered_next = ordered_q;
-    store_like_next = store_like_q;
-    cause_next = cause_q;
-
-    for (int unsigned c = 0; c < NumCompletions; c++) begin
-      if (comp_valid[c]) begin
-        done_next[comp_idx[c][EntryW-1:0]] = 1'b1;
-        if (comp_exc[c]) begin
-          exc_next[comp_idx[c][EntryW-1:0]]   = 1'b1;
-          cause_next[comp_idx[c][EntryW-1:0]] = comp_cause[c];
-        end
-      end
-    end
-    for (int unsigned p = 0; p < NumExecPorts; p++) begin
-      if (exec_result_i[p].valid && exec_result_i[p].br_valid &&
-          exec_result_i[p].br_mispredict) begin
-        mispredict_next[exec_result_i[p].rob_idx[EntryW-1:0]] = 1'b1;
-      end
-    end
-    for (int unsigned s = 0; s < NumFlushes; s++) begin
-      if (flush_i[s].valid && flush_i[s].kind == FLUSH_BRANCH) begin
-        mispredict_next[flush_i[s].rob_idx[EntryW-1:0]] = 1'b0;
-      end
-    end
-
-    // Dispatch: markers and front-end exceptions complete here
-    for (int unsigned k = 0; k < GroupWidth; k++) begin
-      automatic op_e op = disp_uop_i[k].op;
-      automatic logic [EntryW-1:0] entry = disp_uop_i[k].rob_idx[EntryW-1:0];
-      automatic logic killed = flush_any[disp_uop_i[k].thread[ThreadIdxW-1:0]];
-      if (disp_uop_i[k].valid && !killed) begin
-        ordered_next[entry] = op == OP_LOAD || is_serial(op);
-        store_like_next[entry] = op == OP_STORE || op == OP_AMO || op == OP_SC;
-        if (op == OP_MARKER || disp_uop_i[k].fe_exc) begin
-          done_next[entry] = 1'b1;
-        end
-        if (disp_uop_i[k].fe_exc) begin
-          exc_next[entry]   = 1'b1;
-          cause_next[entry] = disp_uop_i[k].fe_cause;
-        end
-      end
-    end
-
-    for (int unsigned k = 0; k < GroupWidth; k++) begin
-      automatic logic [EntryW-1:0] entry = alloc_rob_idx_o[k][EntryW-1:0];
-      if (alloc_here[alloc_thread] && alloc_i.uop_valid[k]) begin
-        done_next[entry] = 1'b0;
-        exc_next[entry] = 1'b0;
-        mispredict_next[entry] = 1'b0;
-        ordered_next[entry] = 1'b0;
-        store_like_next[entry] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q <= '0;
-      exc_q <= '0;
-      mispredict_q <= '0;
-      ordered_q <= '0;
-      store_like_q <= '0;
-      cause_q <= '0;
-    end else begin
-      done_q <= done_next;
-      exc_q <= exc_next;
-      mispredict_q <= mispredict_next;
-      ordered_q <= ordered_next;
-      store_like_q <= store_like_next;
-      cause_q <= cause_next;
-    end
-  end
-
-  // Flush requests stay up until the thread flush is seen
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q <= '0;
-    end else begin
-      for (int unsigned t = 0; t < Threads; t++) begin
-        if (flush_thread[t] || !thread_active[t]) begin
-          req_q[t] <= '0;
-        end else if (req_raise[t].valid) begin
-          req_q[t] <= req_raise[t];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      if (req_raise[t].valid) begin
-        req_tag_q[t] <= slot_payload[t][0].tag;
-      end
-    end
-  end
-
-  assign flush_req_o = req_q;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      flush_req_tag_o[t] = req_tag_q[t];
     end
   end
 
@@ -821,6 +603,23 @@ module nh_rob
          disp_uop_i[k].thread == alloc_thread_q));
   end
 
+  // Completions land on occupied entries only
+  logic [NumCompletions-1:0] comp_valid;
+  rob_idx_t [NumCompletions-1:0] comp_idx;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumExecPorts; p++) begin
+      comp_valid[p] = exec_result_i[p].valid;
+      comp_idx[p]   = exec_result_i[p].rob_idx;
+    end
+    for (int unsigned p = 0; p < NumLoadResults; p++) begin
+      comp_valid[NumExecPorts+p] = lq_complete_i[p].valid;
+      comp_idx[NumExecPorts+p]   = lq_complete_i[p].rob_idx;
+    end
+    comp_valid[NumCompletions-1] = sq_complete_i.valid;
+    comp_idx[NumCompletions-1]   = sq_complete_i.rob_idx;
+  end
+
   for (genvar c = 0; c < NumCompletions; c++) begin : g_comp_checks
     a_completion_occupied :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -848,16 +647,8 @@ module nh_rob
         thread_active[t] |-> count_q[t] <= {1'b0, live_i.cap_rob[t]});
 
     a_no_commit_under_request :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) req_q[t].valid |-> take_count[t] == '0);
-
-    a_request_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (req_q[t].valid && !flush_thread[t] && thread_active[t]) |=>
-        (req_q[t].valid && $stable(
-        req_q[t]
-    ) && $stable(
-        req_tag_q[t]
-    )));
+        flush_req_o[t].valid |-> take_count[t] == '0);
 
     a_head_committed_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

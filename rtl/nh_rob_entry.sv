@@ -1,0 +1,174 @@
+// Reorder buffer entry state: completion, exception and mispredict flags
+module nh_rob_entry
+  import nh_pkg::*;
+#(
+    parameter nh_cfg_t Cfg = NhCfgFull,
+    localparam int unsigned Threads = Cfg.threads,
+    localparam int unsigned Entries = Cfg.rob_entries
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Only the index, outcome and exception fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nh_exec_result_t [  NumExecPorts-1:0] exec_result_i,
+    input nh_complete_t    [NumLoadResults-1:0] lq_complete_i,
+    input nh_complete_t                         sq_complete_i,
+    input nh_flush_t       [    NumFlushes-1:0] flush_i,
+    input nh_ren_uop_t     [    GroupWidth-1:0] disp_uop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            [       Threads-1:0] flush_any_i,
+    input logic            [    GroupWidth-1:0] alloc_valid_i,
+    input rob_idx_t        [    GroupWidth-1:0] alloc_idx_i,
+
+    output logic   [Entries-1:0] done_o,
+    output logic   [Entries-1:0] exc_o,
+    output logic   [Entries-1:0] mispredict_o,
+    output logic   [Entries-1:0] ordered_o,
+    output logic   [Entries-1:0] store_like_o,
+    output cause_t [Entries-1:0] cause_o
+);
+
+  localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned NumCompletions = NumExecPorts + NumLoadResults + 1;
+
+  // Completion sources
+  logic [NumCompletions-1:0] comp_valid;
+  rob_idx_t [NumCompletions-1:0] comp_idx;
+  logic [NumCompletions-1:0] comp_exc;
+  cause_t [NumCompletions-1:0] comp_cause;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumExecPorts; p++) begin
+      comp_valid[p] = exec_result_i[p].valid;
+      comp_idx[p]   = exec_result_i[p].rob_idx;
+      comp_exc[p]   = exec_result_i[p].exc;
+      comp_cause[p] = exec_result_i[p].cause;
+    end
+    for (int unsigned p = 0; p < NumLoadResults; p++) begin
+      comp_valid[NumExecPorts+p] = lq_complete_i[p].valid;
+      comp_idx[NumExecPorts+p]   = lq_complete_i[p].rob_idx;
+      comp_exc[NumExecPorts+p]   = lq_complete_i[p].exc;
+      comp_cause[NumExecPorts+p] = lq_complete_i[p].cause;
+    end
+    comp_valid[NumCompletions-1] = sq_complete_i.valid;
+    comp_idx[NumCompletions-1]   = sq_complete_i.rob_idx;
+    comp_exc[NumCompletions-1]   = sq_complete_i.exc;
+    comp_cause[NumCompletions-1] = sq_complete_i.cause;
+  end
+
+  logic   [Entries-1:0] done_q;
+  logic   [Entries-1:0] exc_q;
+  logic   [Entries-1:0] mispredict_q;
+  logic   [Entries-1:0] ordered_q;
+  logic   [Entries-1:0] store_like_q;
+  cause_t [Entries-1:0] cause_q;
+
+  // Entry state update. Allocation clears an entry and wins over any late
+  // completion aimed at its previous occupant.
+  logic   [Entries-1:0] done_next;
+  logic   [Entries-1:0] exc_next;
+  logic   [Entries-1:0] mispredict_next;
+  logic   [Entries-1:0] ordered_next;
+  logic   [Entries-1:0] store_like_next;
+  cause_t [Entries-1:0] cause_next;
+
+  always_comb begin
+    done_next = done_q;
+    exc_next = exc_q;
+    mispredict_next = mispredict_q;
+    ordered_next = ordered_q;
+    store_like_next = store_like_q;
+    cause_next = cause_q;
+
+    for (int unsigned c = 0; c < NumCompletions; c++) begin
+      if (comp_valid[c]) begin
+        done_next[comp_idx[c][EntryW-1:0]] = 1'b1;
+        if (comp_exc[c]) begin
+          exc_next[comp_idx[c][EntryW-1:0]]   = 1'b1;
+          cause_next[comp_idx[c][EntryW-1:0]] = comp_cause[c];
+        end
+      end
+    end
+    for (int unsigned p = 0; p < NumExecPorts; p++) begin
+      if (exec_result_i[p].valid && exec_result_i[p].br_valid &&
+          exec_result_i[p].br_mispredict) begin
+        mispredict_next[exec_result_i[p].rob_idx[EntryW-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned s = 0; s < NumFlushes; s++) begin
+      if (flush_i[s].valid && flush_i[s].kind == FLUSH_BRANCH) begin
+        mispredict_next[flush_i[s].rob_idx[EntryW-1:0]] = 1'b0;
+      end
+    end
+
+    // Dispatch: markers and front-end exceptions complete here
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      automatic op_e op = disp_uop_i[k].op;
+      automatic logic [EntryW-1:0] entry = disp_uop_i[k].rob_idx[EntryW-1:0];
+      automatic logic killed = flush_any_i[disp_uop_i[k].thread[ThreadIdxW-1:0]];
+      if (disp_uop_i[k].valid && !killed) begin
+        ordered_next[entry] = op == OP_LOAD || op == OP_FENCE || op == OP_AMO || op == OP_LR ||
+            op == OP_SC;
+        store_like_next[entry] = op == OP_STORE || op == OP_AMO || op == OP_SC;
+        if (op == OP_MARKER || disp_uop_i[k].fe_exc) begin
+          done_next[entry] = 1'b1;
+        end
+        if (disp_uop_i[k].fe_exc) begin
+          exc_next[entry]   = 1'b1;
+          cause_next[entry] = disp_uop_i[k].fe_cause;
+        end
+      end
+    end
+
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      automatic logic [EntryW-1:0] entry = alloc_idx_i[k][EntryW-1:0];
+      if (alloc_valid_i[k]) begin
+        done_next[entry] = 1'b0;
+        exc_next[entry] = 1'b0;
+        mispredict_next[entry] = 1'b0;
+        ordered_next[entry] = 1'b0;
+        store_like_next[entry] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+      exc_q <= '0;
+      mispredict_q <= '0;
+      ordered_q <= '0;
+      store_like_q <= '0;
+      cause_q <= '0;
+    end else begin
+      done_q <= done_next;
+      exc_q <= exc_next;
+      mispredict_q <= mispredict_next;
+      ordered_q <= ordered_next;
+      store_like_q <= store_like_next;
+      cause_q <= cause_next;
+    end
+  end
+
+  assign done_o = done_q;
+  assign exc_o = exc_q;
+  assign mispredict_o = mispredict_q;
+  assign ordered_o = ordered_q;
+  assign store_like_o = store_like_q;
+  assign cause_o = cause_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Two allocations in one cycle never name the same entry
+  for (genvar k = 0; k < GroupWidth; k++) begin : g_alloc_checks
+    for (genvar m = k + 1; m < GroupWidth; m++) begin : g_pair
+      a_alloc_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (alloc_valid_i[k] && alloc_valid_i[m]) |-> alloc_idx_i[k] != alloc_idx_i[m]);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,215 @@
+// Reorder buffer payload banks and the per-thread commit window
+//
+// The payload sits in four RAM banks by index, one entry of a group per bank.
+// Commit reads it through a window of one register per thread and bank, which
+// each bank refills a cycle ahead, so the four oldest entries of every thread
+// are on hand without a RAM read in the commit cycle.
+module nh_rob_window
+  import nh_pkg::*;
+#(
+    parameter nh_cfg_t Cfg = NhCfgFull,
+    parameter type payload_t = logic,
+    localparam int unsigned Threads = Cfg.threads,
+    localparam int unsigned Rows = Cfg.rob_entries / GroupWidth,
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic     [Threads-1:0]            thread_active_i,
+    input logic     [Threads-1:0]            flush_any_i,
+    input logic                              repartition_i,
+    input rob_idx_t [Threads-1:0]            part_base_i,
+    input logic     [  RobIdxW:0]            part_size_i,
+    input rob_idx_t [Threads-1:0]            head_i,
+    input logic     [Threads-1:0][RobIdxW:0] count_i,
+    input logic     [Threads-1:0][RobIdxW:0] written_i,
+    input thread_t                           first_i,
+
+    // Dispatch writes
+    input logic     [GroupWidth-1:0]           bank_we_i,
+    input logic     [GroupWidth-1:0][RowW-1:0] bank_waddr_i,
+    input payload_t [GroupWidth-1:0]           bank_wdata_i,
+
+    // Commit
+    input  logic     [Threads-1:0][ GroupCntW-1:0] take_count_i,
+    output rob_idx_t [Threads-1:0][GroupWidth-1:0] slot_idx_o,
+    output payload_t [Threads-1:0][GroupWidth-1:0] slot_payload_o,
+    output logic     [Threads-1:0][GroupWidth-1:0] slot_present_o
+);
+
+  localparam int unsigned Banks = GroupWidth;
+  localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
+
+  typedef logic [RobIdxW:0] dist_t;
+  typedef logic [RowW-1:0] row_t;
+  typedef logic [ThreadIdxW-1:0] thread_sel_t;
+
+  // Offset plus a step below one partition, wrapped into the partition
+  function automatic rob_idx_t wrap_add(rob_idx_t offset, dist_t step, dist_t size);
+    dist_t sum;
+    sum = {1'b0, offset} + step;
+    if (sum >= size) begin
+      sum = sum - size;
+    end
+    return rob_idx_t'(sum);
+  endfunction
+
+  // Payload banks
+  logic [Banks-1:0] bank_re;
+  row_t [Banks-1:0] bank_raddr;
+  payload_t [Banks-1:0] bank_rdata;
+  logic [Banks-1:0] read_valid_q;
+  thread_t [Banks-1:0] read_thread_q;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    nh_ram_1r1w #(
+        .Depth (Rows),
+        .data_t(payload_t)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (bank_we_i[b]),
+        .waddr_i(bank_waddr_i[b]),
+        .wdata_i(bank_wdata_i[b]),
+        .re_i   (bank_re[b]),
+        .raddr_i(bank_raddr[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // Window registers. The bank's read data stands in for an empty register
+  // when the read was for that thread.
+  payload_t [Threads-1:0][Banks-1:0] window_q;
+  logic [Threads-1:0][Banks-1:0] window_valid_q;
+  logic [Threads-1:0][Banks-1:0] in_flight;
+  logic [Threads-1:0][Banks-1:0] bank_avail;
+  payload_t [Threads-1:0][Banks-1:0] bank_payload;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        in_flight[t][b] = read_valid_q[b] && 32'(read_thread_q[b]) == t;
+        bank_avail[t][b] = window_valid_q[t][b] || in_flight[t][b];
+        bank_payload[t][b] = window_valid_q[t][b] ? window_q[t][b] : bank_rdata[b];
+      end
+    end
+  end
+
+  // Window slots in age order
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        automatic rob_idx_t idx = part_base_i[t] + wrap_add(head_i[t], dist_t'(j), part_size_i);
+        automatic int unsigned bank = 32'(idx[1:0]);
+        slot_idx_o[t][j] = idx;
+        slot_payload_o[t][j] = bank_payload[t][bank];
+        slot_present_o[t][j] = (dist_t'(j) < count_i[t]) && bank_avail[t][bank];
+      end
+    end
+  end
+
+  // Window entries consumed by this cycle's commits
+  logic [Threads-1:0][Banks-1:0] consumed;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        automatic logic [1:0] slot = 2'(b) - head_i[t][1:0];
+        consumed[t][b] = {1'b0, slot} < take_count_i[t];
+      end
+    end
+  end
+
+  thread_sel_t [Banks-1:0] read_pick;
+
+  // Window refill. A bank reads for the thread whose window register is empty
+  // first, then for one whose register is full, so the next entry is ready
+  // when the register is consumed. Threads are tried from the commit pointer.
+  always_comb begin
+    bank_re = '0;
+    bank_raddr = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      automatic logic [Threads-1:0] want_now = '0;
+      automatic logic [Threads-1:0] want_ahead = '0;
+      automatic rob_idx_t [Threads-1:0] target;
+      automatic thread_sel_t pick = '0;
+      automatic logic found = 1'b0;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        automatic logic [1:0] slot = 2'(b) - head_i[t][1:0];
+        automatic dist_t held = dist_t'(window_valid_q[t][b]) + dist_t'(in_flight[t][b]);
+        automatic dist_t rel = dist_t'(slot) + (held << 2);
+        automatic
+        logic
+        readable = thread_active_i[t] && !flush_any_i[t] && held < dist_t'(2) && rel < written_i[t];
+        target[t] = part_base_i[t] + wrap_add(head_i[t], rel, part_size_i);
+        want_now[t] = readable && held == '0;
+        want_ahead[t] = readable && held != '0;
+      end
+      for (int unsigned step = 0; step < Threads; step++) begin
+        automatic thread_sel_t t = thread_sel_t'((32'(first_i) + step) & (Threads - 1));
+        if (!found && want_now[t]) begin
+          found = 1'b1;
+          pick  = t;
+        end
+      end
+      for (int unsigned step = 0; step < Threads; step++) begin
+        automatic thread_sel_t t = thread_sel_t'((32'(first_i) + step) & (Threads - 1));
+        if (!found && want_ahead[t]) begin
+          found = 1'b1;
+          pick  = t;
+        end
+      end
+      bank_re[b] = found;
+      bank_raddr[b] = row_t'(target[pick] >> 2);
+      read_pick[b] = pick;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q   <= '0;
+      read_thread_q  <= '0;
+      window_valid_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        read_valid_q[b]  <= bank_re[b] && !repartition_i;
+        read_thread_q[b] <= thread_t'(read_pick[b]);
+      end
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned b = 0; b < Banks; b++) begin
+          if (flush_any_i[t] || repartition_i) begin
+            window_valid_q[t][b] <= 1'b0;
+          end else if (window_valid_q[t][b]) begin
+            if (consumed[t][b]) begin
+              window_valid_q[t][b] <= in_flight[t][b];
+            end
+          end else begin
+            window_valid_q[t][b] <= in_flight[t][b] && !consumed[t][b];
+          end
+        end
+      end
+    end
+  end
+
+  // The window payload is qualified by its valid bit and needs no reset
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        if (in_flight[t][b] && (!window_valid_q[t][b] || consumed[t][b])) begin
+          window_q[t][b] <= bank_rdata[b];
+        end
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
+    a_read_for_live_thread :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_re[b] |-> thread_active_i[read_pick[b]] && !flush_any_i[read_pick[b]]);
+  end
+`endif
+
+endmodule
