@@ -456,6 +456,64 @@ followed by ``lbu x4, 2(t4)``: the load may read the line early, the report
 marks it one cycle later, and the thread is flushed from the load when it
 reaches the head. The cost is at most one commit cycle per AMO or SC.
 
+ROB partitions and pointers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ROB indices are global. Entry ``i`` sits in payload bank ``i mod 4`` at row
+``i / 4``, and thread ``t`` owns the entries from ``t`` times the partition size
+on (0 to 191 in SMT1, 96 to 191 for thread 1 in SMT2, 48 to 95 for thread 1 in
+SMT4). A partition is therefore a whole number of rows (48, 24 or 12). Each
+thread keeps its head and tail as global indices, and a count of the entries it
+holds. The count, not a compare of head and tail, tells a full partition from an
+empty one, so a thread can fill its whole partition and no entry is kept in
+reserve. Every unit that orders two ROB indices of a thread does so by their
+distance from the thread's head, which is unambiguous for live entries also in
+a full partition.
+
+Beside each head we keep the two rows that follow it in the partition, and
+beside each tail the one row that follows it, already wrapped. Commit and
+allocation move a pointer by at most four entries, so the new pointer is the
+two bank bits plus the step, on the kept row picked by the carry. The kept rows
+move on by one wrapped increment of a flop, so no pointer is added to and
+compared with the end of its partition on the commit or allocation paths. For
+example, in SMT4 thread 1 owns rows 12 to 23. With its head at entry 94 (row 23,
+bank 2) the kept rows are 12 and 13, and three commits move the head to entry
+49 (row 12, bank 1).
+
+The partition geometry is registered from the live mode. The mode only changes
+while every thread is empty and stopped, and on the edge where a new geometry
+takes effect every thread's head and tail are placed at the first entry of its
+new partition. No pointer is outside its thread's partition in any cycle. The
+repartition pulse from nh_reconfig, which comes later, places them there again.
+
+The payload sits in four RAM banks of 48 rows. Commit reads it through a window
+of one register per thread and bank, which holds the thread's next entry in
+that bank. Every cycle each bank reads one row, for the first thread from the
+commit pointer whose register is empty or, failing that, whose register is full
+and whose next entry in the bank is dispatched. The read data stands in for an
+empty register in the cycle it arrives. An entry is read only once it has been
+written at dispatch, which is the cycle after its allocation.
+
+Status outputs
+~~~~~~~~~~~~~~
+
+``rob_head_o``, ``rob_empty_o`` and ``rob_avail_o`` show the pointers of the
+current cycle, and ``rob_avail_o`` is net of the allocation of the cycle. Two
+outputs are computed from the state at the start of the previous cycle and
+registered, because each searches every entry of the thread:
+
+* ``rob_store_pending_o`` is high while the thread holds a store, AMO or SC. It
+  is also raised by an allocation or dispatch of the thread, because the op of a
+  uop is only known at dispatch. nh_reconfig reads it only for a thread whose
+  rename is stopped, where no store can enter, so one cycle of lag can only keep
+  it high one cycle after the last store has committed.
+* ``rob_ord_valid_o`` and ``rob_ord_idx_o`` show the oldest load, fence or
+  atomic of the thread that has not completed. A cycle old, the entry shown can
+  only be older than the true one (it may have completed in the last cycle), so
+  nh_lq may mark a load that did not need it but never misses one. An entry
+  shown that a flush has removed lies at or past the new tail and reads as
+  younger than every live load.
+
 Recovery
 --------
 

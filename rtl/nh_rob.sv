@@ -1,7 +1,7 @@
 // Partitioned reorder buffer with 4-wide commit across threads
 //
 // Each thread owns one partition of the global index space, kept as a circular
-// buffer of head and tail offsets. The payload sits in RAM banks read through a
+// buffer by nh_rob_ptr. The payload sits in RAM banks read through a
 // per-thread commit window (nh_rob_window), and completion, exception and
 // mispredict state sits in flops (nh_rob_entry). nh_rob_commit picks up to four
 // entries across threads from the windows, and nh_rob_flush raises thread
@@ -72,7 +72,6 @@ module nh_rob
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
   localparam int unsigned LqSelW = $clog2(Cfg.lq_entries);
-  localparam int unsigned MaxShift = (Threads >= 4) ? 2 : (Threads >= 2) ? 1 : 0;
   localparam int unsigned DistW = RobIdxW + 1;
   localparam int unsigned NumCompletions = NumExecPorts + NumLoadResults + 1;
 
@@ -91,93 +90,9 @@ module nh_rob
     logic marker_begin;
   } payload_t;
 
-  // Partition geometry, selected among constants by mode and registered. The
-  // mode only changes while the affected threads are empty and stopped, so a
-  // cycle of lag is harmless, and it keeps the mode decode off the commit path.
-  logic [1:0] mode_shift;
-  dist_t part_size;
-  rob_idx_t [Threads-1:0] part_base;
-  logic [Threads-1:0] thread_active;
-  logic [1:0] mode_shift_next;
-  dist_t part_size_next;
-  rob_idx_t [Threads-1:0] part_base_next;
-  logic [Threads-1:0] thread_active_next;
-
-  always_comb begin
-    mode_shift_next = 2'(nh_mode_shift(live_i.smt_mode));
-    if (32'(mode_shift_next) > MaxShift) begin
-      mode_shift_next = 2'(MaxShift);
-    end
-    for (int unsigned t = 0; t < Threads; t++) begin
-      thread_active_next[t] = live_i.active[t];
-      part_base_next[t] = '0;
-    end
-    case (mode_shift_next)
-      2'd0: begin
-        part_size_next = dist_t'(Entries);
-        thread_active_next[Threads-1:1] = '0;
-      end
-      2'd1: begin
-        part_size_next = dist_t'(Entries >> 1);
-        for (int unsigned t = 2; t < Threads; t++) begin
-          thread_active_next[t] = 1'b0;
-        end
-        for (int unsigned t = 1; t < Threads; t++) begin
-          part_base_next[t] = (t < 2) ? rob_idx_t'(t * (Entries >> 1)) : '0;
-        end
-      end
-      default: begin
-        part_size_next = dist_t'(Entries >> 2);
-        for (int unsigned t = 0; t < Threads; t++) begin
-          part_base_next[t] = rob_idx_t'(t * (Entries >> 2));
-        end
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mode_shift <= '0;
-      part_size <= dist_t'(Entries);
-      part_base <= '0;
-      thread_active <= '0;
-    end else begin
-      mode_shift <= mode_shift_next;
-      part_size <= part_size_next;
-      part_base <= part_base_next;
-      thread_active <= thread_active_next;
-    end
-  end
-
-  // Offset plus a step below one partition, wrapped into the partition
-  function automatic rob_idx_t wrap_add(rob_idx_t offset, dist_t step, dist_t size);
-    dist_t sum;
-    sum = {1'b0, offset} + step;
-    if (sum >= size) begin
-      sum = sum - size;
-    end
-    return rob_idx_t'(sum);
-  endfunction
-
-  function automatic dist_t age_of(rob_idx_t offset, rob_idx_t head, dist_t size);
-    dist_t diff;
-    diff = {1'b0, offset} - {1'b0, head};
-    if (offset < head) begin
-      diff = diff + size;
-    end
-    return diff;
-  endfunction
-
   function automatic logic is_serial(op_e op);
     return op == OP_FENCE || op == OP_AMO || op == OP_LR || op == OP_SC;
   endfunction
-
-  // Thread pointers, as offsets within the partition
-  rob_idx_t [Threads-1:0] head_q;
-  rob_idx_t [Threads-1:0] tail_q;
-  dist_t [Threads-1:0] count_q;
-  dist_t [Threads-1:0] written_q;
-  thread_t first_q;
 
   // Flushes seen this cycle, per thread
   logic [Threads-1:0] flush_thread;
@@ -205,35 +120,49 @@ module nh_rob
   logic [Threads-1:0] flush_any;
   assign flush_any = flush_thread | flush_branch;
 
-  // Allocation at R2
-  thread_sel_t alloc_thread;
-  dist_t alloc_count;
+  // Partitions, pointers and allocation
+  logic [Threads-1:0][GroupCntW-1:0] take_count;
+  logic [1:0] mode_shift;
+  logic [Threads-1:0] thread_active;
+  dist_t part_size;
   logic [Threads-1:0] alloc_here;
+  rob_idx_t [Threads-1:0] head_q;
+  row_t [Threads-1:0] head_row1;
+  row_t [Threads-1:0] head_row2;
+  rob_idx_t [Threads-1:0] tail_q;
+  dist_t [Threads-1:0] count_q;
+  dist_t [Threads-1:0] written_q;
+  thread_sel_t alloc_thread;
 
   assign alloc_thread = alloc_i.thread[ThreadIdxW-1:0];
 
-  always_comb begin
-    alloc_count = '0;
-    for (int unsigned k = 0; k < GroupWidth; k++) begin
-      alloc_rob_idx_o[k] = part_base[alloc_thread] +
-          wrap_add(tail_q[alloc_thread], alloc_count, part_size);
-      if (alloc_i.uop_valid[k]) begin
-        alloc_count = alloc_count + dist_t'(1);
-      end
-    end
-    for (int unsigned t = 0; t < Threads; t++) begin
-      alloc_here[t] = alloc_i.valid && 32'(alloc_thread) == t && !flush_any[t];
-    end
-  end
-
-  // Room for the next group, net of this cycle's allocation
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      automatic dist_t used = count_q[t] + (alloc_here[t] ? alloc_count : '0);
-      automatic dist_t cap = {1'b0, live_i.cap_rob[t]};
-      rob_avail_o[t] = (thread_active[t] && cap > used) ? cap_t'(cap - used) : '0;
-    end
-  end
+  nh_rob_ptr #(
+      .Cfg(Cfg)
+  ) u_ptr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .live_i            (live_i),
+      .repartition_i     (repartition_i),
+      .alloc_valid_i     (alloc_i.valid),
+      .alloc_uop_valid_i (alloc_i.uop_valid),
+      .alloc_thread_i    (alloc_thread),
+      .alloc_here_o      (alloc_here),
+      .alloc_idx_o       (alloc_rob_idx_o),
+      .rob_avail_o       (rob_avail_o),
+      .take_count_i      (take_count),
+      .flush_thread_i    (flush_thread),
+      .flush_branch_i    (flush_branch),
+      .flush_branch_idx_i(flush_branch_idx),
+      .mode_shift_o      (mode_shift),
+      .thread_active_o   (thread_active),
+      .part_size_o       (part_size),
+      .head_o            (head_q),
+      .head_row1_o       (head_row1),
+      .head_row2_o       (head_row2),
+      .tail_o            (tail_q),
+      .count_o           (count_q),
+      .written_o         (written_q)
+  );
 
   // Entry state
   logic [GroupWidth-1:0] alloc_write;
@@ -294,7 +223,7 @@ module nh_rob
   end
 
   // Commit window
-  logic [Threads-1:0][GroupCntW-1:0] take_count;
+  thread_t first_q;
   rob_idx_t [Threads-1:0][GroupWidth-1:0] slot_idx;
   payload_t [Threads-1:0][GroupWidth-1:0] slot_payload;
   logic [Threads-1:0][GroupWidth-1:0] slot_present;
@@ -308,9 +237,9 @@ module nh_rob
       .thread_active_i(thread_active),
       .flush_any_i    (flush_any),
       .repartition_i  (repartition_i),
-      .part_base_i    (part_base),
-      .part_size_i    (part_size),
       .head_i         (head_q),
+      .head_row1_i    (head_row1),
+      .head_row2_i    (head_row2),
       .count_i        (count_q),
       .written_i      (written_q),
       .first_i        (first_q),
@@ -445,41 +374,6 @@ module nh_rob
     end
   end
 
-  // Pointer update
-  rob_idx_t [Threads-1:0] head_next;
-  rob_idx_t [Threads-1:0] tail_next;
-  dist_t [Threads-1:0] count_next;
-  dist_t [Threads-1:0] written_next;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      automatic dist_t taken = dist_t'(take_count[t]);
-      automatic dist_t added = alloc_here[t] ? alloc_count : '0;
-      head_next[t] = wrap_add(head_q[t], taken, part_size);
-      tail_next[t] = wrap_add(tail_q[t], added, part_size);
-      count_next[t] = count_q[t] + added - taken;
-      written_next[t] = count_next[t] - added;
-      if (flush_thread[t]) begin
-        tail_next[t] = head_next[t];
-        count_next[t] = '0;
-        written_next[t] = '0;
-      end else if (flush_branch[t]) begin
-        automatic rob_idx_t branch = flush_branch_idx[t] - part_base[t];
-        tail_next[t] = wrap_add(branch, dist_t'(1), part_size);
-        count_next[t] = age_of(branch, head_q[t], part_size) + dist_t'(1) - taken;
-        written_next[t] = count_next[t];
-      end
-      // A repartition only comes when the changed threads are empty, and a
-      // thread that still holds entries keeps its partition.
-      if (repartition_i && count_q[t] == '0) begin
-        head_next[t] = '0;
-        tail_next[t] = '0;
-        count_next[t] = '0;
-        written_next[t] = '0;
-      end
-    end
-  end
-
   // Next thread to go first at commit
   thread_t first_next;
 
@@ -497,16 +391,8 @@ module nh_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
-      count_q <= '0;
-      written_q <= '0;
       first_q <= '0;
     end else begin
-      head_q <= head_next;
-      tail_q <= tail_next;
-      count_q <= count_next;
-      written_q <= written_next;
       first_q <= first_next;
     end
   end
@@ -534,10 +420,10 @@ module nh_rob
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .mode_shift_i   (mode_shift),
-      .part_base_i    (part_base),
       .part_size_i    (part_size),
       .thread_active_i(thread_active),
       .head_i         (head_q),
+      .tail_i         (tail_q),
       .count_i        (count_q),
       .ordered_i      (ordered_q),
       .done_i         (done_q),
@@ -552,7 +438,7 @@ module nh_rob
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      rob_head_o[t]  = part_base[t] + head_q[t];
+      rob_head_o[t]  = head_q[t];
       rob_empty_o[t] = count_q[t] == '0;
     end
   end
@@ -592,7 +478,9 @@ module nh_rob
 
   a_alloc_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_i.valid |-> count_q[alloc_thread] + alloc_count <= {1'b0, live_i.cap_rob[alloc_thread]});
+      alloc_i.valid |-> count_q[alloc_thread] + dist_t'($countones(
+      alloc_i.uop_valid
+  )) <= {1'b0, live_i.cap_rob[alloc_thread]});
 
   for (genvar k = 0; k < GroupWidth; k++) begin : g_disp_checks
     // Dispatch writes exactly the indices answered at R2 in the cycle before
@@ -627,25 +515,6 @@ module nh_rob
   end
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread_checks
-    a_count_in_part :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[t] <= part_size);
-
-    a_head_in_part :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        count_q[t] != '0 |-> ({1'b0, head_q[t]} < part_size && {1'b0, tail_q[t]} < part_size));
-
-    a_tail_from_head :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wrap_add(
-        head_q[t], count_q[t] == part_size ? '0 : count_q[t], part_size
-    ) == tail_q[t] || count_q[t] == '0);
-
-    a_written_below_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) written_q[t] <= count_q[t]);
-
-    a_occupancy_under_cap :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        thread_active[t] |-> count_q[t] <= {1'b0, live_i.cap_rob[t]});
-
     a_no_commit_under_request :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flush_req_o[t].valid |-> take_count[t] == '0);
@@ -654,8 +523,6 @@ module nh_rob
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         take_count[t] != '0 |-> (slot_ready[t][0] && done_q[slot_idx[t][0][EntryW-1:0]]));
 
-    a_window_matches_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(take_count[t]) <= 32'(count_q[t]));
   end
 
   // Commit slots: one store, one marker and the marker last

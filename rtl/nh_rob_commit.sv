@@ -62,82 +62,74 @@ module nh_rob_commit
   end
 
   // Share the slots from the rotating first thread. Every limit is computed
-  // for all threads at once from prefix ORs and sums over the rotated order,
-  // rather than thread by thread, to keep the cross-thread step shallow. A
-  // store or marker in an earlier thread's offer cuts the later threads even
-  // when that thread gets too few slots to commit it, which changes nothing
-  // because the slots are then used up anyway.
+  // for all threads at once from ORs and sums over the threads ahead in the
+  // rotation, rather than thread by thread, to keep the cross-thread step
+  // shallow. Which threads are ahead depends only on the first thread, a flop,
+  // so no offer passes through a rotation. A store or marker in an earlier
+  // thread's offer cuts the later threads even when that thread gets too few
+  // slots to commit it, which changes nothing because the slots are then used
+  // up anyway.
   typedef logic [GroupCntW:0] sum_t;
 
-  count_t [Threads-1:0] order_prefix;
-  count_t [Threads-1:0] order_store_pos;
-  logic   [Threads-1:0] order_marker;
-  count_t [Threads-1:0] order_offer;
-  count_t [Threads-1:0] order_offset;
-  count_t [Threads-1:0] order_take;
+  logic [Threads-1:0][Threads-1:0] ahead;
 
   always_comb begin
-    for (int unsigned k = 0; k < Threads; k++) begin
-      automatic int unsigned t = (32'(first_i) + k) & (Threads - 1);
-      order_prefix[k] = prefix[t];
-      order_store_pos[k] = store_pos[t];
-      order_marker[k] = ends_with_marker[t];
+    for (int unsigned u = 0; u < Threads; u++) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        automatic int unsigned rank_u = (u - 32'(first_i)) & (Threads - 1);
+        automatic int unsigned rank_t = (t - 32'(first_i)) & (Threads - 1);
+        ahead[u][t] = rank_u < rank_t;
+      end
     end
   end
 
-  count_t [Threads-1:0] order_cut;
+  logic [Threads-1:0] has_store;
+  logic [Threads-1:0] store_cut;
 
   always_comb begin
-    for (int unsigned k = 0; k < Threads; k++) begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      has_store[t] = store_pos[t] < prefix[t];
+    end
+    for (int unsigned t = 0; t < Threads; t++) begin
       automatic logic store_before = 1'b0;
-      order_cut[k] = order_prefix[k];
-      for (int unsigned j = 0; j < k; j++) begin
-        store_before = store_before || order_store_pos[j] < order_prefix[j];
+      for (int unsigned u = 0; u < Threads; u++) begin
+        store_before = store_before || (ahead[u][t] && has_store[u]);
       end
-      if (store_before && order_store_pos[k] < order_prefix[k]) begin
-        order_cut[k] = order_store_pos[k];
-      end
+      store_cut[t] = store_before && has_store[t];
     end
   end
 
   // A marker halts the later threads only if the store cut left it in place
-  always_comb begin
-    for (int unsigned k = 0; k < Threads; k++) begin
-      automatic logic marker_before = 1'b0;
-      for (int unsigned j = 0; j < k; j++) begin
-        marker_before = marker_before ||
-            (order_marker[j] && order_prefix[j] != '0 && order_cut[j] == order_prefix[j]);
-      end
-      order_offer[k] = marker_before ? '0 : order_cut[k];
-    end
-  end
+  count_t [Threads-1:0] offer;
 
   always_comb begin
-    for (int unsigned k = 0; k < Threads; k++) begin
-      automatic sum_t   used = '0;
-      automatic count_t room;
-      for (int unsigned j = 0; j < k; j++) begin
-        used = used + sum_t'(order_offer[j]);
+    for (int unsigned t = 0; t < Threads; t++) begin
+      automatic logic marker_before = 1'b0;
+      for (int unsigned u = 0; u < Threads; u++) begin
+        marker_before = marker_before || (ahead[u][t] && ends_with_marker[u] && !store_cut[u]);
       end
-      order_offset[k] = (used > sum_t'(CommitWidth)) ? count_t'(CommitWidth) : count_t'(used);
-      room = count_t'(CommitWidth) - order_offset[k];
-      order_take[k] = (order_offer[k] < room) ? order_offer[k] : room;
+      if (marker_before) begin
+        offer[t] = '0;
+      end else begin
+        offer[t] = store_cut[t] ? store_pos[t] : prefix[t];
+      end
     end
   end
 
   count_t [Threads-1:0] take;
   count_t [Threads-1:0] offset;
 
-  // Thread counts are powers of two, so the rotation wraps by masking
   always_comb begin
-    take = '0;
-    offset = '0;
-    sb_stall_o = '0;
-    for (int unsigned k = 0; k < Threads; k++) begin
-      automatic int unsigned t = (32'(first_i) + k) & (Threads - 1);
-      take[t] = order_take[k];
-      offset[t] = order_offset[k];
-      sb_stall_o[t] = store_blocked[t] && order_take[k] == prefix[t];
+    for (int unsigned t = 0; t < Threads; t++) begin
+      automatic sum_t   used = '0;
+      automatic count_t room;
+      for (int unsigned u = 0; u < Threads; u++) begin
+        used = used + (ahead[u][t] ? sum_t'(offer[u]) : '0);
+      end
+      offset[t] = (used > sum_t'(CommitWidth)) ? count_t'(CommitWidth) : count_t'(used);
+      room = count_t'(CommitWidth) - offset[t];
+      take[t] = (offer[t] < room) ? offer[t] : room;
+      sb_stall_o[t] = store_blocked[t] && take[t] == prefix[t];
     end
   end
 

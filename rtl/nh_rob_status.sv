@@ -10,10 +10,10 @@ module nh_rob_status
     input logic rst_ni,
 
     input logic     [        1:0]            mode_shift_i,
-    input rob_idx_t [Threads-1:0]            part_base_i,
     input logic     [  RobIdxW:0]            part_size_i,
     input logic     [Threads-1:0]            thread_active_i,
     input rob_idx_t [Threads-1:0]            head_i,
+    input rob_idx_t [Threads-1:0]            tail_i,
     input logic     [Threads-1:0][RobIdxW:0] count_i,
     input logic     [Entries-1:0]            ordered_i,
     input logic     [Entries-1:0]            done_i,
@@ -55,21 +55,21 @@ module nh_rob_status
   end
 
   // Occupancy of every entry by its own thread, comparing each constant
-  // index with the thread's global head and end
+  // index with the thread's head and tail. Equal head and tail mean empty or
+  // full, which the count tells apart.
   logic [Threads-1:0][Entries-1:0] occupied;
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      automatic dist_t head_global = {1'b0, part_base_i[t]} + {1'b0, head_i[t]};
-      automatic dist_t end_global = head_global + count_i[t];
-      automatic dist_t part_end = {1'b0, part_base_i[t]} + part_size_i;
-      automatic logic  wraps = end_global > part_end;
-      automatic dist_t wrap_end = end_global - part_size_i;
+      automatic logic empty = count_i[t] == '0;
+      automatic logic full = count_i[t] == part_size_i;
+      automatic logic wraps = tail_i[t] <= head_i[t];
       for (int unsigned i = 0; i < Entries; i++) begin
-        automatic logic upper = dist_t'(i) >= head_global;
+        automatic logic upper = rob_idx_t'(i) >= head_i[t];
+        automatic logic lower = rob_idx_t'(i) < tail_i[t];
         automatic
         logic
-        in_range = wraps ? (upper || dist_t'(i) < wrap_end) : (upper && dist_t'(i) < end_global);
+        in_range = full || (!empty && (wraps ? (upper || lower) : (upper && lower)));
         occupied[t][i] = thread_active_i[t] && in_part[t][i] && in_range;
       end
     end
@@ -124,9 +124,8 @@ module nh_rob_status
     for (int unsigned t = 0; t < Threads; t++) begin
       automatic entry_vec_t cand = ordered_i & ~done_i & in_part[t];
       automatic entry_vec_t upper = '0;
-      automatic rob_idx_t   head_global = part_base_i[t] + head_i[t];
       for (int unsigned i = 0; i < Entries; i++) begin
-        upper[i] = i >= 32'(head_global);
+        upper[i] = rob_idx_t'(i) >= head_i[t];
       end
       ord_valid_next[t] = |cand;
       ord_idx_next[t]   = (|(cand & upper)) ? first_set(cand & upper) : first_set(cand);
@@ -183,11 +182,9 @@ module nh_rob_status
         ord_valid_next[t] |-> ordered_i[ord_idx_next[t][EntryW-1:0]] &&
         !done_i[ord_idx_next[t][EntryW-1:0]]);
 
-    // An empty thread may keep a head beyond a partition that a mode change
-    // has just shrunk, until its pointer wraps, so those cycles are left out.
     a_occupancy_matches_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        thread_active_i[t] && {1'b0, head_i[t]} < part_size_i |-> occupied_count[t] == count_i[t]);
+        thread_active_i[t] |-> occupied_count[t] == count_i[t]);
   end
 `endif
 

@@ -19,9 +19,9 @@ module nh_rob_window
     input logic     [Threads-1:0]            thread_active_i,
     input logic     [Threads-1:0]            flush_any_i,
     input logic                              repartition_i,
-    input rob_idx_t [Threads-1:0]            part_base_i,
-    input logic     [  RobIdxW:0]            part_size_i,
     input rob_idx_t [Threads-1:0]            head_i,
+    input logic     [Threads-1:0][ RowW-1:0] head_row1_i,
+    input logic     [Threads-1:0][ RowW-1:0] head_row2_i,
     input logic     [Threads-1:0][RobIdxW:0] count_i,
     input logic     [Threads-1:0][RobIdxW:0] written_i,
     input thread_t                           first_i,
@@ -45,14 +45,8 @@ module nh_rob_window
   typedef logic [RowW-1:0] row_t;
   typedef logic [ThreadIdxW-1:0] thread_sel_t;
 
-  // Offset plus a step below one partition, wrapped into the partition
-  function automatic rob_idx_t wrap_add(rob_idx_t offset, dist_t step, dist_t size);
-    dist_t sum;
-    sum = {1'b0, offset} + step;
-    if (sum >= size) begin
-      sum = sum - size;
-    end
-    return rob_idx_t'(sum);
+  function automatic row_t row_of(rob_idx_t idx);
+    return row_t'(idx >> 2);
   endfunction
 
   // Payload banks
@@ -96,15 +90,16 @@ module nh_rob_window
     end
   end
 
-  // Window slots in age order
+  // Window slots in age order. Slot j sits in bank head + j, on the head row
+  // or, past the last bank, on the next row of the partition.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       for (int unsigned j = 0; j < GroupWidth; j++) begin
-        automatic rob_idx_t idx = part_base_i[t] + wrap_add(head_i[t], dist_t'(j), part_size_i);
-        automatic int unsigned bank = 32'(idx[1:0]);
-        slot_idx_o[t][j] = idx;
-        slot_payload_o[t][j] = bank_payload[t][bank];
-        slot_present_o[t][j] = (dist_t'(j) < count_i[t]) && bank_avail[t][bank];
+        automatic logic [2:0] step = {1'b0, head_i[t][1:0]} + 3'(j);
+        automatic row_t row = step[2] ? head_row1_i[t] : row_of(head_i[t]);
+        slot_idx_o[t][j] = rob_idx_t'({row, step[1:0]});
+        slot_payload_o[t][j] = bank_payload[t][step[1:0]];
+        slot_present_o[t][j] = (dist_t'(j) < count_i[t]) && bank_avail[t][step[1:0]];
       end
     end
   end
@@ -132,7 +127,7 @@ module nh_rob_window
     for (int unsigned b = 0; b < Banks; b++) begin
       automatic logic [Threads-1:0] want_now = '0;
       automatic logic [Threads-1:0] want_ahead = '0;
-      automatic rob_idx_t [Threads-1:0] target;
+      automatic row_t [Threads-1:0] target;
       automatic thread_sel_t pick = '0;
       automatic logic found = 1'b0;
       for (int unsigned t = 0; t < Threads; t++) begin
@@ -142,8 +137,14 @@ module nh_rob_window
         automatic
         logic
         readable = thread_active_i[t] && !flush_any_i[t] && held < dist_t'(2) && rel < written_i[t];
-        target[t] = part_base_i[t] + wrap_add(head_i[t], rel, part_size_i);
-        want_now[t] = readable && held == '0;
+        // The next entry of the bank is on the head row, or one row on if the
+        // bank lies before the head bank, and one more row on if held
+        if (held != '0) begin
+          target[t] = (2'(b) >= head_i[t][1:0]) ? head_row1_i[t] : head_row2_i[t];
+        end else begin
+          target[t] = (2'(b) >= head_i[t][1:0]) ? row_of(head_i[t]) : head_row1_i[t];
+        end
+        want_now[t]   = readable && held == '0;
         want_ahead[t] = readable && held != '0;
       end
       for (int unsigned step = 0; step < Threads; step++) begin
@@ -161,7 +162,7 @@ module nh_rob_window
         end
       end
       bank_re[b] = found;
-      bank_raddr[b] = row_t'(target[pick] >> 2);
+      bank_raddr[b] = target[pick];
       read_pick[b] = pick;
     end
   end

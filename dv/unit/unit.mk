@@ -3,7 +3,7 @@ UNIT_DIR := $(abspath $(BUILD))/unit
 UNIT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
 	--x-assign unique --x-initial unique
 
-UNIT_ROB_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_rob_entry.sv rtl/nh_rob_window.sv rtl/nh_rob_flush.sv rtl/nh_rob_commit.sv rtl/nh_rob_status.sv \
+UNIT_ROB_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_rob_ptr.sv rtl/nh_rob_entry.sv rtl/nh_rob_window.sv rtl/nh_rob_flush.sv rtl/nh_rob_commit.sv rtl/nh_rob_status.sv \
 	rtl/nh_rob.sv rtl/nh_recover.sv dv/unit/rob/tb_rob.sv
 UNIT_SCHED_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_age_matrix.sv rtl/nh_sched_ready.sv \
 	rtl/nh_sched_half.sv rtl/nh_sched_exec.sv rtl/nh_sched_bind.sv rtl/nh_sched.sv \

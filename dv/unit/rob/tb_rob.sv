@@ -24,6 +24,7 @@ module tb_rob;
   // Design ports
   nh_live_t live;
   logic repartition;
+  logic live_change;
   nh_alloc_t alloc_drv;
   nh_alloc_t alloc;
   rob_idx_t [GroupWidth-1:0] alloc_rob_idx;
@@ -279,7 +280,7 @@ module tb_rob;
   always @(posedge clk) begin
     if (rst_ni) begin
       cycle++;
-      if (!repartition) check_status();
+      if (!repartition && !live_change) check_status();
       check_alloc();
       check_commits();
       cover_flushes();
@@ -289,7 +290,7 @@ module tb_rob;
       apply_dispatch();
       apply_alloc();
       check_progress();
-      if (repartition) begin
+      if (repartition || live_change) begin
         for (int unsigned t = 0; t < Threads; t++) begin
           head_off[t] = 0;
           tail_off[t] = 0;
@@ -348,7 +349,7 @@ module tb_rob;
       int unsigned expect_avail = (live.active[u] && cap > used) ? cap - used : 0;
       // The ROB registers the live mode, so the first cycle after a change
       // or after reset is not compared
-      if (!repartition && cycle > 1)
+      if (!repartition && !live_change && cycle > 1)
         check(rob_avail[u] == cap_t'(expect_avail), $sformatf(
               "thread %0d avail %0d, model %0d", u, rob_avail[u], expect_avail));
     end
@@ -852,13 +853,25 @@ module tb_rob;
     repeat (4) @(posedge clk);
   endtask
 
+  // The controller changes the live mode while every thread is empty and
+  // repartitions some cycles later, after the free lists are rebuilt. The
+  // ROB must hold every pointer inside the new partitions from the change on.
   task automatic switch_mode(smt_mode_e mode);
+    int unsigned gap = $urandom_range(0, 3);
     wait_empty();
     @(negedge clk);
     live = make_live(mode);
-    repartition = 1'b1;
+    live_change = 1'b1;
+    repartition = gap == 0;
     @(negedge clk);
+    live_change = 1'b0;
     repartition = 1'b0;
+    if (gap != 0) begin
+      repeat (gap - 1) @(negedge clk);
+      repartition = 1'b1;
+      @(negedge clk);
+      repartition = 1'b0;
+    end
   endtask
 
   task automatic run_phase(smt_mode_e mode, bit perf, bit storm, int unsigned cycles);
@@ -895,6 +908,7 @@ module tb_rob;
     void'($urandom(seed));
     live = make_live(SMT1);
     repartition = 1'b0;
+    live_change = 1'b0;
     alloc_drv = '0;
     disp_uop = '0;
     exec_result = '0;
