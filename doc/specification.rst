@@ -533,6 +533,13 @@ exception at the ROB head holds the thread flush and redirect until every SB
 entry of that thread has performed, because a trap ends the region and the
 handler must see the region's stores performed.
 
+In the ROB, a thread flush moves the thread's tail back to its head as it
+stands after the commits of the cycle, and a branch flush moves the tail to the
+entry after the branch and sets the count to the branch's distance from the
+head plus one, less the commits of the cycle. Rename allocates nothing for the
+flushed thread in that cycle. The thread's commit window is emptied and
+refills from the payload RAM from the next cycle on.
+
 For example, mispredicts on threads 0, 1 and 2 and a violation on thread 3 in
 one cycle are all latched. Two of them are serviced in that cycle and the other
 two in the next, and none of the four threads commits past its flush point in

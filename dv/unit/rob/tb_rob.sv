@@ -14,6 +14,7 @@ module tb_rob;
   localparam int unsigned StuckLimit = 16;
   localparam int unsigned FlushLimit = 40;
   localparam int unsigned DrainLimit = 3000;
+  localparam int unsigned FillCycles = 200;
 
   typedef logic [31:0] tag_t;
 
@@ -169,6 +170,7 @@ module tb_rob;
   int unsigned flushes_branch = 0;
   int unsigned flushes_thread[5];
   int unsigned cover_pending3 = 0;
+  int unsigned cover_full = 0;
   int unsigned cover_branch_and_order = 0;
   int unsigned stuck[Threads];
   int unsigned committed_now[Threads];
@@ -180,6 +182,7 @@ module tb_rob;
   bit traffic_on = 1'b0;
   bit perf_mode = 1'b0;
   bit storm_mode = 1'b0;
+  bit hold_mode = 1'b0;
   int unsigned perf_commits = 0;
   int unsigned perf_cycles = 0;
   nh_ren_uop_t [GroupWidth-1:0] disp_next;
@@ -303,6 +306,11 @@ module tb_rob;
   task automatic check_status();
     for (int unsigned t = 0; t < Threads; t++) begin
       if (!live.active[t]) continue;
+      // A full partition holds every entry, with none kept in reserve
+      if (model[t].size() == part_size()) begin
+        cover_full++;
+        check(rob_avail[t] == '0, $sformatf("thread %0d full but avail %0d", t, rob_avail[t]));
+      end
       check(rob_head[t] == global_idx(t, head_off[t]), $sformatf(
             "thread %0d head %0d, model %0d", t, rob_head[t], global_idx(t, head_off[t])));
       check(rob_empty[t] == (model[t].size() == 0), $sformatf(
@@ -749,7 +757,7 @@ module tb_rob;
     for (int i = 0; i < pending_comp.size(); i++) begin
       comp_t c = pending_comp[i];
       bit sent = 1'b0;
-      if (c.due > cycle + 1) continue;
+      if (c.due > cycle + 1 || hold_mode) continue;
       if (c.kind == 0 && !next_exec[c.port].valid) begin
         int   pos = find_tag(c.thread, c.tag);
         uop_t u = (pos >= 0) ? model[c.thread][pos] : blank_uop();
@@ -902,6 +910,35 @@ module tb_rob;
     storm_mode = 1'b0;
   endtask
 
+  // Completions are held until every active thread has filled its whole
+  // partition, then released. A full partition must take every entry, with
+  // none kept in reserve, and drain in order.
+  task automatic fill_phase(smt_mode_e mode);
+    switch_mode(mode);
+    perf_mode = 1'b1;
+    hold_mode = 1'b1;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      live.cap_rob[t] = cap_t'(part_size());
+    end
+    traffic_on = 1'b1;
+    repeat (FillCycles) @(posedge clk);
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (live.active[t]) begin
+        check(model[t].size() == part_size(), $sformatf(
+              "thread %0d holds %0d of %0d entries with completions held",
+              t,
+              model[t].size(),
+              part_size()
+              ));
+      end
+    end
+    hold_mode = 1'b0;
+    repeat (FillCycles) @(posedge clk);
+    traffic_on = 1'b0;
+    wait_empty();
+    perf_mode = 1'b0;
+  endtask
+
   initial begin
     int unsigned seed = Seed;
     void'($value$plusargs("SEED=%d", seed));
@@ -943,6 +980,10 @@ module tb_rob;
     if (Threads >= 4) run_phase(SMT4, 1'b0, 1'b1, PhaseCycles / 2);
     else run_phase(SMT2, 1'b0, 1'b1, PhaseCycles / 2);
 
+    fill_phase(SMT1);
+    if (Threads >= 4) fill_phase(SMT4);
+    else fill_phase(SMT2);
+
     run_phase(SMT1, 1'b1, 1'b0, PerfCycles);
     if (Threads >= 4) run_phase(SMT4, 1'b1, 1'b0, PerfCycles);
     else run_phase(SMT2, 1'b1, 1'b0, PerfCycles);
@@ -952,7 +993,9 @@ module tb_rob;
              flushes_thread[REASON_ORDER], flushes_thread[REASON_RECONFIG]);
     $display("cover: three or more pending flushes %0d cycles, branch and order flush together %0d",
              cover_pending3, cover_branch_and_order);
+    $display("cover: full partition %0d cycles", cover_full);
     check(commits_total > 1000, "too few commits");
+    check(cover_full > 0, "no partition was ever full");
     // The meeting cases are only frequent enough to require at full size
     if (!Proof) begin
       check(cover_pending3 > 0, "three pending flushes never seen");
