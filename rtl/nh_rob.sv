@@ -127,6 +127,7 @@ module nh_rob
   dist_t part_size;
   logic [Threads-1:0] alloc_here;
   rob_idx_t [Threads-1:0] head_q;
+  logic [Threads-1:0][GroupWidth-1:0][Banks-1:0] slot_bank;
   row_t [Threads-1:0] head_row1;
   row_t [Threads-1:0] head_row2;
   rob_idx_t [Threads-1:0] tail_q;
@@ -157,6 +158,7 @@ module nh_rob
       .thread_active_o   (thread_active),
       .part_size_o       (part_size),
       .head_o            (head_q),
+      .slot_bank_o       (slot_bank),
       .head_row1_o       (head_row1),
       .head_row2_o       (head_row2),
       .tail_o            (tail_q),
@@ -238,6 +240,7 @@ module nh_rob
       .flush_any_i    (flush_any),
       .repartition_i  (repartition_i),
       .head_i         (head_q),
+      .slot_bank_i    (slot_bank),
       .head_row1_i    (head_row1),
       .head_row2_i    (head_row2),
       .count_i        (count_q),
@@ -336,6 +339,7 @@ module nh_rob
   logic [CommitWidth-1:0] out_valid;
   thread_t [CommitWidth-1:0] out_thread;
   logic [CommitWidth-1:0][1:0] out_slot;
+  logic [CommitWidth-1:0][Threads-1:0][GroupWidth-1:0] out_select;
 
   nh_rob_commit #(
       .Threads(Threads)
@@ -349,15 +353,23 @@ module nh_rob
       .sb_stall_o     (sb_stall_o),
       .out_valid_o    (out_valid),
       .out_thread_o   (out_thread),
-      .out_slot_o     (out_slot)
+      .out_slot_o     (out_slot),
+      .out_select_o   (out_select)
   );
 
   assign commit_count_o = take_count;
 
   always_comb begin
     for (int unsigned s = 0; s < CommitWidth; s++) begin
-      automatic thread_sel_t t = out_thread[s][ThreadIdxW-1:0];
-      automatic payload_t payload = slot_payload[t][out_slot[s]];
+      // The one-hot slot selects drive the payload mux directly
+      automatic logic [$bits(payload_t)-1:0] bits = '0;
+      automatic payload_t payload;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned j = 0; j < GroupWidth; j++) begin
+          bits = bits | (out_select[s][t][j] ? $bits(payload_t)'(slot_payload[t][j]) : '0);
+        end
+      end
+      payload = payload_t'(bits);
       commit_o[s] = '0;
       commit_o[s].valid = out_valid[s];
       commit_o[s].thread = out_thread[s];

@@ -17,11 +17,12 @@ module nh_rob_commit
     input logic    [Threads-1:0]                 sb_can_accept_i,
     input thread_t                               first_i,
 
-    output logic    [    Threads-1:0][GroupCntW-1:0] take_count_o,
-    output logic    [    Threads-1:0]                sb_stall_o,
-    output logic    [CommitWidth-1:0]                out_valid_o,
-    output thread_t [CommitWidth-1:0]                out_thread_o,
-    output logic    [CommitWidth-1:0][          1:0] out_slot_o
+    output logic    [    Threads-1:0][GroupCntW-1:0]                 take_count_o,
+    output logic    [    Threads-1:0]                                sb_stall_o,
+    output logic    [CommitWidth-1:0]                                out_valid_o,
+    output thread_t [CommitWidth-1:0]                                out_thread_o,
+    output logic    [CommitWidth-1:0][          1:0]                 out_slot_o,
+    output logic    [CommitWidth-1:0][  Threads-1:0][GroupWidth-1:0] out_select_o
 );
 
   localparam int unsigned Slots = GroupWidth;
@@ -171,12 +172,14 @@ module nh_rob_commit
     out_valid_o  = '0;
     out_thread_o = '0;
     out_slot_o   = '0;
+    out_select_o = '0;
     for (int unsigned s = 0; s < CommitWidth; s++) begin
       for (int unsigned t = 0; t < Threads; t++) begin
         for (int unsigned j = 0; j <= s; j++) begin
           automatic logic [Slots:0] used_at_least = {used[t], 1'b1};
           automatic int unsigned earlier = s - j;
           automatic logic used_exact = used_at_least[earlier] && !used_at_least[earlier+1];
+          out_select_o[s][t][j] = take[t][j+1] && used_exact;
           if (take[t][j+1] && used_exact) begin
             out_valid_o[s]  = 1'b1;
             out_thread_o[s] = thread_t'(t);

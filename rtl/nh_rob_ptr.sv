@@ -38,15 +38,16 @@ module nh_rob_ptr
     input  rob_idx_t [   Threads-1:0]                flush_branch_idx_i,
 
     // Geometry and pointers
-    output logic     [        1:0]            mode_shift_o,
-    output logic     [Threads-1:0]            thread_active_o,
-    output logic     [  RobIdxW:0]            part_size_o,
-    output rob_idx_t [Threads-1:0]            head_o,
-    output logic     [Threads-1:0][ RowW-1:0] head_row1_o,
-    output logic     [Threads-1:0][ RowW-1:0] head_row2_o,
-    output rob_idx_t [Threads-1:0]            tail_o,
-    output logic     [Threads-1:0][RobIdxW:0] count_o,
-    output logic     [Threads-1:0][RobIdxW:0] written_o
+    output logic     [        1:0]                                 mode_shift_o,
+    output logic     [Threads-1:0]                                 thread_active_o,
+    output logic     [  RobIdxW:0]                                 part_size_o,
+    output rob_idx_t [Threads-1:0]                                 head_o,
+    output logic     [Threads-1:0][GroupWidth-1:0][GroupWidth-1:0] slot_bank_o,
+    output logic     [Threads-1:0][      RowW-1:0]                 head_row1_o,
+    output logic     [Threads-1:0][      RowW-1:0]                 head_row2_o,
+    output rob_idx_t [Threads-1:0]                                 tail_o,
+    output logic     [Threads-1:0][     RobIdxW:0]                 count_o,
+    output logic     [Threads-1:0][     RobIdxW:0]                 written_o
 );
 
   localparam int unsigned Entries = Cfg.rob_entries;
@@ -245,6 +246,43 @@ module nh_rob_ptr
     end
   end
 
+  // Bank of each window slot, one-hot, kept in flops beside the head so the
+  // slot payload select does not wait on the head bank add and its fan-out
+  typedef logic [GroupWidth-1:0] bank_sel_t;
+
+  function automatic bank_sel_t bank_onehot(logic [1:0] bank);
+    return bank_sel_t'(1 << bank);
+  endfunction
+
+  function automatic bank_sel_t slot_bank(logic [1:0] head_bank, logic [1:0] slot);
+    return bank_onehot(head_bank + slot);
+  endfunction
+
+  bank_sel_t [Threads-1:0][GroupWidth-1:0] slot_bank_q;
+  bank_sel_t [Threads-1:0][GroupWidth-1:0] slot_bank_next;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        slot_bank_next[t][j] = slot_bank(head_next[t][1:0], 2'(j));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned j = 0; j < GroupWidth; j++) begin
+          slot_bank_q[t][j] <= slot_bank(2'd0, 2'(j));
+        end
+      end
+    end else begin
+      slot_bank_q <= slot_bank_next;
+    end
+  end
+
+  assign slot_bank_o = slot_bank_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned t = 0; t < Threads; t++) begin
@@ -330,6 +368,13 @@ module nh_rob_ptr
     assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q[t] == index_plus(
         head_q[t], t, count_q[t]
     ));
+
+    for (genvar j = 0; j < GroupWidth; j++) begin : g_slot_checks
+      a_slot_bank :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) slot_bank_q[t][j] == slot_bank(
+          head_q[t][1:0], j
+      ));
+    end
 
     a_inactive_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

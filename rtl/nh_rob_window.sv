@@ -16,15 +16,16 @@ module nh_rob_window
     input logic clk_i,
     input logic rst_ni,
 
-    input logic     [Threads-1:0]            thread_active_i,
-    input logic     [Threads-1:0]            flush_any_i,
-    input logic                              repartition_i,
-    input rob_idx_t [Threads-1:0]            head_i,
-    input logic     [Threads-1:0][ RowW-1:0] head_row1_i,
-    input logic     [Threads-1:0][ RowW-1:0] head_row2_i,
-    input logic     [Threads-1:0][RobIdxW:0] count_i,
-    input logic     [Threads-1:0][RobIdxW:0] written_i,
-    input thread_t                           first_i,
+    input logic     [Threads-1:0]                                 thread_active_i,
+    input logic     [Threads-1:0]                                 flush_any_i,
+    input logic                                                   repartition_i,
+    input rob_idx_t [Threads-1:0]                                 head_i,
+    input logic     [Threads-1:0][GroupWidth-1:0][GroupWidth-1:0] slot_bank_i,
+    input logic     [Threads-1:0][      RowW-1:0]                 head_row1_i,
+    input logic     [Threads-1:0][      RowW-1:0]                 head_row2_i,
+    input logic     [Threads-1:0][     RobIdxW:0]                 count_i,
+    input logic     [Threads-1:0][     RobIdxW:0]                 written_i,
+    input thread_t                                                first_i,
 
     // Dispatch writes
     input logic     [GroupWidth-1:0]           bank_we_i,
@@ -39,6 +40,7 @@ module nh_rob_window
 );
 
   localparam int unsigned Banks = GroupWidth;
+  localparam int unsigned PayloadW = $bits(payload_t);
   localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
 
   typedef logic [RobIdxW:0] dist_t;
@@ -91,15 +93,20 @@ module nh_rob_window
   end
 
   // Window slots in age order. Slot j sits in bank head + j, on the head row
-  // or, past the last bank, on the next row of the partition.
+  // or, past the last bank, on the next row of the partition. The payload is
+  // picked by the one-hot slot bank kept beside the head.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       for (int unsigned j = 0; j < GroupWidth; j++) begin
         automatic logic [2:0] step = {1'b0, head_i[t][1:0]} + 3'(j);
         automatic row_t row = step[2] ? head_row1_i[t] : row_of(head_i[t]);
+        automatic logic [PayloadW-1:0] payload = '0;
         slot_idx_o[t][j] = rob_idx_t'({row, step[1:0]});
-        slot_payload_o[t][j] = bank_payload[t][step[1:0]];
-        slot_present_o[t][j] = (dist_t'(j) < count_i[t]) && bank_avail[t][step[1:0]];
+        for (int unsigned b = 0; b < Banks; b++) begin
+          payload = payload | (slot_bank_i[t][j][b] ? PayloadW'(bank_payload[t][b]) : '0);
+        end
+        slot_payload_o[t][j] = payload_t'(payload);
+        slot_present_o[t][j] = (dist_t'(j) < count_i[t]) && |(slot_bank_i[t][j] & bank_avail[t]);
       end
     end
   end
