@@ -1,11 +1,11 @@
 // Partitioned reorder buffer with 4-wide commit across threads
 //
 // Each thread owns one partition of the global index space, kept as a circular
-// buffer of head and tail offsets. The payload sits in four RAM banks by index,
-// so a group writes one entry per bank, and completion, exception and
-// mispredict state sits in flops. Commit reads the payload through a window of
-// one register per thread and bank, refilled a cycle ahead from the RAMs, and
-// nh_rob_commit picks up to four entries across threads from those windows.
+// buffer by nh_rob_ptr. The payload sits in RAM banks read through a
+// per-thread commit window (nh_rob_window), and completion, exception and
+// mispredict state sits in flops (nh_rob_entry). nh_rob_commit picks up to four
+// entries across threads from the windows, and nh_rob_flush raises thread
+// flushes from the head.
 module nh_rob
   import nh_pkg::*;
 #(
@@ -72,7 +72,6 @@ module nh_rob
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
   localparam int unsigned LqSelW = $clog2(Cfg.lq_entries);
-  localparam int unsigned MaxShift = (Threads >= 4) ? 2 : (Threads >= 2) ? 1 : 0;
   localparam int unsigned DistW = RobIdxW + 1;
   localparam int unsigned NumCompletions = NumExecPorts + NumLoadResults + 1;
 
@@ -91,105 +90,9 @@ module nh_rob
     logic marker_begin;
   } payload_t;
 
-  // Partition geometry, selected among constants by mode and registered. The
-  // mode only changes while the affected threads are empty and stopped, so a
-  // cycle of lag is harmless, and it keeps the mode decode off the commit path.
-  logic [1:0] mode_shift;
-  dist_t part_size;
-  rob_idx_t [Threads-1:0] part_base;
-  logic [Threads-1:0] thread_active;
-  logic [1:0] mode_shift_next;
-  dist_t part_size_next;
-  rob_idx_t [Threads-1:0] part_base_next;
-  logic [Threads-1:0] thread_active_next;
-
-  always_comb begin
-    mode_shift_next = 2'(nh_mode_shift(live_i.smt_mode));
-    if (32'(mode_shift_next) > MaxShift) begin
-      mode_shift_next = 2'(MaxShift);
-    end
-    for (int unsigned t = 0; t < Threads; t++) begin
-      thread_active_next[t] = live_i.active[t];
-      part_base_next[t] = '0;
-    end
-    case (mode_shift_next)
-      2'd0: begin
-        part_size_next = dist_t'(Entries);
-        thread_active_next[Threads-1:1] = '0;
-      end
-      2'd1: begin
-        part_size_next = dist_t'(Entries >> 1);
-        for (int unsigned t = 2; t < Threads; t++) begin
-          thread_active_next[t] = 1'b0;
-        end
-        for (int unsigned t = 1; t < Threads; t++) begin
-          part_base_next[t] = (t < 2) ? rob_idx_t'(t * (Entries >> 1)) : '0;
-        end
-      end
-      default: begin
-        part_size_next = dist_t'(Entries >> 2);
-        for (int unsigned t = 0; t < Threads; t++) begin
-          part_base_next[t] = rob_idx_t'(t * (Entries >> 2));
-        end
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mode_shift <= '0;
-      part_size <= dist_t'(Entries);
-      part_base <= '0;
-      thread_active <= '0;
-    end else begin
-      mode_shift <= mode_shift_next;
-      part_size <= part_size_next;
-      part_base <= part_base_next;
-      thread_active <= thread_active_next;
-    end
-  end
-
-  // Offset plus a step below one partition, wrapped into the partition
-  function automatic rob_idx_t wrap_add(rob_idx_t offset, dist_t step, dist_t size);
-    dist_t sum;
-    sum = {1'b0, offset} + step;
-    if (sum >= size) begin
-      sum = sum - size;
-    end
-    return rob_idx_t'(sum);
-  endfunction
-
-  function automatic dist_t age_of(rob_idx_t offset, rob_idx_t head, dist_t size);
-    dist_t diff;
-    diff = {1'b0, offset} - {1'b0, head};
-    if (offset < head) begin
-      diff = diff + size;
-    end
-    return diff;
-  endfunction
-
   function automatic logic is_serial(op_e op);
     return op == OP_FENCE || op == OP_AMO || op == OP_LR || op == OP_SC;
   endfunction
-
-  function automatic logic is_atomic(op_e op);
-    return op == OP_AMO || op == OP_LR || op == OP_SC;
-  endfunction
-
-  // Thread pointers, as offsets within the partition
-  rob_idx_t [Threads-1:0] head_q;
-  rob_idx_t [Threads-1:0] tail_q;
-  dist_t [Threads-1:0] count_q;
-  dist_t [Threads-1:0] written_q;
-  thread_t first_q;
-
-  // Entry state
-  logic [Entries-1:0] done_q;
-  logic [Entries-1:0] exc_q;
-  logic [Entries-1:0] mispredict_q;
-  logic [Entries-1:0] ordered_q;
-  logic [Entries-1:0] store_like_q;
-  cause_t [Entries-1:0] cause_q;
 
   // Flushes seen this cycle, per thread
   logic [Threads-1:0] flush_thread;
@@ -217,45 +120,88 @@ module nh_rob
   logic [Threads-1:0] flush_any;
   assign flush_any = flush_thread | flush_branch;
 
-  // Allocation at R2
-  thread_sel_t alloc_thread;
-  dist_t alloc_count;
+  // Partitions, pointers and allocation
+  logic [Threads-1:0][GroupCntW-1:0] take_count;
+  logic [1:0] mode_shift;
+  logic [Threads-1:0] thread_active;
+  dist_t part_size;
   logic [Threads-1:0] alloc_here;
+  rob_idx_t [Threads-1:0] head_q;
+  logic [Threads-1:0][GroupWidth-1:0][Banks-1:0] slot_bank;
+  row_t [Threads-1:0] head_row1;
+  row_t [Threads-1:0] head_row2;
+  rob_idx_t [Threads-1:0] tail_q;
+  dist_t [Threads-1:0] count_q;
+  dist_t [Threads-1:0] written_q;
+  thread_sel_t alloc_thread;
 
   assign alloc_thread = alloc_i.thread[ThreadIdxW-1:0];
 
-  always_comb begin
-    alloc_count = '0;
-    for (int unsigned k = 0; k < GroupWidth; k++) begin
-      alloc_rob_idx_o[k] = part_base[alloc_thread] +
-          wrap_add(tail_q[alloc_thread], alloc_count, part_size);
-      if (alloc_i.uop_valid[k]) begin
-        alloc_count = alloc_count + dist_t'(1);
-      end
-    end
-    for (int unsigned t = 0; t < Threads; t++) begin
-      alloc_here[t] = alloc_i.valid && 32'(alloc_thread) == t && !flush_any[t];
-    end
-  end
+  nh_rob_ptr #(
+      .Cfg(Cfg)
+  ) u_ptr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .live_i            (live_i),
+      .repartition_i     (repartition_i),
+      .alloc_valid_i     (alloc_i.valid),
+      .alloc_uop_valid_i (alloc_i.uop_valid),
+      .alloc_thread_i    (alloc_thread),
+      .alloc_here_o      (alloc_here),
+      .alloc_idx_o       (alloc_rob_idx_o),
+      .rob_avail_o       (rob_avail_o),
+      .take_count_i      (take_count),
+      .flush_thread_i    (flush_thread),
+      .flush_branch_i    (flush_branch),
+      .flush_branch_idx_i(flush_branch_idx),
+      .mode_shift_o      (mode_shift),
+      .thread_active_o   (thread_active),
+      .part_size_o       (part_size),
+      .head_o            (head_q),
+      .slot_bank_o       (slot_bank),
+      .head_row1_o       (head_row1),
+      .head_row2_o       (head_row2),
+      .tail_o            (tail_q),
+      .count_o           (count_q),
+      .written_o         (written_q)
+  );
 
-  // Room for the next group, net of this cycle's allocation
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      automatic dist_t used = count_q[t] + (alloc_here[t] ? alloc_count : '0);
-      automatic dist_t cap = {1'b0, live_i.cap_rob[t]};
-      rob_avail_o[t] = (thread_active[t] && cap > used) ? cap_t'(cap - used) : '0;
-    end
-  end
+  // Entry state
+  logic [GroupWidth-1:0] alloc_write;
+  logic [Entries-1:0] done_q;
+  logic [Entries-1:0] exc_q;
+  logic [Entries-1:0] mispredict_q;
+  logic [Entries-1:0] ordered_q;
+  logic [Entries-1:0] store_like_q;
+  cause_t [Entries-1:0] cause_q;
 
-  // Payload banks
+  assign alloc_write = alloc_here[alloc_thread] ? alloc_i.uop_valid : '0;
+
+  nh_rob_entry #(
+      .Cfg(Cfg)
+  ) u_entry (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .exec_result_i(exec_result_i),
+      .lq_complete_i(lq_complete_i),
+      .sq_complete_i(sq_complete_i),
+      .flush_i      (flush_i),
+      .disp_uop_i   (disp_uop_i),
+      .flush_any_i  (flush_any),
+      .alloc_valid_i(alloc_write),
+      .alloc_idx_i  (alloc_rob_idx_o),
+      .done_o       (done_q),
+      .exc_o        (exc_q),
+      .mispredict_o (mispredict_q),
+      .ordered_o    (ordered_q),
+      .store_like_o (store_like_q),
+      .cause_o      (cause_q)
+  );
+
+  // Payload writes at dispatch
   payload_t [Banks-1:0] bank_wdata;
   logic [Banks-1:0] bank_we;
   row_t [Banks-1:0] bank_waddr;
-  logic [Banks-1:0] bank_re;
-  row_t [Banks-1:0] bank_raddr;
-  payload_t [Banks-1:0] bank_rdata;
-  logic [Banks-1:0] read_valid_q;
-  thread_t [Banks-1:0] read_thread_q;
 
   always_comb begin
     bank_we = '0;
@@ -278,44 +224,38 @@ module nh_rob
     end
   end
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    nh_ram_1r1w #(
-        .Depth (Rows),
-        .data_t(payload_t)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (bank_we[b]),
-        .waddr_i(bank_waddr[b]),
-        .wdata_i(bank_wdata[b]),
-        .re_i   (bank_re[b]),
-        .raddr_i(bank_raddr[b]),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  // Commit window: one payload register per thread and bank. The bank's read
-  // data stands in for an empty register when the read was for that thread.
-  payload_t [Threads-1:0][Banks-1:0] window_q;
-  logic [Threads-1:0][Banks-1:0] window_valid_q;
-  logic [Threads-1:0][Banks-1:0] in_flight;
-  logic [Threads-1:0][Banks-1:0] bank_avail;
-  payload_t [Threads-1:0][Banks-1:0] bank_payload;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned b = 0; b < Banks; b++) begin
-        in_flight[t][b] = read_valid_q[b] && 32'(read_thread_q[b]) == t;
-        bank_avail[t][b] = window_valid_q[t][b] || in_flight[t][b];
-        bank_payload[t][b] = window_valid_q[t][b] ? window_q[t][b] : bank_rdata[b];
-      end
-    end
-  end
-
-  // Window slots in age order
+  // Commit window
+  thread_t first_q;
   rob_idx_t [Threads-1:0][GroupWidth-1:0] slot_idx;
   payload_t [Threads-1:0][GroupWidth-1:0] slot_payload;
   logic [Threads-1:0][GroupWidth-1:0] slot_present;
+
+  nh_rob_window #(
+      .Cfg      (Cfg),
+      .payload_t(payload_t)
+  ) u_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .thread_active_i(thread_active),
+      .flush_any_i    (flush_any),
+      .repartition_i  (repartition_i),
+      .head_i         (head_q),
+      .slot_bank_i    (slot_bank),
+      .head_row1_i    (head_row1),
+      .head_row2_i    (head_row2),
+      .count_i        (count_q),
+      .written_i      (written_q),
+      .first_i        (first_q),
+      .bank_we_i      (bank_we),
+      .bank_waddr_i   (bank_waddr),
+      .bank_wdata_i   (bank_wdata),
+      .take_count_i   (take_count),
+      .slot_idx_o     (slot_idx),
+      .slot_payload_o (slot_payload),
+      .slot_present_o (slot_present)
+  );
+
+  // Commit readiness per window slot
   logic [Threads-1:0][GroupWidth-1:0] slot_ready;
   logic [Threads-1:0][GroupWidth-1:0] slot_store;
   logic [Threads-1:0][GroupWidth-1:0] slot_marker;
@@ -324,13 +264,6 @@ module nh_rob
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned j = 0; j < GroupWidth; j++) begin
-        automatic rob_idx_t idx = part_base[t] + wrap_add(head_q[t], dist_t'(j), part_size);
-        automatic int unsigned bank = 32'(idx[1:0]);
-        slot_idx[t][j] = idx;
-        slot_payload[t][j] = bank_payload[t][bank];
-        slot_present[t][j] = (dist_t'(j) < count_q[t]) && bank_avail[t][bank];
-      end
       head_present[t] = thread_active[t] && slot_present[t][0];
     end
   end
@@ -361,40 +294,52 @@ module nh_rob
   end
 
   // Thread flush requests from the head
-  nh_flush_req_t [Threads-1:0] req_q;
-  fe_tag_t [Threads-1:0] req_tag_q;
-  nh_flush_req_t [Threads-1:0] req_raise;
+  op_e [Threads-1:0] head_op;
+  logic [Threads-1:0] head_redo;
+  logic [Threads-1:0] head_done;
+  logic [Threads-1:0] head_exc;
+  cause_t [Threads-1:0] head_cause;
+  fe_tag_t head_tag[Threads];
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      automatic op_e head_op = slot_payload[t][0].op;
-      automatic logic [LqSelW-1:0] head_lq = slot_payload[t][0].lq_idx[LqSelW-1:0];
       automatic logic [EntryW-1:0] entry = slot_idx[t][0][EntryW-1:0];
-      req_raise[t] = '0;
-      if (!req_q[t].valid && head_present[t]) begin
-        if (done_q[entry] && exc_q[entry] && sb_drained_i[t]) begin
-          req_raise[t].valid  = 1'b1;
-          req_raise[t].reason = REASON_EXCEPTION;
-          req_raise[t].cause  = cause_q[entry];
-        end else if (head_op == OP_LOAD && lq_redo_i[head_lq]) begin
-          req_raise[t].valid  = 1'b1;
-          req_raise[t].reason = REASON_ORDER;
-        end else if (quiesce_flush_i[t] && !is_atomic(head_op)) begin
-          req_raise[t].valid  = 1'b1;
-          req_raise[t].reason = REASON_RECONFIG;
-        end
-      end
-      // A quiesce request may find a completed head, which must not commit
-      // under it, so the head tag we send stays the oldest uop flushed.
-      commit_block[t] = req_q[t].valid || req_raise[t].valid;
+      head_op[t] = slot_payload[t][0].op;
+      head_redo[t] = lq_redo_i[slot_payload[t][0].lq_idx[LqSelW-1:0]];
+      head_done[t] = done_q[entry];
+      head_exc[t] = exc_q[entry];
+      head_cause[t] = cause_q[entry];
+      head_tag[t] = slot_payload[t][0].tag;
     end
   end
 
+  nh_rob_flush #(
+      .Cfg     (Cfg),
+      .fe_tag_t(fe_tag_t)
+  ) u_flush (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .thread_active_i(thread_active),
+      .flush_thread_i (flush_thread),
+      .head_present_i (head_present),
+      .head_op_i      (head_op),
+      .head_redo_i    (head_redo),
+      .head_done_i    (head_done),
+      .head_exc_i     (head_exc),
+      .head_cause_i   (head_cause),
+      .head_tag_i     (head_tag),
+      .sb_drained_i   (sb_drained_i),
+      .quiesce_flush_i(quiesce_flush_i),
+      .req_o          (flush_req_o),
+      .req_tag_o      (flush_req_tag_o),
+      .commit_block_o (commit_block)
+  );
+
   // Commit selection
-  logic [Threads-1:0][GroupCntW-1:0] take_count;
   logic [CommitWidth-1:0] out_valid;
   thread_t [CommitWidth-1:0] out_thread;
   logic [CommitWidth-1:0][1:0] out_slot;
+  logic [CommitWidth-1:0][Threads-1:0][GroupWidth-1:0] out_select;
 
   nh_rob_commit #(
       .Threads(Threads)
@@ -408,15 +353,23 @@ module nh_rob
       .sb_stall_o     (sb_stall_o),
       .out_valid_o    (out_valid),
       .out_thread_o   (out_thread),
-      .out_slot_o     (out_slot)
+      .out_slot_o     (out_slot),
+      .out_select_o   (out_select)
   );
 
   assign commit_count_o = take_count;
 
   always_comb begin
     for (int unsigned s = 0; s < CommitWidth; s++) begin
-      automatic thread_sel_t t = out_thread[s][ThreadIdxW-1:0];
-      automatic payload_t payload = slot_payload[t][out_slot[s]];
+      // The one-hot slot selects drive the payload mux directly
+      automatic logic [$bits(payload_t)-1:0] bits = '0;
+      automatic payload_t payload;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned j = 0; j < GroupWidth; j++) begin
+          bits = bits | (out_select[s][t][j] ? $bits(payload_t)'(slot_payload[t][j]) : '0);
+        end
+      end
+      payload = payload_t'(bits);
       commit_o[s] = '0;
       commit_o[s].valid = out_valid[s];
       commit_o[s].thread = out_thread[s];
@@ -430,98 +383,6 @@ module nh_rob
       commit_o[s].sq_idx = payload.sq_idx;
       commit_o[s].marker_begin = payload.marker_begin;
       commit_tag_o[s] = payload.tag;
-    end
-  end
-
-  // Window entries consumed by this cycle's commits
-  logic [Threads-1:0][Banks-1:0] consumed;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned b = 0; b < Banks; b++) begin
-        automatic logic [1:0] slot = 2'(b) - head_q[t][1:0];
-        consumed[t][b] = {1'b0, slot} < take_count[t];
-      end
-    end
-  end
-
-  thread_sel_t [Banks-1:0] read_pick;
-
-  // Window refill. A bank reads for the thread whose window register is empty
-  // first, then for one whose register is full, so the next entry is ready
-  // when the register is consumed. Threads are tried from the commit pointer.
-  always_comb begin
-    bank_re = '0;
-    bank_raddr = '0;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      automatic logic [Threads-1:0] want_now = '0;
-      automatic logic [Threads-1:0] want_ahead = '0;
-      automatic rob_idx_t [Threads-1:0] target;
-      automatic thread_sel_t pick = '0;
-      automatic logic found = 1'b0;
-      for (int unsigned t = 0; t < Threads; t++) begin
-        automatic logic [1:0] slot = 2'(b) - head_q[t][1:0];
-        automatic dist_t held = dist_t'(window_valid_q[t][b]) + dist_t'(in_flight[t][b]);
-        automatic dist_t rel = dist_t'(slot) + (held << 2);
-        automatic
-        logic
-        readable = thread_active[t] && !flush_any[t] && held < dist_t'(2) && rel < written_q[t];
-        target[t] = part_base[t] + wrap_add(head_q[t], rel, part_size);
-        want_now[t] = readable && held == '0;
-        want_ahead[t] = readable && held != '0;
-      end
-      for (int unsigned step = 0; step < Threads; step++) begin
-        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) & (Threads - 1));
-        if (!found && want_now[t]) begin
-          found = 1'b1;
-          pick  = t;
-        end
-      end
-      for (int unsigned step = 0; step < Threads; step++) begin
-        automatic thread_sel_t t = thread_sel_t'((32'(first_q) + step) & (Threads - 1));
-        if (!found && want_ahead[t]) begin
-          found = 1'b1;
-          pick  = t;
-        end
-      end
-      bank_re[b] = found;
-      bank_raddr[b] = row_t'(target[pick] >> 2);
-      read_pick[b] = pick;
-    end
-  end
-
-  // Pointer update
-  rob_idx_t [Threads-1:0] head_next;
-  rob_idx_t [Threads-1:0] tail_next;
-  dist_t [Threads-1:0] count_next;
-  dist_t [Threads-1:0] written_next;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      automatic dist_t taken = dist_t'(take_count[t]);
-      automatic dist_t added = alloc_here[t] ? alloc_count : '0;
-      head_next[t] = wrap_add(head_q[t], taken, part_size);
-      tail_next[t] = wrap_add(tail_q[t], added, part_size);
-      count_next[t] = count_q[t] + added - taken;
-      written_next[t] = count_next[t] - added;
-      if (flush_thread[t]) begin
-        tail_next[t] = head_next[t];
-        count_next[t] = '0;
-        written_next[t] = '0;
-      end else if (flush_branch[t]) begin
-        automatic rob_idx_t branch = flush_branch_idx[t] - part_base[t];
-        tail_next[t] = wrap_add(branch, dist_t'(1), part_size);
-        count_next[t] = age_of(branch, head_q[t], part_size) + dist_t'(1) - taken;
-        written_next[t] = count_next[t];
-      end
-      // A repartition only comes when the changed threads are empty, and a
-      // thread that still holds entries keeps its partition.
-      if (repartition_i && count_q[t] == '0) begin
-        head_next[t] = '0;
-        tail_next[t] = '0;
-        count_next[t] = '0;
-        written_next[t] = '0;
-      end
     end
   end
 
@@ -542,190 +403,9 @@ module nh_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
-      count_q <= '0;
-      written_q <= '0;
       first_q <= '0;
-      read_valid_q <= '0;
-      read_thread_q <= '0;
-      window_valid_q <= '0;
     end else begin
-      head_q <= head_next;
-      tail_q <= tail_next;
-      count_q <= count_next;
-      written_q <= written_next;
       first_q <= first_next;
-      for (int unsigned b = 0; b < Banks; b++) begin
-        read_valid_q[b]  <= bank_re[b] && !repartition_i;
-        read_thread_q[b] <= thread_t'(read_pick[b]);
-      end
-      for (int unsigned t = 0; t < Threads; t++) begin
-        for (int unsigned b = 0; b < Banks; b++) begin
-          if (flush_any[t] || repartition_i) begin
-            window_valid_q[t][b] <= 1'b0;
-          end else if (window_valid_q[t][b]) begin
-            if (consumed[t][b]) begin
-              window_valid_q[t][b] <= in_flight[t][b];
-            end
-          end else begin
-            window_valid_q[t][b] <= in_flight[t][b] && !consumed[t][b];
-          end
-        end
-      end
-    end
-  end
-
-  // The window payload is qualified by its valid bit and needs no reset
-  always_ff @(posedge clk_i) begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned b = 0; b < Banks; b++) begin
-        if (in_flight[t][b] && (!window_valid_q[t][b] || consumed[t][b])) begin
-          window_q[t][b] <= bank_rdata[b];
-        end
-      end
-    end
-  end
-
-  // Completion sources
-  logic [NumCompletions-1:0] comp_valid;
-  rob_idx_t [NumCompletions-1:0] comp_idx;
-  logic [NumCompletions-1:0] comp_exc;
-  cause_t [NumCompletions-1:0] comp_cause;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumExecPorts; p++) begin
-      comp_valid[p] = exec_result_i[p].valid;
-      comp_idx[p]   = exec_result_i[p].rob_idx;
-      comp_exc[p]   = exec_result_i[p].exc;
-      comp_cause[p] = exec_result_i[p].cause;
-    end
-    for (int unsigned p = 0; p < NumLoadResults; p++) begin
-      comp_valid[NumExecPorts+p] = lq_complete_i[p].valid;
-      comp_idx[NumExecPorts+p]   = lq_complete_i[p].rob_idx;
-      comp_exc[NumExecPorts+p]   = lq_complete_i[p].exc;
-      comp_cause[NumExecPorts+p] = lq_complete_i[p].cause;
-    end
-    comp_valid[NumCompletions-1] = sq_complete_i.valid;
-    comp_idx[NumCompletions-1]   = sq_complete_i.rob_idx;
-    comp_exc[NumCompletions-1]   = sq_complete_i.exc;
-    comp_cause[NumCompletions-1] = sq_complete_i.cause;
-  end
-
-  // Entry state update. Allocation clears an entry and wins over any late
-  // completion aimed at its previous occupant.
-  logic   [Entries-1:0] done_next;
-  logic   [Entries-1:0] exc_next;
-  logic   [Entries-1:0] mispredict_next;
-  logic   [Entries-1:0] ordered_next;
-  logic   [Entries-1:0] store_like_next;
-  cause_t [Entries-1:0] cause_next;
-
-  always_comb begin
-    done_next = done_q;
-    exc_next = exc_q;
-    mispredict_next = mispredict_q;
-    ordered_next = ordered_q;
-    store_like_next = store_like_q;
-    cause_next = cause_q;
-
-    for (int unsigned c = 0; c < NumCompletions; c++) begin
-      if (comp_valid[c]) begin
-        done_next[comp_idx[c][EntryW-1:0]] = 1'b1;
-        if (comp_exc[c]) begin
-          exc_next[comp_idx[c][EntryW-1:0]]   = 1'b1;
-          cause_next[comp_idx[c][EntryW-1:0]] = comp_cause[c];
-        end
-      end
-    end
-    for (int unsigned p = 0; p < NumExecPorts; p++) begin
-      if (exec_result_i[p].valid && exec_result_i[p].br_valid &&
-          exec_result_i[p].br_mispredict) begin
-        mispredict_next[exec_result_i[p].rob_idx[EntryW-1:0]] = 1'b1;
-      end
-    end
-    for (int unsigned s = 0; s < NumFlushes; s++) begin
-      if (flush_i[s].valid && flush_i[s].kind == FLUSH_BRANCH) begin
-        mispredict_next[flush_i[s].rob_idx[EntryW-1:0]] = 1'b0;
-      end
-    end
-
-    // Dispatch: markers and front-end exceptions complete here
-    for (int unsigned k = 0; k < GroupWidth; k++) begin
-      automatic op_e op = disp_uop_i[k].op;
-      automatic logic [EntryW-1:0] entry = disp_uop_i[k].rob_idx[EntryW-1:0];
-      automatic logic killed = flush_any[disp_uop_i[k].thread[ThreadIdxW-1:0]];
-      if (disp_uop_i[k].valid && !killed) begin
-        ordered_next[entry] = op == OP_LOAD || is_serial(op);
-        store_like_next[entry] = op == OP_STORE || op == OP_AMO || op == OP_SC;
-        if (op == OP_MARKER || disp_uop_i[k].fe_exc) begin
-          done_next[entry] = 1'b1;
-        end
-        if (disp_uop_i[k].fe_exc) begin
-          exc_next[entry]   = 1'b1;
-          cause_next[entry] = disp_uop_i[k].fe_cause;
-        end
-      end
-    end
-
-    for (int unsigned k = 0; k < GroupWidth; k++) begin
-      automatic logic [EntryW-1:0] entry = alloc_rob_idx_o[k][EntryW-1:0];
-      if (alloc_here[alloc_thread] && alloc_i.uop_valid[k]) begin
-        done_next[entry] = 1'b0;
-        exc_next[entry] = 1'b0;
-        mispredict_next[entry] = 1'b0;
-        ordered_next[entry] = 1'b0;
-        store_like_next[entry] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q <= '0;
-      exc_q <= '0;
-      mispredict_q <= '0;
-      ordered_q <= '0;
-      store_like_q <= '0;
-      cause_q <= '0;
-    end else begin
-      done_q <= done_next;
-      exc_q <= exc_next;
-      mispredict_q <= mispredict_next;
-      ordered_q <= ordered_next;
-      store_like_q <= store_like_next;
-      cause_q <= cause_next;
-    end
-  end
-
-  // Flush requests stay up until the thread flush is seen
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q <= '0;
-    end else begin
-      for (int unsigned t = 0; t < Threads; t++) begin
-        if (flush_thread[t] || !thread_active[t]) begin
-          req_q[t] <= '0;
-        end else if (req_raise[t].valid) begin
-          req_q[t] <= req_raise[t];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      if (req_raise[t].valid) begin
-        req_tag_q[t] <= slot_payload[t][0].tag;
-      end
-    end
-  end
-
-  assign flush_req_o = req_q;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      flush_req_tag_o[t] = req_tag_q[t];
     end
   end
 
@@ -752,10 +432,10 @@ module nh_rob
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .mode_shift_i   (mode_shift),
-      .part_base_i    (part_base),
       .part_size_i    (part_size),
       .thread_active_i(thread_active),
       .head_i         (head_q),
+      .tail_i         (tail_q),
       .count_i        (count_q),
       .ordered_i      (ordered_q),
       .done_i         (done_q),
@@ -770,7 +450,7 @@ module nh_rob
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      rob_head_o[t]  = part_base[t] + head_q[t];
+      rob_head_o[t]  = head_q[t];
       rob_empty_o[t] = count_q[t] == '0;
     end
   end
@@ -810,7 +490,9 @@ module nh_rob
 
   a_alloc_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_i.valid |-> count_q[alloc_thread] + alloc_count <= {1'b0, live_i.cap_rob[alloc_thread]});
+      alloc_i.valid |-> count_q[alloc_thread] + dist_t'($countones(
+      alloc_i.uop_valid
+  )) <= {1'b0, live_i.cap_rob[alloc_thread]});
 
   for (genvar k = 0; k < GroupWidth; k++) begin : g_disp_checks
     // Dispatch writes exactly the indices answered at R2 in the cycle before
@@ -821,6 +503,23 @@ module nh_rob
          disp_uop_i[k].thread == alloc_thread_q));
   end
 
+  // Completions land on occupied entries only
+  logic [NumCompletions-1:0] comp_valid;
+  rob_idx_t [NumCompletions-1:0] comp_idx;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumExecPorts; p++) begin
+      comp_valid[p] = exec_result_i[p].valid;
+      comp_idx[p]   = exec_result_i[p].rob_idx;
+    end
+    for (int unsigned p = 0; p < NumLoadResults; p++) begin
+      comp_valid[NumExecPorts+p] = lq_complete_i[p].valid;
+      comp_idx[NumExecPorts+p]   = lq_complete_i[p].rob_idx;
+    end
+    comp_valid[NumCompletions-1] = sq_complete_i.valid;
+    comp_idx[NumCompletions-1]   = sq_complete_i.rob_idx;
+  end
+
   for (genvar c = 0; c < NumCompletions; c++) begin : g_comp_checks
     a_completion_occupied :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -828,43 +527,14 @@ module nh_rob
   end
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread_checks
-    a_count_in_part :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[t] <= part_size);
-
-    a_head_in_part :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        count_q[t] != '0 |-> ({1'b0, head_q[t]} < part_size && {1'b0, tail_q[t]} < part_size));
-
-    a_tail_from_head :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wrap_add(
-        head_q[t], count_q[t] == part_size ? '0 : count_q[t], part_size
-    ) == tail_q[t] || count_q[t] == '0);
-
-    a_written_below_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) written_q[t] <= count_q[t]);
-
-    a_occupancy_under_cap :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        thread_active[t] |-> count_q[t] <= {1'b0, live_i.cap_rob[t]});
-
     a_no_commit_under_request :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) req_q[t].valid |-> take_count[t] == '0);
-
-    a_request_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (req_q[t].valid && !flush_thread[t] && thread_active[t]) |=>
-        (req_q[t].valid && $stable(
-        req_q[t]
-    ) && $stable(
-        req_tag_q[t]
-    )));
+        flush_req_o[t].valid |-> take_count[t] == '0);
 
     a_head_committed_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         take_count[t] != '0 |-> (slot_ready[t][0] && done_q[slot_idx[t][0][EntryW-1:0]]));
 
-    a_window_matches_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(take_count[t]) <= 32'(count_q[t]));
   end
 
   // Commit slots: one store, one marker and the marker last
