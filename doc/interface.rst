@@ -222,7 +222,7 @@ Port types
    * - ``nh_issue_t``
      - valid, thread (2), op, lat, rob_idx (8), br_mask (16), ckpt_valid, ckpt
        (4), src1, src2, dst (valid, rclass, 9-bit index), lq_idx (6), sq_idx
-       (6), size, mem_unsigned
+       (7), size, mem_unsigned
    * - ``nh_exec_result_t``
      - valid, thread, rob_idx, exc, cause, br_valid, br_mispredict, ckpt,
        br_target (64)
@@ -257,6 +257,11 @@ Port types
      - valid, line (34)
    * - ``nh_atomic_wr_t``
      - valid, thread, line
+
+``sq_idx`` is an SQ position: the entry in its low 6 bits and a lap bit on
+top. A store carries its own entry with the lap bit 0, and the store's address
+result must return it unchanged. A load carries the SQ tail at its allocation
+with that pointer's lap bit. The other uops carry a value of no meaning.
 
 A region marker is a uop with ``op = OP_MARKER``. ``marker_begin`` is 1 for a
 region begin and 0 for a region end. It has no register or memory effect.

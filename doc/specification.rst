@@ -274,6 +274,39 @@ Variable-latency uops are not selected while any source is still speculative.
 Loads and stores
 ----------------
 
+Queues and positions
+~~~~~~~~~~~~~~~~~~~~
+
+The LQ (64 entries) and the SQ (48 entries) are split into per-thread
+partitions by mode, like the ROB. Each partition is a ring with a head and a
+tail, and each pointer carries a lap bit that flips whenever it wraps at the end
+of the partition, so a full partition and an empty one differ. Rename allocates
+consecutive entries at the tail, commit frees them at the head, and a branch
+flush puts the tail back to the value saved with the checkpoint. A thread can
+use every entry of its partition (48, 24 or 12 SQ entries in SMT1, SMT2 and
+SMT4), up to its cap. A flush kills the window from the restored tail up to the
+old tail, and that window is decoded against the pointers with their lap bits.
+
+Every load and store gets an SQ position (``sq_idx``, 7 bits) at allocation. A
+store's position is its own entry with the lap bit clear. A load's position is
+the SQ tail at the load's allocation, with the tail's lap bit on top, so it
+marks where the load sits among the stores of its thread. The stores older than
+the load are those from the SQ head up to the entry before the load's position.
+When the load's lap bit equals the head's, that window does not wrap. When they
+differ, it wraps at the end of the partition. So a load whose position has the
+head's index and lap sees no older store, and one with the head's index and the
+other lap sees a full partition of older stores.
+
+For example, in SMT4 thread 1 owns SQ entries 12 to 23. With the head at entry
+20, lap 0, a load at position 14, lap 1, has the older stores 20 to 23 and 12
+to 13. A load at position 20, lap 1, was allocated behind a full partition and
+has all twelve as older stores, while one at position 20, lap 0, has none.
+
+Loads carry only their LQ entry. No LQ position is ever compared by age with
+another. The flush window is decoded against the ring's own pointers, which
+carry their lap bits, and the violation and snoop checks order loads by ROB
+position.
+
 Forwarding
 ~~~~~~~~~~
 
@@ -284,6 +317,17 @@ the load, its data is forwarded, whether it has performed or not. Otherwise, if
 any overlapping older store has not performed, the load fails to forward and
 waits. Otherwise the load takes the cache data.
 
+The SQ search is split over pipe cycles 3 and 4 to keep each cycle short. In
+cycle 3 every entry is compared with the load: older than the load, address
+written, same doubleword and overlapping bytes. The matches are registered as
+two vectors, those below the load's position and those from the head up to the
+end of the partition when the window wraps, together with a vector of the
+entries whose bytes cover the whole load. In cycle 4 the youngest match is the
+highest entry of the first vector, or of the second when the first is empty.
+Its data is muxed straight into the merge. The data of a matched entry cannot
+change in between, because an entry is written again only after it has left
+the SQ and been allocated to a new store.
+
 For example, after ``sd x1, 0(a0)`` and ``sb x2, 3(a0)``, a ``lw`` of ``0(a0)``
 overlaps both. The youngest is the byte store, which does not cover the word, so
 the load fails to forward until both stores have performed and then reads the
@@ -293,7 +337,9 @@ A store address that arrives in the same cycle as a load's search is compared
 with that load by exactly one of two paths: the load's search sees the store if
 its address was written before the search, and otherwise the store's
 violation check sees the load. A store moving from the SQ head to the SB in the
-search cycle is found in one of the two structures, never in neither.
+search cycle is found in one of the two structures, never in neither. Both
+rules refer to pipe cycle 3, in which the SQ registers its matches against the
+head and the address-valid bits of that cycle.
 
 Violation check
 ~~~~~~~~~~~~~~~

@@ -101,8 +101,6 @@ module nh_lq
   } fill_slot_t;
 
   // Array selects use only the low bits of an index field at reduced sizes
-
-  // Array selects use only the low bits of an index field at reduced sizes
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ThreadSelW-1:0] tsel(thread_t thread);
     return thread[ThreadSelW-1:0];
@@ -139,7 +137,6 @@ module nh_lq
     return index;
   endfunction
 
-
   // Entries
   ld_state_e [Entries-1:0] state_q;
   thread_t [Entries-1:0] thread_q;
@@ -166,20 +163,23 @@ module nh_lq
   logic [Threads-1:0][GroupCntW-1:0] release_count;
   entry_vec_t commit_free;
 
+  // The LQ lap bits are not used. Loads carry no LQ lap, and every LQ compare
+  // is of an entry against the ring's own pointers, which keep theirs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GroupWidth-1:0][LqIdxW:0] alloc_pos;
+  logic [Threads-1:0][LqIdxW:0] ring_head_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
   lq_idx_t [Threads-1:0] ring_head;
   lq_idx_t [Threads-1:0] ring_base;
   logic [LqIdxW:0] ring_part;
-  logic [Threads-1:0] kill_valid;
-  lq_idx_t [Threads-1:0] kill_from;
-  logic [Threads-1:0][LqIdxW:0] kill_count;
+  entry_vec_t ring_kill;
 
   assign alloc_take = alloc_i.uop_valid & alloc_i.is_load;
 
   nh_lq_ring #(
       .Cfg    (Cfg),
       .Entries(Entries),
-      .IdxW   (LqIdxW),
-      .Reserve(0)
+      .IdxW   (LqIdxW)
   ) u_ring (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -194,16 +194,19 @@ module nh_lq
       .alloc_ckpt_slot_i (alloc_i.ckpt_slot),
       .release_i         (release_count),
       .flush_i           (flush_i),
-      .alloc_idx_o       (alloc_lq_idx_o),
+      .alloc_pos_o       (alloc_pos),
       .avail_o           (lq_avail_o),
       .empty_o           (lq_empty_o),
-      .head_o            (ring_head),
+      .head_o            (ring_head_pos),
       .base_o            (ring_base),
       .part_o            (ring_part),
-      .kill_valid_o      (kill_valid),
-      .kill_from_o       (kill_from),
-      .kill_count_o      (kill_count)
+      .kill_o            (ring_kill)
   );
+
+  always_comb begin
+    for (int unsigned i = 0; i < GroupWidth; i++) alloc_lq_idx_o[i] = alloc_pos[i][LqIdxW-1:0];
+    for (int unsigned t = 0; t < Threads; t++) ring_head[t] = ring_head_pos[t][LqIdxW-1:0];
+  end
 
   always_comb begin
     release_count = '0;
@@ -220,21 +223,11 @@ module nh_lq
   entry_vec_t kill;
   logic [GroupWidth-1:0] disp_write;
 
-  function automatic logic in_kill_range(lq_idx_t index, thread_t thread);
-    logic [LqIdxW:0] offset;
-    if (!kill_valid[tsel(thread)]) return 1'b0;
-    if (index >= kill_from[tsel(thread)]) offset = {1'b0, index - kill_from[tsel(thread)]};
-    else offset = {1'b0, index} + ring_part - {1'b0, kill_from[tsel(thread)]};
-    return offset < kill_count[tsel(thread)];
-  endfunction
-
   always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      kill[e] = valid[e] && in_kill_range(lq_idx_t'(e), thread_q[e]);
-    end
+    kill = valid & ring_kill;
     for (int unsigned i = 0; i < GroupWidth; i++) begin
       disp_write[i] = disp_uop_i[i].valid && disp_uop_i[i].op == OP_LOAD &&
-          !in_kill_range(disp_uop_i[i].lq_idx, disp_uop_i[i].thread);
+          !ring_kill[esel(disp_uop_i[i].lq_idx)];
     end
   end
 

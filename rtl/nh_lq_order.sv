@@ -44,8 +44,6 @@ module nh_lq_order
   localparam int unsigned ThreadSelW = Threads > 1 ? $clog2(Threads) : 1;
 
   // Array selects use only the low bits of an index field at reduced sizes
-
-  // Array selects use only the low bits of an index field at reduced sizes
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ThreadSelW-1:0] tsel(thread_t thread);
     return thread[ThreadSelW-1:0];

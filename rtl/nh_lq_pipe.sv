@@ -73,14 +73,11 @@ module nh_lq_pipe
   localparam int unsigned EntrySelW = $clog2(Cfg.lq_entries);
 
   // Array selects use only the low bits of an index field at reduced sizes
-
-  // Array selects use only the low bits of an index field at reduced sizes
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [EntrySelW-1:0] esel(lq_idx_t index);
     return index[EntrySelW-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
 
   typedef struct packed {
     logic valid;

@@ -4,15 +4,15 @@
 // tail in it, each with a lap bit so that a full partition and an empty one
 // differ. Allocation hands out consecutive indices from the tail, commit
 // releases from the head, and a branch flush puts the tail back to the value
-// saved with the checkpoint. Both the LQ and the SQ use this ring.
+// saved with the checkpoint. Both the LQ and the SQ use this ring. A flush
+// kills the window from the restored tail to the old tail, and we decode it
+// into an entry vector with compares against constants only.
 module nh_lq_ring
   import nh_pkg::*;
 #(
     parameter nh_cfg_t Cfg = NhCfgFull,
     parameter int unsigned Entries = Cfg.lq_entries,
-    parameter int unsigned IdxW = LqIdxW,
-    // Entries per partition kept out of reach of the cap
-    parameter int unsigned Reserve = 0
+    parameter int unsigned IdxW = LqIdxW
 ) (
     input logic clk_i,
     // Only the assertions sample rst_ni synchronously, for disable iff
@@ -36,17 +36,16 @@ module nh_lq_ring
     input logic      [Cfg.threads-1:0][GroupCntW-1:0] release_i,
     input nh_flush_t [ NumFlushes-1:0]                flush_i,
 
-    output logic [ GroupWidth-1:0][IdxW-1:0] alloc_idx_o,
+    // Positions carry the partition lap bit on top of the index
+    output logic [ GroupWidth-1:0][  IdxW:0] alloc_pos_o,
     output cap_t [Cfg.threads-1:0]           avail_o,
     output logic [Cfg.threads-1:0]           empty_o,
-    output logic [Cfg.threads-1:0][IdxW-1:0] head_o,
+    output logic [Cfg.threads-1:0][  IdxW:0] head_o,
     output logic [Cfg.threads-1:0][IdxW-1:0] base_o,
     output logic [         IdxW:0]           part_o,
 
-    // Entries that this cycle's flushes remove, from an index onwards
-    output logic [Cfg.threads-1:0]           kill_valid_o,
-    output logic [Cfg.threads-1:0][IdxW-1:0] kill_from_o,
-    output logic [Cfg.threads-1:0][  IdxW:0] kill_count_o
+    // Entries that this cycle's flushes remove
+    output logic [Entries-1:0] kill_o
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -90,9 +89,16 @@ module nh_lq_ring
     return idx_t'(thread * (Entries >> nh_mode_shift(mode)));
   endfunction
 
+  logic [Threads-1:0][Entries-1:0] member;
+
   always_comb begin
     part = part_of(mode_q);
-    for (int unsigned t = 0; t < Threads; t++) base[t] = base_of(mode_q, t);
+    for (int unsigned t = 0; t < Threads; t++) begin
+      base[t] = base_of(mode_q, t);
+      for (int unsigned e = 0; e < Entries; e++) begin
+        member[t][e] = idx_t'(e) >= base[t] && count_t'(e) < count_t'(base[t]) + part;
+      end
+    end
   end
 
   function automatic ptr_t ptr_add(ptr_t ptr, count_t amount, idx_t first, count_t size);
@@ -122,7 +128,7 @@ module nh_lq_ring
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       count[t]  = ptr_distance(head_q[t], tail_q[t], part);
-      head_o[t] = head_q[t].idx;
+      head_o[t] = head_q[t];
       base_o[t] = base[t];
     end
     part_o = part;
@@ -141,7 +147,7 @@ module nh_lq_ring
   always_comb begin
     alloc_tail = tail_q[tsel(alloc_thread_i)];
     for (int unsigned i = 0; i < GroupWidth; i++) begin
-      alloc_idx_o[i] = ptr_add(alloc_tail, taken_before[i], base[tsel(alloc_thread_i)], part).idx;
+      alloc_pos_o[i] = ptr_add(alloc_tail, taken_before[i], base[tsel(alloc_thread_i)], part);
     end
     snap_d = ptr_add(alloc_tail, taken_before[32'(alloc_ckpt_slot_i)+1], base[tsel(alloc_thread_i)],
                      part);
@@ -153,7 +159,7 @@ module nh_lq_ring
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       count_t used;
-      limit[t] = part - count_t'(Reserve);
+      limit[t] = part;
       if (count_t'(cap_i[t]) < limit[t]) limit[t] = count_t'(cap_i[t]);
       used = count[t];
       if (alloc_valid_i && alloc_thread_i == thread_t'(t)) used = used + taken_before[GroupWidth];
@@ -162,21 +168,33 @@ module nh_lq_ring
     end
   end
 
-  // Flushed range per thread
+  // Flushed window per thread, from the restored tail up to the tail
+  logic [Threads-1:0] flushed;
+  ptr_t [Threads-1:0] kill_from;
+
   always_comb begin
+    kill_o = '0;
     for (int unsigned t = 0; t < Threads; t++) begin
-      ptr_t from;
-      kill_valid_o[t] = 1'b0;
-      from = tail_q[t];
+      flushed[t]   = 1'b0;
+      kill_from[t] = tail_q[t];
       for (int unsigned f = 0; f < NumFlushes; f++) begin
         if (flush_i[f].valid && flush_i[f].thread == thread_t'(t)) begin
-          kill_valid_o[t] = 1'b1;
-          if (flush_i[f].kind == FLUSH_THREAD) from = head_q[t];
-          else from = snap_q[csel(flush_i[f].ckpt)];
+          flushed[t] = 1'b1;
+          if (flush_i[f].kind == FLUSH_THREAD) kill_from[t] = head_q[t];
+          else kill_from[t] = snap_q[csel(flush_i[f].ckpt)];
         end
       end
-      kill_from_o[t]  = from.idx;
-      kill_count_o[t] = ptr_distance(from, tail_q[t], part);
+      for (int unsigned e = 0; e < Entries; e++) begin
+        logic above_from;
+        logic below_tail;
+        above_from = idx_t'(e) >= kill_from[t].idx;
+        below_tail = idx_t'(e) < tail_q[t].idx;
+        if (kill_from[t].lap == tail_q[t].lap) begin
+          if (flushed[t] && above_from && below_tail) kill_o[e] = 1'b1;
+        end else begin
+          if (flushed[t] && member[t][e] && (above_from || below_tail)) kill_o[e] = 1'b1;
+        end
+      end
     end
   end
 
@@ -253,6 +271,13 @@ module nh_lq_ring
     mode_change |-> &empty_o && !alloc_valid_i);
 
   for (genvar t = 0; t < Threads; t++) begin : gen_thread_checks
+    a_kill_window_size :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flushed[t] |-> $countones(
+        kill_o & member[t]
+    ) == int'(ptr_distance(
+        kill_from[t], tail_q[t], part
+    )));
+
     a_release_within_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) count_t'(release_i[t]) <= count[t]);
 

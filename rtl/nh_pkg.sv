@@ -37,7 +37,12 @@ package nh_pkg;
   typedef logic [7:0] byte_mask_t;
   typedef logic [RobIdxW-1:0] rob_idx_t;
   typedef logic [LqIdxW-1:0] lq_idx_t;
-  typedef logic [SqIdxW-1:0] sq_idx_t;
+  typedef logic [SqIdxW-1:0] sq_entry_t;
+  // SQ position: an entry index with the lap bit of its thread's partition on
+  // top. A load carries the SQ tail at its allocation with the lap, so a load
+  // allocated behind a full partition differs from one that saw it empty. A
+  // store carries its own entry with the lap bit clear.
+  typedef logic [SqIdxW:0] sq_idx_t;
   typedef logic [SbIdxW-1:0] sb_idx_t;
   typedef logic [PregW-1:0] preg_t;
   typedef logic [AregW-1:0] areg_t;

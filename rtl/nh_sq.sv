@@ -2,9 +2,10 @@
 //
 // Stores take consecutive entries of their thread's partition at rename, get
 // address, byte mask and data from the store address port, and leave from the
-// head into the SB as they commit. Each load pipe searches the older stores of
-// its thread in cycle 3 for the youngest one whose bytes overlap the load and
-// registers the answer, with that store's data, for the merge in cycle 4.
+// head into the SB as they commit. Each load pipe finds the older stores of
+// its thread that overlap the load in cycle 3 and registers them as entry
+// vectors. Cycle 4 picks the youngest of them and muxes its data into the
+// merge, so no store can change between the two halves of the search.
 module nh_sq
   import nh_pkg::*;
 #(
@@ -54,17 +55,24 @@ module nh_sq
   typedef logic [SqIdxW:0] count_t;
 
   // Array selects use only the low bits of an index field at reduced sizes
-
-  // Array selects use only the low bits of an index field at reduced sizes
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ThreadSelW-1:0] tsel(thread_t thread);
     return thread[ThreadSelW-1:0];
   endfunction
 
-  function automatic logic [EntrySelW-1:0] esel(sq_idx_t index);
+  function automatic logic [EntrySelW-1:0] esel(sq_entry_t index);
     return index[EntrySelW-1:0];
   endfunction
+
+  // Position fields: the entry below and the lap bit on top
+  function automatic sq_entry_t entry_of(sq_idx_t index);
+    return index[SqIdxW-1:0];
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic lap_of(sq_idx_t index);
+    return index[SqIdxW];
+  endfunction
 
   function automatic entry_vec_t highest_set(entry_vec_t vector);
     entry_vec_t onehot;
@@ -76,25 +84,20 @@ module nh_sq
 
   // Pointers
   logic [Threads-1:0][GroupCntW-1:0] release_count;
-  sq_idx_t [Threads-1:0] head;
-  sq_idx_t [Threads-1:0] base;
+  sq_idx_t [GroupWidth-1:0] alloc_pos;
+  sq_idx_t [Threads-1:0] head_pos;
+  sq_entry_t [Threads-1:0] head;
+  sq_entry_t [Threads-1:0] base;
   count_t part;
   logic [GroupWidth-1:0] alloc_take;
-
-  logic [Threads-1:0] kill_valid;
-  sq_idx_t [Threads-1:0] kill_from;
-  count_t [Threads-1:0] kill_count;
+  entry_vec_t kill;
 
   assign alloc_take = alloc_i.uop_valid & alloc_i.is_store;
 
-  // A load whose store-age position equals the head could see every store of
-  // a full partition as older or none of them, and the search request carries
-  // no lap bit to tell. Keeping one entry free rules out the full case.
   nh_lq_ring #(
       .Cfg    (Cfg),
       .Entries(Entries),
-      .IdxW   (SqIdxW),
-      .Reserve(1)
+      .IdxW   (SqIdxW)
   ) u_ring (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -109,16 +112,23 @@ module nh_sq
       .alloc_ckpt_slot_i (alloc_i.ckpt_slot),
       .release_i         (release_count),
       .flush_i           (flush_i),
-      .alloc_idx_o       (alloc_sq_idx_o),
+      .alloc_pos_o       (alloc_pos),
       .avail_o           (sq_avail_o),
       .empty_o           (sq_empty_o),
-      .head_o            (head),
+      .head_o            (head_pos),
       .base_o            (base),
       .part_o            (part),
-      .kill_valid_o      (kill_valid),
-      .kill_from_o       (kill_from),
-      .kill_count_o      (kill_count)
+      .kill_o            (kill)
   );
+
+  // A store's own index is its entry. Every other uop gets the tail with its
+  // lap, which a load keeps as its position among the stores.
+  always_comb begin
+    for (int unsigned i = 0; i < GroupWidth; i++) begin
+      alloc_sq_idx_o[i] = {lap_of(alloc_pos[i]) && !alloc_take[i], entry_of(alloc_pos[i])};
+    end
+    for (int unsigned t = 0; t < Threads; t++) head[t] = entry_of(head_pos[t]);
+  end
 
   // Entry state
   entry_vec_t addr_valid_q;
@@ -130,21 +140,10 @@ module nh_sq
   entry_vec_t addr_clear;
 
   always_comb begin
-    addr_clear = '0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      for (int unsigned t = 0; t < Threads; t++) begin
-        count_t offset;
-        if (sq_idx_t'(e) >= kill_from[t]) offset = count_t'(sq_idx_t'(e) - kill_from[t]);
-        else offset = count_t'(e) + part - count_t'(kill_from[t]);
-        if (kill_valid[t] && sq_idx_t'(e) >= base[t] && count_t'(e) < count_t'(base[t]) + part &&
-            offset < kill_count[t]) begin
-          addr_clear[e] = 1'b1;
-        end
-      end
-    end
+    addr_clear = kill;
     for (int unsigned i = 0; i < GroupWidth; i++) begin
       if (disp_uop_i[i].valid && disp_uop_i[i].op == OP_STORE) begin
-        addr_clear[esel(disp_uop_i[i].sq_idx)] = 1'b1;
+        addr_clear[esel(entry_of(disp_uop_i[i].sq_idx))] = 1'b1;
       end
     end
   end
@@ -162,7 +161,7 @@ module nh_sq
 
   always_comb begin
     st_set = '0;
-    if (st_write) st_set[esel(st_addr_i.sq_idx)] = 1'b1;
+    if (st_write) st_set[esel(entry_of(st_addr_i.sq_idx))] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,9 +174,9 @@ module nh_sq
 
   always_ff @(posedge clk_i) begin
     if (st_write) begin
-      paddr_q[esel(st_addr_i.sq_idx)] <= st_addr_i.paddr;
-      mask_q[esel(st_addr_i.sq_idx)]  <= st_mask;
-      data_q[esel(st_addr_i.sq_idx)]  <= st_data;
+      paddr_q[esel(entry_of(st_addr_i.sq_idx))] <= st_addr_i.paddr;
+      mask_q[esel(entry_of(st_addr_i.sq_idx))]  <= st_mask;
+      data_q[esel(entry_of(st_addr_i.sq_idx))]  <= st_data;
     end
   end
 
@@ -194,65 +193,84 @@ module nh_sq
     end
   end
 
-  // Forwarding search, pipe cycle 3
-  entry_vec_t  [NumLoadPipes-1:0] search_pick;
-  nh_fwd_rsp_t [NumLoadPipes-1:0] fwd_rsp_d;
-  nh_fwd_rsp_t [NumLoadPipes-1:0] fwd_rsp_q;
+  // Search, pipe cycle 3: older stores of the load's thread that overlap it.
+  // Candidates below the load's position are younger than those at or above
+  // the head when the window wraps, so we keep the two groups apart.
+  entry_vec_t [NumLoadPipes-1:0] near_d;
+  entry_vec_t [NumLoadPipes-1:0] far_d;
+  entry_vec_t [NumLoadPipes-1:0] covers_d;
+  entry_vec_t [NumLoadPipes-1:0] near_q;
+  entry_vec_t [NumLoadPipes-1:0] far_q;
+  entry_vec_t [NumLoadPipes-1:0] covers_q;
 
   always_comb begin
     for (int unsigned p = 0; p < NumLoadPipes; p++) begin
-      entry_vec_t candidate;
-      entry_vec_t below_limit;
-      sq_idx_t first;
-      sq_idx_t limit;
-      sq_idx_t oldest;
+      sq_entry_t first;
+      sq_entry_t oldest;
+      sq_entry_t limit;
       logic wrapped;
 
       first   = base[tsel(fwd_req_i[p].thread)];
       oldest  = head[tsel(fwd_req_i[p].thread)];
-      limit   = fwd_req_i[p].sq_idx;
-      wrapped = limit < oldest;
+      limit   = entry_of(fwd_req_i[p].sq_idx);
+      wrapped = lap_of(fwd_req_i[p].sq_idx) != lap_of(head_pos[tsel(fwd_req_i[p].thread)]);
 
-      // Older stores sit from the head up to the load's position, wrapping
-      // at the end of the thread's partition
       for (int unsigned i = 0; i < Entries; i++) begin
         logic in_partition;
-        logic older;
-        logic overlap;
-        in_partition   = sq_idx_t'(i) >= first && count_t'(i) < count_t'(first) + part;
-        below_limit[i] = sq_idx_t'(i) < limit;
-        if (wrapped) older = in_partition && (sq_idx_t'(i) >= oldest || below_limit[i]);
-        else older = sq_idx_t'(i) >= oldest && below_limit[i];
-        overlap = paddr_q[i][PaddrW-1:3] == fwd_req_i[p].paddr[PaddrW-1:3] &&
+        logic below_limit;
+        logic from_head;
+        logic match;
+        in_partition = sq_entry_t'(i) >= first && count_t'(i) < count_t'(first) + part;
+        below_limit = sq_entry_t'(i) < limit;
+        from_head = sq_entry_t'(i) >= oldest;
+        match = fwd_req_i[p].valid && addr_valid_q[i] &&
+            paddr_q[i][PaddrW-1:3] == fwd_req_i[p].paddr[PaddrW-1:3] &&
             |(mask_q[i] & fwd_req_i[p].mask);
-        candidate[i] = fwd_req_i[p].valid && older && addr_valid_q[i] && overlap;
-      end
-
-      // The youngest older store is the highest candidate below the limit,
-      // or failing that the highest one above the head
-      if (|(candidate & below_limit)) search_pick[p] = highest_set(candidate & below_limit);
-      else search_pick[p] = highest_set(candidate);
-
-      fwd_rsp_d[p].overlap = |candidate;
-      fwd_rsp_d[p].performed = 1'b0;
-      fwd_rsp_d[p].full = 1'b0;
-      fwd_rsp_d[p].data = '0;
-      for (int unsigned i = 0; i < Entries; i++) begin
-        if (search_pick[p][i]) begin
-          fwd_rsp_d[p].full = fwd_rsp_d[p].full |
-              ((mask_q[i] & fwd_req_i[p].mask) == fwd_req_i[p].mask);
-          fwd_rsp_d[p].data = fwd_rsp_d[p].data | data_q[i];
+        if (wrapped) begin
+          near_d[p][i] = match && in_partition && below_limit;
+          far_d[p][i]  = match && in_partition && from_head;
+        end else begin
+          near_d[p][i] = match && from_head && below_limit;
+          far_d[p][i]  = 1'b0;
         end
+        covers_d[p][i] = (mask_q[i] & fwd_req_i[p].mask) == fwd_req_i[p].mask;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fwd_rsp_q <= '0;
-    else fwd_rsp_q <= fwd_rsp_d;
+    if (!rst_ni) begin
+      near_q <= '0;
+      far_q  <= '0;
+    end else begin
+      near_q <= near_d;
+      far_q  <= far_d;
+    end
   end
 
-  assign fwd_rsp_o = fwd_rsp_q;
+  always_ff @(posedge clk_i) begin
+    covers_q <= covers_d;
+  end
+
+  // Pick, pipe cycle 4. The data of a candidate cannot change in between,
+  // because its entry is rewritten only after it has left and been
+  // allocated again.
+  entry_vec_t [NumLoadPipes-1:0] search_pick;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      if (|near_q[p]) search_pick[p] = highest_set(near_q[p]);
+      else search_pick[p] = highest_set(far_q[p]);
+
+      fwd_rsp_o[p].overlap = |near_q[p] || |far_q[p];
+      fwd_rsp_o[p].performed = 1'b0;
+      fwd_rsp_o[p].full = |(search_pick[p] & covers_q[p]);
+      fwd_rsp_o[p].data = '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if (search_pick[p][i]) fwd_rsp_o[p].data = fwd_rsp_o[p].data | data_q[i];
+      end
+    end
+  end
 
   // Commit into the SB
   logic commit_store;
@@ -302,13 +320,14 @@ module nh_sq
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_stores <= 1);
 
   a_commit_at_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_store |-> commit_idx == head[tsel(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_store |-> commit_idx == {
+    1'b0, head[tsel(
       commit_thread
-  )]);
+  )]});
 
   a_commit_has_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_store |-> addr_valid_q[esel(
-      commit_idx
+      entry_of(commit_idx)
   )]);
 
   a_commit_not_empty :
@@ -317,10 +336,15 @@ module nh_sq
   )]);
 
   a_store_in_partition :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    st_addr_i.valid |-> st_addr_i.sq_idx >= base[tsel(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_addr_i.valid |-> !lap_of(
+      st_addr_i.sq_idx
+  ) && entry_of(
+      st_addr_i.sq_idx
+  ) >= base[tsel(
       st_addr_i.thread
-  )] && count_t'(st_addr_i.sq_idx) < count_t'(base[tsel(
+  )] && count_t'(entry_of(
+      st_addr_i.sq_idx
+  )) < count_t'(base[tsel(
       st_addr_i.thread
   )]) + part);
 
@@ -329,15 +353,21 @@ module nh_sq
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(search_pick[p]));
 
     a_source_when_overlap :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_rsp_d[p].overlap |-> $onehot(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_rsp_o[p].overlap |-> $onehot(
         search_pick[p]
     ));
 
+    a_near_far_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(near_q[p] & far_q[p])));
+
     a_limit_in_partition :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fwd_req_i[p].valid |-> fwd_req_i[p].sq_idx >= base[tsel(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_req_i[p].valid |-> entry_of(
+        fwd_req_i[p].sq_idx
+    ) >= base[tsel(
         fwd_req_i[p].thread
-    )] && count_t'(fwd_req_i[p].sq_idx) < count_t'(base[tsel(
+    )] && count_t'(entry_of(
+        fwd_req_i[p].sq_idx
+    )) < count_t'(base[tsel(
         fwd_req_i[p].thread
     )]) + part);
   end

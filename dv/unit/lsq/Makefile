@@ -2,9 +2,11 @@
 ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit_lsq
 SEEDS ?= 1 2 3
-# Threads, address window in doublewords and invalidations per 1000 cycles
-CONFIGS ?= 1:32:20 2:32:20 4:32:20 1:4:20 4:4:20 1:16:250
-PROOF_CONFIGS ?= 1:8:20 2:4:20
+# Threads, address window in doublewords, invalidations per 1000 cycles and
+# program mode (random, or fill for whole SQ partitions)
+CONFIGS ?= 1:32:20:random 2:32:20:random 4:32:20:random 1:4:20:random 4:4:20:random \
+	1:16:250:random 1:4:0:fill 2:4:0:fill 4:4:0:fill
+PROOF_CONFIGS ?= 1:8:20:random 2:4:20:random 2:4:0:fill
 VERILATOR ?= verilator
 RTL := $(addprefix $(ROOT)/rtl/,nh_pkg.sv nh_lq_ring.sv nh_lq_order.sv nh_lq_pipe.sv nh_lq.sv nh_sq.sv)
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
@@ -16,8 +18,8 @@ test: $(BUILD)/full/Vnh_lsq_tb $(BUILD)/proof/Vnh_lsq_tb
 	  configs="$(CONFIGS)"; [ $$size = proof ] && configs="$(PROOF_CONFIGS)"; \
 	  for config in $$configs; do for seed in $(SEEDS); do \
 	    set -- $$(echo $$config | tr : ' '); \
-	    log=$(BUILD)/$$size.t$$1.w$$2.i$$3.s$$seed.log; \
-	    $(BUILD)/$$size/Vnh_lsq_tb +SEED=$$seed +THREADS=$$1 +DWORDS=$$2 +INVAL=$$3 \
+	    log=$(BUILD)/$$size.t$$1.w$$2.i$$3.$$4.s$$seed.log; \
+	    $(BUILD)/$$size/Vnh_lsq_tb +SEED=$$seed +THREADS=$$1 +DWORDS=$$2 +INVAL=$$3 +MODE=$$4 \
 	      +verilator+seed+$$seed +verilator+rand+reset+2 >$$log 2>&1; \
 	    echo "$$size $$(grep -h '^PASS\|^FAIL' $$log || echo 'FAIL nh_lsq_tb no result') $$config seed $$seed"; \
 	    grep -q "^PASS nh_lsq_tb" $$log || exit 1; \

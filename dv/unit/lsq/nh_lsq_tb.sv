@@ -3,9 +3,15 @@
 // Every thread runs its own random program of loads, stores, ALU uops and
 // branches on a small private address window, so stores overlap loads often.
 // Commit is in program order, and each committed load must return the value
-// of memory as the older stores of its thread left it. Committed stores go
-// straight to memory, so the SB never forwards. The cache answers hit, miss or
-// retry at random, and miss data comes back out of order.
+// of memory as the older stores of its thread left it. The SB model forwards
+// from its own entries. The cache answers hit, miss or retry at random, and
+// miss data comes back out of order. Every first search of a load is also
+// checked against the SQ answer that our own model of the queue predicts.
+//
+// The fill mode (+MODE=fill) takes whole groups only and holds a slow uop at
+// the ROB head while the stores behind it fill the thread's SQ partition
+// exactly, so loads search at every position of a full partition, including
+// the head. Filler stores between rounds move the head around.
 module nh_lsq_tb
   import nh_pkg::*;
 #(
@@ -22,6 +28,11 @@ module nh_lsq_tb
   localparam int KindLoad = 1;
   localparam int KindStore = 2;
   localparam int KindBranch = 3;
+
+  // Latency of the uop that holds the ROB head in the fill mode. The proof
+  // size has four ROB entries per thread in SMT2, too few to fill the SQ
+  // behind a held head, so there the fill mode only takes groups of stores.
+  localparam int SlowLatency = Proof ? 8 : 300;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -144,6 +155,7 @@ module nh_lsq_tb
     xdata_t data;
     bit mispredict;
     bit exc;
+    bit slow;
   } prog_t;
 
   prog_t prog[Threads][$];
@@ -165,6 +177,7 @@ module nh_lsq_tb
     int done_at;
     int read_cycle;
     int last_snoop;
+    int addr_cycle;
   } uop_t;
 
   uop_t rob_q[Threads][$];
@@ -234,6 +247,37 @@ module nh_lsq_tb
   int dwords;
   int inval_permille;
   nh_ren_uop_t [GroupWidth-1:0] disp_next;
+  bit fill_mode;
+  int sq_part;
+
+  // SQ answers predicted for the first search of each load. A load whose
+  // address arrives in cycle N searches in N+1 and is answered in N+2.
+  typedef struct {
+    int cycle;
+    int thread;
+    rob_idx_t rob_idx;
+  } search_t;
+
+  typedef struct {
+    bit valid;
+    bit overlap;
+    bit full;
+    byte_mask_t mask;
+    xdata_t data;
+  } sq_expect_t;
+
+  search_t search_q[NumLoadPipes][$];
+  sq_expect_t sq_expect_next[NumLoadPipes];
+  sq_expect_t sq_expect_now[NumLoadPipes];
+
+  // Fill-mode coverage: older stores in the SQ at a search, the load's SQ
+  // entry, searches of a full partition, and groups of four stores taken
+  int seen_distance[int];
+  int seen_position[int];
+  int n_search_checked;
+  int n_search_full;
+  int n_head_full;
+  int n_store_group4;
 
   // Event counts, checked for a minimum at the end
   int n_commit_load;
@@ -293,7 +337,141 @@ module nh_lsq_tb
       op.data = {$urandom, $urandom};
       op.mispredict = $urandom_range(99) < 15;
       op.exc = (op.kind == KindLoad || op.kind == KindStore) && $urandom_range(199) == 0;
+      op.slow = 1'b0;
       prog[thread].push_back(op);
+    end
+  endfunction
+
+  function automatic prog_t random_access(int thread, int kind);
+    prog_t op;
+    op.kind = kind;
+    op.size = size_e'($urandom_range(3));
+    op.paddr = thread_base(thread) + paddr_t'($urandom_range(dwords - 1) * 8) +
+        paddr_t'((int'($urandom_range(7)) >> int'(op.size)) << int'(op.size));
+    op.is_unsigned = 1'($urandom_range(1));
+    op.data = {$urandom, $urandom};
+    op.mispredict = 1'b0;
+    op.exc = (kind == KindLoad || kind == KindStore) && $urandom_range(399) == 0;
+    op.slow = 1'b0;
+    return op;
+  endfunction
+
+  // Fill-mode program, in whole groups. A round is zero to two filler groups,
+  // a group led by a slow uop, groups that hold exactly one partition of
+  // stores with loads between them, and one group of loads behind them.
+  function automatic void make_fill_program(int thread);
+    int lq_part;
+    lq_part = Cfg.lq_entries / threads_used;
+    while (prog[thread].size() < prog_len) begin
+      int stores_left;
+      int loads_left;
+      prog_t op;
+      repeat ($urandom_range(
+          2
+      )) begin
+        int store_slot;
+        store_slot = $urandom_range(GroupWidth - 1);
+        for (int i = 0; i < GroupWidth; i++) begin
+          prog[thread].push_back(random_access(thread, i == store_slot ? KindStore : KindAlu));
+        end
+      end
+      op = random_access(thread, KindAlu);
+      op.slow = 1'b1;
+      prog[thread].push_back(op);
+      for (int i = 1; i < GroupWidth; i++) prog[thread].push_back(random_access(thread, KindAlu));
+      stores_left = sq_part;
+      loads_left  = lq_part / 2;
+      while (stores_left > 0) begin
+        int kinds  [GroupWidth];
+        int stores;
+        stores = $urandom_range(GroupWidth);
+        if (stores == 0) stores = 1;
+        if (stores > stores_left) stores = stores_left;
+        stores_left -= stores;
+        for (int i = 0; i < GroupWidth; i++) begin
+          if (i < stores) kinds[i] = KindStore;
+          else if (loads_left > 0 && $urandom_range(1) == 1) begin
+            kinds[i] = KindLoad;
+            loads_left--;
+          end else kinds[i] = KindAlu;
+        end
+        kinds.shuffle();
+        for (int i = 0; i < GroupWidth; i++)
+        prog[thread].push_back(random_access(thread, kinds[i]));
+      end
+      for (int i = 0; i < GroupWidth; i++) begin
+        prog[thread].push_back(random_access(thread, i < (lq_part + 1) / 2 ? KindLoad : KindAlu));
+      end
+    end
+  endfunction
+
+  // Our SQ model's answer to a load's search: the youngest older store of its
+  // thread, still uncommitted, whose address was written before the search
+  // cycle and whose bytes overlap the load
+  function automatic sq_expect_t predict_search(search_t search);
+    sq_expect_t predicted;
+    int t;
+    int position;
+    int older;
+    int stores;
+    prog_t load;
+    predicted = '{valid: 1'b0, overlap: 1'b0, full: 1'b0, mask: '0, data: '0};
+    t = search.thread;
+    position = find_uop(t, search.rob_idx);
+    if (position < 0) return predicted;
+    load = prog[t][rob_q[t][position].pc];
+    predicted.valid = 1'b1;
+    predicted.mask = nh_byte_mask(load.size, load.paddr[2:0]);
+    if (load.exc) return predicted;
+
+    older  = 0;
+    stores = 0;
+    for (int j = 0; j < rob_q[t].size(); j++) begin
+      if (rob_q[t][j].kind == KindStore) begin
+        stores++;
+        if (j < position) older++;
+      end
+    end
+    seen_distance[older]++;
+    seen_position[int'(rob_q[t][position].sq_idx[SqIdxW-1:0])]++;
+    if (stores == sq_part) n_search_full++;
+    if (older == sq_part) n_head_full++;
+
+    for (int j = position - 1; j >= 0; j--) begin
+      if (rob_q[t][j].kind == KindStore && rob_q[t][j].addr_cycle >= 0 &&
+          rob_q[t][j].addr_cycle < search.cycle) begin
+        prog_t store;
+        byte_mask_t store_mask;
+        store = prog[t][rob_q[t][j].pc];
+        store_mask = nh_byte_mask(store.size, store.paddr[2:0]);
+        if (store.paddr[PaddrW-1:3] == load.paddr[PaddrW-1:3] && |(store_mask & predicted.mask)) begin
+          predicted.overlap = 1'b1;
+          predicted.full = (store_mask & predicted.mask) == predicted.mask;
+          predicted.data = store.data << (8 * store.paddr[2:0]);
+          break;
+        end
+      end
+    end
+    return predicted;
+  endfunction
+
+  function automatic void check_search(int pipe, sq_expect_t predicted);
+    xdata_t bits;
+    bits = byte_bits(predicted.mask);
+    n_search_checked++;
+    if (sq_fwd_rsp[pipe].overlap != predicted.overlap || (predicted.overlap &&
+        sq_fwd_rsp[pipe].full != predicted.full) || (predicted.full &&
+        (sq_fwd_rsp[pipe].data & bits) != (predicted.data & bits))) begin
+      error($sformatf(
+            "pipe %0d SQ answer overlap %0b full %0b data %h, expected %0b %0b %h",
+            pipe,
+            sq_fwd_rsp[pipe].overlap,
+            sq_fwd_rsp[pipe].full,
+            sq_fwd_rsp[pipe].data & bits,
+            predicted.overlap,
+            predicted.full,
+            predicted.data & bits
+            ));
     end
   endfunction
 
@@ -489,8 +667,14 @@ module nh_lsq_tb
     for (int i = 0; i < GroupWidth && fetch_pc[t] + i < prog_len; i++) begin
       prog_t op;
       op = prog[t][fetch_pc[t]+i];
-      if (op.kind == KindLoad && loads + 1 > int'(lq_avail[t])) break;
-      if (op.kind == KindStore && stores + 1 > int'(sq_avail[t])) break;
+      if (op.kind == KindLoad && loads + 1 > int'(lq_avail[t])) begin
+        if (fill_mode) return;
+        break;
+      end
+      if (op.kind == KindStore && stores + 1 > int'(sq_avail[t])) begin
+        if (fill_mode) return;
+        break;
+      end
       if (op.kind == KindBranch) begin
         if (ckpt >= 0) break;
         for (int c = 0; c < Cfg.ckpts; c++) begin
@@ -504,6 +688,7 @@ module nh_lsq_tb
       count++;
     end
     if (count == 0) return;
+    if (stores == GroupWidth) n_store_group4++;
 
     alloc.valid  = 1'b1;
     alloc.thread = thread_t'(t);
@@ -533,9 +718,10 @@ module nh_lsq_tb
           completed: 1'b0,
           data_seen: 1'b0,
           data: '0,
-          done_at: cycle + 2 + $urandom_range(6),
+          done_at: cycle + 2 + (op.slow ? SlowLatency : $urandom_range(6)),
           read_cycle: -1,
-          last_snoop: -1
+          last_snoop: -1,
+          addr_cycle: -1
       };
       if (op.kind == KindBranch) ckpt_busy[ckpt] = 1'b1;
       rob_q[t].push_back(uop);
@@ -573,6 +759,8 @@ module nh_lsq_tb
           addr[p].size = event_now.size;
           addr[p].exc = event_now.exc;
           outcome_due[p].push_back(cycle + 3);
+          search_q[p].push_back('{cycle: cycle + 1, thread: event_now.thread,
+                                rob_idx: event_now.rob_idx});
         end
       end
     end
@@ -626,6 +814,7 @@ module nh_lsq_tb
           addr[2].size = op.size;
           addr[2].data = op.data;
           addr[2].exc = op.exc;
+          if (!op.exc) rob_q[t][i].addr_cycle = cycle;
           break;
         end
       end
@@ -750,6 +939,11 @@ module nh_lsq_tb
         end
         if (probe_first[p] == 1'b0) n_resend++;
       end
+    end
+
+    // SQ answers to last cycle's first searches
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      if (sq_expect_now[p].valid) check_search(p, sq_expect_now[p]);
     end
 
     // Forwarding answers seen this cycle
@@ -934,10 +1128,16 @@ module nh_lsq_tb
     if (!$value$plusargs("LEN=%d", prog_len)) prog_len = 3000;
     if (!$value$plusargs("DWORDS=%d", dwords)) dwords = 32;
     if (!$value$plusargs("INVAL=%d", inval_permille)) inval_permille = 20;
+    begin
+      string mode;
+      if (!$value$plusargs("MODE=%s", mode)) mode = "random";
+      fill_mode = mode == "fill";
+    end
     void'($urandom(seed));
     errors = 0;
-    $display("nh_lsq_tb seed %0d threads %0d length %0d dwords %0d", seed, threads_used, prog_len,
-             dwords);
+    $display("nh_lsq_tb seed %0d threads %0d length %0d dwords %0d fill %0b", seed, threads_used,
+             prog_len, dwords, fill_mode);
+    sq_part = Cfg.sq_entries / threads_used;
 
     live = '0;
     live.smt_mode = SMT1;
@@ -972,7 +1172,14 @@ module nh_lsq_tb
       end
     end
     for (int c = 0; c < Cfg.ckpts; c++) ckpt_busy[c] = 1'b0;
-    for (int t = 0; t < threads_used; t++) make_program(t);
+    for (int t = 0; t < threads_used; t++) begin
+      if (fill_mode) make_fill_program(t);
+      else make_program(t);
+    end
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      sq_expect_next[p] = '{valid: 1'b0, overlap: 1'b0, full: 1'b0, mask: '0, data: '0};
+      sq_expect_now[p]  = sq_expect_next[p];
+    end
 
     // Partitions and caps of the chosen mode
     rob_part = Cfg.rob_entries / threads_used;
@@ -991,6 +1198,10 @@ module nh_lsq_tb
     for (int t = 0; t < threads_used; t++) begin
       live.cap_lq[t] = cap_t'($urandom_range(Cfg.lq_entries / threads_used, 4));
       live.cap_sq[t] = cap_t'($urandom_range(Cfg.sq_entries / threads_used, 4));
+      if (fill_mode) begin
+        live.cap_lq[t] = cap_t'(Cfg.lq_entries / threads_used);
+        live.cap_sq[t] = cap_t'(sq_part);
+      end
     end
     repartition = 1'b1;
     @(negedge clk);
@@ -1001,6 +1212,15 @@ module nh_lsq_tb
       int commits_before;
       cycle++;
       commits_before = n_commit_load + n_commit_store;
+
+      // The search sees the queue as it was before this cycle's flush and commit
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        sq_expect_now[p]  = sq_expect_next[p];
+        sq_expect_next[p] = '{valid: 1'b0, overlap: 1'b0, full: 1'b0, mask: '0, data: '0};
+        if (search_q[p].size() > 0 && search_q[p][0].cycle == cycle) begin
+          sq_expect_next[p] = predict_search(search_q[p].pop_front());
+        end
+      end
       drive_flushes();
       disp = disp_next;
       for (int i = 0; i < GroupWidth; i++) begin
@@ -1071,10 +1291,27 @@ module nh_lsq_tb
              cycle, n_commit_load, n_commit_store, n_forward, n_fail_forward, n_miss, n_retry);
     $display("stale drops %0d resends %0d order flushes %0d branch flushes %0d snoop marks %0d",
              n_stale_drop, n_resend, n_redo_flush, n_branch_flush, n_snoop_mark);
-    if (n_commit_load + n_commit_store < prog_len / 2 * threads_used) error("too few commits");
-    if (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 || n_resend == 0 ||
-        n_stale_drop == 0 || n_redo_flush == 0 || n_branch_flush == 0 || n_snoop_mark == 0) begin
+    $display("SQ answers checked %0d, on a full partition %0d, at its head %0d, store groups %0d",
+             n_search_checked, n_search_full, n_head_full, n_store_group4);
+    if (n_commit_load + n_commit_store < prog_len / (fill_mode ? 4 : 2) * threads_used)
+      error("too few commits");
+    if (n_search_checked == 0) error("no SQ answer was checked");
+    if (!fill_mode && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
+                       n_resend == 0 || n_stale_drop == 0 || n_redo_flush == 0 ||
+                       n_branch_flush == 0 || n_snoop_mark == 0)) begin
       error("an event class never happened");
+    end
+    if (fill_mode) begin
+      if (n_store_group4 == 0) error("no group of four stores was taken");
+      if (!Proof) begin
+        if (n_search_full == 0 || n_head_full == 0) error("no search of a full SQ partition");
+        for (int d = 0; d <= sq_part; d++) begin
+          if (!seen_distance.exists(d)) error($sformatf("no search with %0d older stores", d));
+        end
+        for (int e = 0; e < sq_part * threads_used; e++) begin
+          if (!seen_position.exists(e)) error($sformatf("no load searched at SQ entry %0d", e));
+        end
+      end
     end
     if (errors == 0) $display("PASS nh_lsq_tb");
     else $display("FAIL nh_lsq_tb with %0d errors", errors);
