@@ -118,8 +118,14 @@ module nh_lq
     return vector;
   endfunction
 
+  // Lowest set bit through a log-depth prefix OR rather than an increment
   function automatic entry_vec_t lowest_set(entry_vec_t vector);
-    return vector & (~vector + entry_vec_t'(1));
+    entry_vec_t below;
+    below = vector << 1;
+    for (int unsigned shift = 1; shift < Entries; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return vector & ~below;
   endfunction
 
   function automatic entry_vec_t reversed(entry_vec_t vector);
@@ -385,7 +391,6 @@ module nh_lq
   nh_lq_order #(
       .Cfg(Cfg)
   ) u_order (
-      .live_i         (live_i),
       .valid_i        (valid),
       .thread_i       (thread_q),
       .rob_idx_i      (rob_idx_q),

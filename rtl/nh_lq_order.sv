@@ -5,17 +5,14 @@
 // AMO or SC write. A hit only matters while an older load, fence or atomic of
 // the load's thread is still incomplete. Every entry that has searched is also
 // compared with an arriving store address of its own thread, and a younger
-// overlapping load is marked, since it may have missed that store's data.
+// overlapping load is marked, since it may have missed that store's data. We
+// order two ROB indices of a thread by whether each lies below the thread's
+// ROB head, so no age is ever computed by subtraction.
 module nh_lq_order
   import nh_pkg::*;
 #(
     parameter nh_cfg_t Cfg = NhCfgFull
 ) (
-    // Only the mode is read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input nh_live_t live_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-
     input logic       [Cfg.lq_entries-1:0] valid_i,
     input thread_t    [Cfg.lq_entries-1:0] thread_i,
     input rob_idx_t   [Cfg.lq_entries-1:0] rob_idx_i,
@@ -50,42 +47,41 @@ module nh_lq_order
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Age within the thread's ROB partition, counted from its head
-  rob_idx_t rob_part;
-
-  assign rob_part = rob_idx_t'(Cfg.rob_entries >> nh_mode_shift(live_i.smt_mode));
-
-  function automatic rob_idx_t rob_age(rob_idx_t index, rob_idx_t head, rob_idx_t part);
-    if (index >= head) return index - head;
-    return index - head + part;
+  // Program order within a thread's ROB partition. An index below the head
+  // has wrapped, so it is younger than every index at or above the head.
+  function automatic logic rob_younger(rob_idx_t index, logic index_wrapped, rob_idx_t other,
+                                       logic other_wrapped);
+    if (index_wrapped == other_wrapped) return index > other;
+    return index_wrapped;
   endfunction
 
-  rob_idx_t [Threads-1:0] ord_age;
-  rob_idx_t store_age;
+  logic [Threads-1:0] ord_wrapped;
+  logic store_wrapped;
   byte_mask_t store_mask;
   logic store_valid;
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      ord_age[t] = rob_age(rob_ord_idx_i[t], rob_head_i[t], rob_part);
+      ord_wrapped[t] = rob_ord_idx_i[t] < rob_head_i[t];
     end
-    store_valid = st_addr_i.valid && !st_addr_i.exc;
-    store_age   = rob_age(st_addr_i.rob_idx, rob_head_i[tsel(st_addr_i.thread)], rob_part);
-    store_mask  = nh_byte_mask(st_addr_i.size, st_addr_i.paddr[2:0]);
+    store_valid   = st_addr_i.valid && !st_addr_i.exc;
+    store_wrapped = st_addr_i.rob_idx < rob_head_i[tsel(st_addr_i.thread)];
+    store_mask    = nh_byte_mask(st_addr_i.size, st_addr_i.paddr[2:0]);
   end
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      rob_idx_t age;
+      logic  wrapped;
       line_t line;
-      logic ordered_behind;
-      logic other_hit;
-      logic own_atomic_hit;
-      logic violation;
+      logic  ordered_behind;
+      logic  other_hit;
+      logic  own_atomic_hit;
+      logic  violation;
 
-      age = rob_age(rob_idx_i[e], rob_head_i[tsel(thread_i[e])], rob_part);
+      wrapped = rob_idx_i[e] < rob_head_i[tsel(thread_i[e])];
       line = paddr_i[e][PaddrW-1:LineOffsetW];
-      ordered_behind = rob_ord_valid_i[tsel(thread_i[e])] && ord_age[tsel(thread_i[e])] < age;
+      ordered_behind = rob_ord_valid_i[tsel(thread_i[e])] && rob_younger(
+          rob_idx_i[e], wrapped, rob_ord_idx_i[tsel(thread_i[e])], ord_wrapped[tsel(thread_i[e])]);
 
       other_hit = (inval_i.valid && inval_i.line == line) ||
           (sb_perform_i.valid && sb_perform_i.thread != thread_i[e] && sb_perform_i.line == line) ||
@@ -97,8 +93,8 @@ module nh_lq_order
           atomic_wr_i.line == line;
 
       violation = store_valid && searched_i[e] && thread_i[e] == st_addr_i.thread &&
-          age > store_age && paddr_i[e][PaddrW-1:3] == st_addr_i.paddr[PaddrW-1:3] &&
-          |(mask_i[e] & store_mask);
+          rob_younger(rob_idx_i[e], wrapped, st_addr_i.rob_idx, store_wrapped) &&
+          paddr_i[e][PaddrW-1:3] == st_addr_i.paddr[PaddrW-1:3] && |(mask_i[e] & store_mask);
 
       redo_set_o[e] = valid_i[e] &&
           ((read_i[e] && ((other_hit && ordered_behind) || own_atomic_hit)) || violation);
