@@ -4,8 +4,8 @@
 // address, byte mask and data from the store address port, and leave from the
 // head into the SB as they commit. Each load pipe finds the older stores of
 // its thread that overlap the load in cycle 3 and registers them as entry
-// vectors. Cycle 4 picks the youngest of them and muxes its data into the
-// merge, so no store can change between the two halves of the search.
+// vectors, and cycle 4 picks the youngest of them and muxes its data into the
+// merge.
 module nh_sq
   import nh_pkg::*;
 #(

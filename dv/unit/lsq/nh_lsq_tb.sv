@@ -384,8 +384,7 @@ module nh_lsq_tb
       while (stores_left > 0) begin
         int kinds  [GroupWidth];
         int stores;
-        stores = $urandom_range(GroupWidth);
-        if (stores == 0) stores = 1;
+        stores = $urandom_range(GroupWidth, 1);
         if (stores > stores_left) stores = stores_left;
         stores_left -= stores;
         for (int i = 0; i < GroupWidth; i++) begin
