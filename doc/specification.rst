@@ -317,6 +317,11 @@ the load, its data is forwarded, whether it has performed or not. Otherwise, if
 any overlapping older store has not performed, the load fails to forward and
 waits. Otherwise the load takes the cache data.
 
+For example, after ``sd x1, 0(a0)`` and ``sb x2, 3(a0)``, a ``lw`` of ``0(a0)``
+overlaps both. The youngest is the byte store, which does not cover the word, so
+the load fails to forward until both stores have performed and then reads the
+cache.
+
 The SQ search is split over pipe cycles 3 and 4 to keep each cycle short. In
 cycle 3 every entry is compared with the load: older than the load, address
 written, same doubleword and overlapping bytes. The matches are registered as
@@ -327,11 +332,6 @@ highest entry of the first vector, or of the second when the first is empty.
 Its data is muxed straight into the merge. The data of a matched entry cannot
 change in between, because an entry is written again only after it has left
 the SQ and been allocated to a new store.
-
-For example, after ``sd x1, 0(a0)`` and ``sb x2, 3(a0)``, a ``lw`` of ``0(a0)``
-overlaps both. The youngest is the byte store, which does not cover the word, so
-the load fails to forward until both stores have performed and then reads the
-cache.
 
 A store address that arrives in the same cycle as a load's search is compared
 with that load by exactly one of two paths: the load's search sees the store if

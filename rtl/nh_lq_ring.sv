@@ -153,17 +153,22 @@ module nh_lq_ring
                      part);
   end
 
-  // Room per thread, net of this cycle's allocation
+  // Room per thread, net of this cycle's allocation. The room before the
+  // allocation comes from flops only, so the allocation, which arrives late
+  // from rename, passes through a short subtract.
   count_t [Threads-1:0] limit;
 
   always_comb begin
+    count_t taken;
+    taken = count_t'(nh_group_count(alloc_take_i));
     for (int unsigned t = 0; t < Threads; t++) begin
-      count_t used;
+      count_t room;
+      count_t now;
       limit[t] = part;
       if (count_t'(cap_i[t]) < limit[t]) limit[t] = count_t'(cap_i[t]);
-      used = count[t];
-      if (alloc_valid_i && alloc_thread_i == thread_t'(t)) used = used + taken_before[GroupWidth];
-      avail_o[t] = used >= limit[t] ? '0 : cap_t'(limit[t] - used);
+      room = count[t] >= limit[t] ? '0 : limit[t] - count[t];
+      now = alloc_valid_i && alloc_thread_i == thread_t'(t) ? taken : '0;
+      avail_o[t] = now >= room ? '0 : cap_t'(room - now);
       empty_o[t] = count[t] == '0;
     end
   end
