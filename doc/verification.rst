@@ -258,7 +258,12 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
    * - unit-lsq
      - nh_lq with nh_sq: every committed load against memory as its thread's
        older stores left it, forwarding, failed forwards, misses, retries,
-       stale drops, snoops and order flushes, each required to occur
+       stale drops, snoops and order flushes, each required to occur. Every
+       first SQ search and every allocated SQ position is checked against the
+       testbench's queue model. Directed modes hold an SQ partition exactly
+       full while a load searches ahead of its youngest store's address
+       (full size only), and wrap a partition inside a rename group ahead of
+       a load or of a mispredicted branch, each required to occur
    * - unit-sb
      - nh_sb against a program-order model (sync and overlap order, nothing
        lost or duplicated, forwarding answers), and nh_regs with nh_reconfig

@@ -348,7 +348,29 @@ module nh_sq
       st_addr_i.thread
   )]) + part);
 
+  // Distance of a position from its thread's head, in entries
+  function automatic count_t head_distance(sq_idx_t position, sq_idx_t oldest);
+    if (lap_of(position) == lap_of(oldest)) begin
+      return count_t'(entry_of(position)) - count_t'(entry_of(oldest));
+    end
+    return count_t'(entry_of(position)) + part - count_t'(entry_of(oldest));
+  endfunction
+
+  for (genvar i = 0; i < GroupWidth; i++) begin : gen_lane_checks
+    a_alloc_behind_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i.valid && alloc_i.uop_valid[i] && !alloc_take[i] |->
+          head_distance(
+        alloc_pos[i], head_pos[tsel(alloc_i.thread)]
+    ) <= part);
+  end
+
   for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_pipe_checks
+    a_search_behind_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_req_i[p].valid |-> head_distance(
+        fwd_req_i[p].sq_idx, head_pos[tsel(fwd_req_i[p].thread)]
+    ) <= part);
+
     a_one_source :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(search_pick[p]));
 

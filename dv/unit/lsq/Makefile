@@ -3,10 +3,15 @@ ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit_lsq
 SEEDS ?= 1 2 3
 # Threads, address window in doublewords, invalidations per 1000 cycles and
-# program mode (random, or fill for whole SQ partitions)
+# program mode (random, fill for whole SQ partitions, or one of the directed
+# SQ lap cases full_late, wrap_load and wrap_branch). A load never sits behind
+# a full SQ partition at the proof size, whose ROB partitions are no larger
+# than its SQ partitions, so full_late runs at full size only.
 CONFIGS ?= 1:32:20:random 2:32:20:random 4:32:20:random 1:4:20:random 4:4:20:random \
-	1:16:250:random 1:4:0:fill 2:4:0:fill 4:4:0:fill
-PROOF_CONFIGS ?= 1:8:20:random 2:4:20:random 2:4:0:fill
+	1:16:250:random 1:4:0:fill 2:4:0:fill 4:4:0:fill \
+	1:4:0:full_late 2:4:0:full_late 4:4:0:full_late 4:4:0:wrap_load 4:4:0:wrap_branch
+PROOF_CONFIGS ?= 1:8:20:random 2:4:20:random 2:4:0:fill \
+	1:4:0:wrap_load 2:4:0:wrap_load 1:4:0:wrap_branch 2:4:0:wrap_branch
 VERILATOR ?= verilator
 RTL := $(addprefix $(ROOT)/rtl/,nh_pkg.sv nh_lq_ring.sv nh_lq_order.sv nh_lq_pipe.sv nh_lq.sv nh_sq.sv)
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \

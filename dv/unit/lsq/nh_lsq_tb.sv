@@ -12,6 +12,14 @@
 // the ROB head while the stores behind it fill the thread's SQ partition
 // exactly, so loads search at every position of a full partition, including
 // the head. Filler stores between rounds move the head around.
+//
+// Three directed modes drive the SQ lap cases. In full_late a load searches
+// behind an exactly full partition whose youngest store, to the load's
+// address, gets its address only after that search. In wrap_load a group of
+// stores ends at the last entry of the partition and a load of the same
+// address follows in the group. In wrap_branch a branch in such a group takes
+// a checkpoint past the wrap and then mispredicts. Every allocated SQ position
+// is checked against our own count of the thread's stores.
 module nh_lsq_tb
   import nh_pkg::*;
 #(
@@ -156,6 +164,8 @@ module nh_lsq_tb
     bit mispredict;
     bit exc;
     bit slow;
+    bit late;
+    bit drain;
   } prog_t;
 
   prog_t prog[Threads][$];
@@ -178,6 +188,9 @@ module nh_lsq_tb
     int read_cycle;
     int last_snoop;
     int addr_cycle;
+    int search_cycle;
+    bit full_late;
+    bit wrap_ckpt;
   } uop_t;
 
   uop_t rob_q[Threads][$];
@@ -248,7 +261,10 @@ module nh_lsq_tb
   int inval_permille;
   nh_ren_uop_t [GroupWidth-1:0] disp_next;
   bit fill_mode;
+  bit whole_groups;
+  string mode;
   int sq_part;
+  int sq_committed[Threads];
 
   // SQ answers predicted for the first search of each load. A load whose
   // address arrives in cycle N searches in N+1 and is answered in N+2.
@@ -278,6 +294,13 @@ module nh_lsq_tb
   int n_search_full;
   int n_head_full;
   int n_store_group4;
+
+  // Directed-case counts and SQ positions checked against the model
+  int n_position_checked;
+  int n_case_full_late;
+  int n_case_full_late_marked;
+  int n_case_wrap_load;
+  int n_case_wrap_branch;
 
   // Event counts, checked for a minimum at the end
   int n_commit_load;
@@ -338,6 +361,8 @@ module nh_lsq_tb
       op.mispredict = $urandom_range(99) < 15;
       op.exc = (op.kind == KindLoad || op.kind == KindStore) && $urandom_range(199) == 0;
       op.slow = 1'b0;
+      op.late = 1'b0;
+      op.drain = 1'b0;
       prog[thread].push_back(op);
     end
   endfunction
@@ -353,7 +378,91 @@ module nh_lsq_tb
     op.mispredict = 1'b0;
     op.exc = (kind == KindLoad || kind == KindStore) && $urandom_range(399) == 0;
     op.slow = 1'b0;
+    op.late = 1'b0;
+    op.drain = 1'b0;
     return op;
+  endfunction
+
+  // Directed access to one doubleword of the thread's window, never faulting
+  function automatic prog_t directed_access(int thread, int kind, int dword);
+    prog_t op;
+    op = random_access(thread, kind);
+    op.paddr = thread_base(thread) + paddr_t'(dword * 8) +
+        paddr_t'((int'($urandom_range(7)) >> int'(op.size)) << int'(op.size));
+    op.exc = 1'b0;
+    return op;
+  endfunction
+
+  function automatic void push_group(int thread, prog_t ops[$]);
+    for (int i = 0; i < GroupWidth; i++) begin
+      if (i < ops.size()) prog[thread].push_back(ops[i]);
+      else prog[thread].push_back(directed_access(thread, KindAlu, 0));
+    end
+  endfunction
+
+  // Directed programs, in whole groups. Doubleword 0 carries the case and the
+  // other stores go to doublewords 1 to 3, so only the case store overlaps
+  // the case load.
+  function automatic void make_directed_program(int thread);
+    while (prog[thread].size() < prog_len) begin
+      prog_t ops[$];
+      prog_t op;
+      int stores;
+      if (mode == "full_late") begin
+        op = directed_access(thread, KindAlu, 0);
+        op.slow = 1'b1;
+        op.drain = 1'b1;
+        ops.push_back(op);
+        push_group(thread, ops);
+        for (int s = 0; s < sq_part; s += GroupWidth) begin
+          ops.delete();
+          for (int i = 0; i < GroupWidth; i++) begin
+            op =
+                directed_access(thread, KindStore, s + i == sq_part - 1 ? 0 : $urandom_range(3, 1));
+            if (s + i == sq_part - 1) begin
+              op.size  = SIZE_D;
+              op.paddr = thread_base(thread);
+              op.late  = 1'b1;
+            end
+            ops.push_back(op);
+          end
+          push_group(thread, ops);
+        end
+        ops.delete();
+        ops.push_back(directed_access(thread, KindLoad, 0));
+        push_group(thread, ops);
+      end else begin
+        // Filler stores move the tail to a new entry for the next case group
+        stores = $urandom_range(GroupWidth - 1);
+        for (int i = 0; i < stores; i++) ops.push_back(directed_access(thread, KindStore, 1));
+        push_group(thread, ops);
+        ops.delete();
+        if (mode == "wrap_load") begin
+          stores = $urandom_range(GroupWidth - 1, 1);
+          for (int i = 0; i < stores; i++) begin
+            op = directed_access(thread, KindStore, 0);
+            op.size = SIZE_D;
+            op.paddr = thread_base(thread);
+            ops.push_back(op);
+          end
+          ops.push_back(directed_access(thread, KindLoad, 0));
+          push_group(thread, ops);
+        end else begin
+          op = directed_access(thread, KindStore, 0);
+          op.size = SIZE_D;
+          op.paddr = thread_base(thread);
+          ops.push_back(op);
+          op = directed_access(thread, KindBranch, 0);
+          op.mispredict = 1'b1;
+          ops.push_back(op);
+          ops.push_back(directed_access(thread, KindStore, 2));
+          push_group(thread, ops);
+          ops.delete();
+          ops.push_back(directed_access(thread, KindLoad, 0));
+          push_group(thread, ops);
+        end
+      end
+    end
   endfunction
 
   // Fill-mode program, in whole groups. A round is zero to two filler groups,
@@ -435,6 +544,18 @@ module nh_lsq_tb
     seen_position[int'(rob_q[t][position].sq_idx[SqIdxW-1:0])]++;
     if (stores == sq_part) n_search_full++;
     if (older == sq_part) n_head_full++;
+
+    // Case of a full partition whose overlapping store has no address yet
+    if (older == sq_part) begin
+      for (int j = 0; j < position; j++) begin
+        if (rob_q[t][j].kind == KindStore && rob_q[t][j].addr_cycle < 0 &&
+            prog[t][rob_q[t][j].pc].paddr[PaddrW-1:3] == load.paddr[PaddrW-1:3]) begin
+          rob_q[t][position].full_late = 1'b1;
+          n_case_full_late++;
+          break;
+        end
+      end
+    end
 
     for (int j = position - 1; j >= 0; j--) begin
       if (rob_q[t][j].kind == KindStore && rob_q[t][j].addr_cycle >= 0 &&
@@ -520,6 +641,7 @@ module nh_lsq_tb
         if (flush_kind[t] == FLUSH_BRANCH) begin
           for (int i = 0; i < rob_q[t].size(); i++) begin
             if (rob_q[t][i].ckpt == flush_ckpt[t]) begin
+              if (rob_q[t][i].wrap_ckpt) n_case_wrap_branch++;
               // The branch survives and frees its checkpoint
               ckpt_busy[flush_ckpt[t]] = 1'b0;
               rob_q[t][i].ckpt = -1;
@@ -583,6 +705,7 @@ module nh_lsq_tb
                 ));
         end
         if (head.kind == KindLoad && redo[head.lq_idx]) begin
+          if (head.full_late) n_case_full_late_marked++;
           raise_thread_flush(t, head.pc);
           n_redo_flush++;
           break;
@@ -620,6 +743,7 @@ module nh_lsq_tb
           end
           store_used = 1'b1;
           committed_store_thread = t;
+          sq_committed[t]++;
           if (sq_empty[t])
             error($sformatf("thread %0d pc %0d store commits from an empty SQ", t, head.pc));
           n_commit_store++;
@@ -644,6 +768,54 @@ module nh_lsq_tb
     flush_pc[thread] = pc;
   endfunction
 
+  // SQ position of the store count'th since the last rebuild: the entry it
+  // names in the thread's partition, and the lap of that pass on top
+  function automatic sq_idx_t model_position(int thread, int count, bit is_store);
+    sq_idx_t position;
+    position[SqIdxW-1:0] = sq_entry_t'(thread * sq_part + count % sq_part);
+    position[SqIdxW] = is_store ? 1'b0 : 1'((count / sq_part) % 2);
+    return position;
+  endfunction
+
+  // Check the positions of a group being allocated against the model, and
+  // count the groups that wrap the partition ahead of a load or a branch
+  function automatic int check_positions(int thread, int count);
+    int first;
+    int stores;
+    first = sq_committed[thread];
+    foreach (rob_q[thread][j]) first += rob_q[thread][j].kind == KindStore;
+    stores = first;
+    for (int i = 0; i < count; i++) begin
+      prog_t   op;
+      sq_idx_t expected;
+      op = prog[thread][fetch_pc[thread]+i];
+      expected = model_position(thread, stores, op.kind == KindStore);
+      n_position_checked++;
+      if (alloc_sq_idx[i] != expected) begin
+        error($sformatf(
+              "thread %0d pc %0d lane %0d SQ position %h, expected %h",
+              thread,
+              fetch_pc[thread] + i,
+              i,
+              alloc_sq_idx[i],
+              expected
+              ));
+      end
+      if (stores / sq_part != first / sq_part && op.kind == KindLoad) begin
+        for (int j = 0; j < i; j++) begin
+          prog_t older;
+          older = prog[thread][fetch_pc[thread]+j];
+          if (older.kind == KindStore && older.paddr[PaddrW-1:3] == op.paddr[PaddrW-1:3]) begin
+            n_case_wrap_load++;
+            break;
+          end
+        end
+      end
+      stores += op.kind == KindStore;
+    end
+    return first;
+  endfunction
+
   // Allocation at R2, with the ROB, LQ, SQ and checkpoints as limits
   task automatic drive_alloc(output nh_ren_uop_t [GroupWidth-1:0] group);
     int t;
@@ -652,12 +824,16 @@ module nh_lsq_tb
     int count;
     int ckpt;
     int ckpt_slot;
+    int sq_stores_before;
     alloc = '0;
     group = '0;
     #1;
     t = $urandom_range(threads_used - 1);
     if (flush_pending[t] || flush_thread_now(t) || fetch_pc[t] >= prog_len) return;
     if (rob_q[t].size() + GroupWidth > rob_cap || $urandom_range(9) == 0) return;
+    if (prog[t][fetch_pc[t]].drain) begin
+      foreach (rob_q[t][j]) if (rob_q[t][j].kind == KindStore) return;
+    end
     loads = 0;
     stores = 0;
     count = 0;
@@ -667,11 +843,11 @@ module nh_lsq_tb
       prog_t op;
       op = prog[t][fetch_pc[t]+i];
       if (op.kind == KindLoad && loads + 1 > int'(lq_avail[t])) begin
-        if (fill_mode) return;
+        if (whole_groups) return;
         break;
       end
       if (op.kind == KindStore && stores + 1 > int'(sq_avail[t])) begin
-        if (fill_mode) return;
+        if (whole_groups) return;
         break;
       end
       if (op.kind == KindBranch) begin
@@ -700,6 +876,7 @@ module nh_lsq_tb
     alloc.ckpt = ckpt_t'(ckpt < 0 ? 0 : ckpt);
     alloc.ckpt_slot = 2'(ckpt_slot);
     #1;
+    sq_stores_before = check_positions(t, count);
     for (int i = 0; i < count; i++) begin
       uop_t  uop;
       prog_t op;
@@ -720,9 +897,19 @@ module nh_lsq_tb
           done_at: cycle + 2 + (op.slow ? SlowLatency : $urandom_range(6)),
           read_cycle: -1,
           last_snoop: -1,
-          addr_cycle: -1
+          addr_cycle: -1,
+          search_cycle: -1,
+          full_late: 1'b0,
+          wrap_ckpt: 1'b0
       };
-      if (op.kind == KindBranch) ckpt_busy[ckpt] = 1'b1;
+      if (op.kind == KindBranch) begin
+        int group_stores;
+        ckpt_busy[ckpt] = 1'b1;
+        group_stores = 0;
+        for (int j = 0; j < i; j++) group_stores += prog[t][fetch_pc[t]+j].kind == KindStore;
+        uop.wrap_ckpt = group_stores > 0 && (sq_stores_before + group_stores) / sq_part !=
+            sq_stores_before / sq_part;
+      end
       rob_q[t].push_back(uop);
       group[i].valid = 1'b1;
       group[i].thread = thread_t'(t);
@@ -758,6 +945,9 @@ module nh_lsq_tb
           addr[p].size = event_now.size;
           addr[p].exc = event_now.exc;
           outcome_due[p].push_back(cycle + 3);
+          if (rob_q[event_now.thread][position].search_cycle < 0) begin
+            rob_q[event_now.thread][position].search_cycle = cycle + 1;
+          end
           search_q[p].push_back('{cycle: cycle + 1, thread: event_now.thread,
                                 rob_idx: event_now.rob_idx});
         end
@@ -804,6 +994,7 @@ module nh_lsq_tb
             ) == 0) begin
           prog_t op;
           op = prog[t][rob_q[t][i].pc];
+          if (op.late && !younger_loads_searched(t, i)) continue;
           rob_q[t][i].issued = 1'b1;
           addr[2].valid = 1'b1;
           addr[2].thread = thread_t'(t);
@@ -838,6 +1029,21 @@ module nh_lsq_tb
       end
     end
   endtask
+
+  // A late store waits until a younger load exists and every younger load has
+  // searched
+  function automatic bit younger_loads_searched(int thread, int position);
+    bit found;
+    found = 1'b0;
+    for (int j = position + 1; j < rob_q[thread].size(); j++) begin
+      if (rob_q[thread][j].kind == KindLoad) begin
+        if (rob_q[thread][j].search_cycle < 0 || rob_q[thread][j].search_cycle >= cycle)
+          return 1'b0;
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
 
   // ROB head and the oldest incomplete load per thread
   task automatic drive_rob_state();
@@ -1127,15 +1333,13 @@ module nh_lsq_tb
     if (!$value$plusargs("LEN=%d", prog_len)) prog_len = 3000;
     if (!$value$plusargs("DWORDS=%d", dwords)) dwords = 32;
     if (!$value$plusargs("INVAL=%d", inval_permille)) inval_permille = 20;
-    begin
-      string mode;
-      if (!$value$plusargs("MODE=%s", mode)) mode = "random";
-      fill_mode = mode == "fill";
-    end
+    if (!$value$plusargs("MODE=%s", mode)) mode = "random";
+    fill_mode = mode == "fill";
+    whole_groups = mode != "random";
     void'($urandom(seed));
     errors = 0;
-    $display("nh_lsq_tb seed %0d threads %0d length %0d dwords %0d fill %0b", seed, threads_used,
-             prog_len, dwords, fill_mode);
+    $display("nh_lsq_tb seed %0d threads %0d length %0d dwords %0d mode %s", seed, threads_used,
+             prog_len, dwords, mode);
     sq_part = Cfg.sq_entries / threads_used;
 
     live = '0;
@@ -1172,7 +1376,9 @@ module nh_lsq_tb
     end
     for (int c = 0; c < Cfg.ckpts; c++) ckpt_busy[c] = 1'b0;
     for (int t = 0; t < threads_used; t++) begin
+      sq_committed[t] = 0;
       if (fill_mode) make_fill_program(t);
+      else if (whole_groups) make_directed_program(t);
       else make_program(t);
     end
     for (int p = 0; p < NumLoadPipes; p++) begin
@@ -1197,7 +1403,7 @@ module nh_lsq_tb
     for (int t = 0; t < threads_used; t++) begin
       live.cap_lq[t] = cap_t'($urandom_range(Cfg.lq_entries / threads_used, 4));
       live.cap_sq[t] = cap_t'($urandom_range(Cfg.sq_entries / threads_used, 4));
-      if (fill_mode) begin
+      if (whole_groups) begin
         live.cap_lq[t] = cap_t'(Cfg.lq_entries / threads_used);
         live.cap_sq[t] = cap_t'(sq_part);
       end
@@ -1292,10 +1498,23 @@ module nh_lsq_tb
              n_stale_drop, n_resend, n_redo_flush, n_branch_flush, n_snoop_mark);
     $display("SQ answers checked %0d, on a full partition %0d, at its head %0d, store groups %0d",
              n_search_checked, n_search_full, n_head_full, n_store_group4);
-    if (n_commit_load + n_commit_store < prog_len / (fill_mode ? 4 : 2) * threads_used)
+    $display("SQ positions checked %0d, full-partition late stores %0d marked %0d",
+             n_position_checked, n_case_full_late, n_case_full_late_marked);
+    $display("loads past an in-group wrap %0d, restores past an in-group wrap %0d",
+             n_case_wrap_load, n_case_wrap_branch);
+    if (n_commit_load + n_commit_store < prog_len / (whole_groups ? 4 : 2) * threads_used)
       error("too few commits");
     if (n_search_checked == 0) error("no SQ answer was checked");
-    if (!fill_mode && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
+    if (n_position_checked == 0) error("no SQ position was checked");
+    if (mode == "full_late" && (n_case_full_late == 0 || n_case_full_late_marked == 0))
+      error("no load behind a full SQ partition was marked by a late store address");
+    if (mode == "wrap_load" && n_case_wrap_load == 0) error("no load followed an in-group SQ wrap");
+    if (mode == "wrap_branch" && n_case_wrap_branch == 0)
+      error("no checkpoint past an in-group SQ wrap was restored");
+    if (mode != "random" && mode != "fill" && mode != "full_late" && mode != "wrap_load" &&
+        mode != "wrap_branch")
+      error($sformatf("unknown mode %s", mode));
+    if (mode == "random" && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
                        n_resend == 0 || n_stale_drop == 0 || n_redo_flush == 0 ||
                        n_branch_flush == 0 || n_snoop_mark == 0)) begin
       error("an event class never happened");
