@@ -229,13 +229,13 @@ Port types
    * - ``nh_slot_req_t``
      - valid, dst
    * - ``nh_addr_result_t``
-     - valid, thread, rob_idx, lq_idx, sq_idx, paddr (40), size, data (64),
-       exc, cause
+     - valid, thread, rob_idx, lq_idx, sq_idx (7), paddr (40), size, data
+       (64), exc, cause
    * - ``nh_prf_write_t``
      - valid, dst, data (64)
    * - ``nh_commit_t``
      - valid, thread, op, dst_areg, dst, old_dst, is_store, is_load, lq_idx,
-       sq_idx, marker_begin
+       sq_idx (7), marker_begin
    * - ``nh_flush_t``
      - valid, thread, kind (``FLUSH_BRANCH``, ``FLUSH_THREAD``), reason
        (``flush_reason_e``, 3), cause, ckpt, rob_idx, target (64)
@@ -258,10 +258,34 @@ Port types
    * - ``nh_atomic_wr_t``
      - valid, thread, line
 
-``sq_idx`` is an SQ position: the entry in its low 6 bits and a lap bit on
-top. A store carries its own entry with the lap bit 0, and the store's address
-result must return it unchanged. A load carries the SQ tail at its allocation
-with that pointer's lap bit. The other uops carry a value of no meaning.
+``sq_idx`` is an SQ position: the SQ entry in bits 5:0 and a lap bit in bit 6.
+It is set once, when the uop is allocated, and every port below shows that
+same value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Port
+     - Store
+     - Load
+   * - ``issue_o``
+     - its own SQ entry, bit 6 is 0
+     - the SQ tail after the older stores of its thread, lap bit included
+   * - ``addr_result_i``
+     - must be returned as issued, so bit 6 must be 0
+     - not used by the block, any value is accepted
+   * - ``commit_o``
+     - as on ``issue_o``
+     - as on ``issue_o``
+
+A load's position counts the stores ahead of it in its own rename group. For
+example, in SMT2 thread 0 owns entries 0 to 3 (proof size). With the SQ tail
+at entry 3, lap 0, the group ``sd; ld; add; add`` gives the store entry 3 and
+the load entry 0 with lap 1. Bits 5:0 of a store's returned ``sq_idx`` select
+the entry that its address and data are written to. Bit 6 is not read, and a
+simulation assertion fails if it is 1. Uops other than loads and stores carry
+a value of no meaning.
 
 A region marker is a uop with ``op = OP_MARKER``. ``marker_begin`` is 1 for a
 region begin and 0 for a region end. It has no register or memory effect.

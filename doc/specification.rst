@@ -86,7 +86,8 @@ Threads, partitions and caps
 
 SMT1 runs thread 0, SMT2 threads 0 and 1, SMT4 all four. The ROB, LQ and SQ are
 split into equal per-thread partitions. Each partition is a circular buffer with
-its own head, tail and wrap bit, so age within a thread is an index compare.
+its own head and tail, so age within a thread is an index compare against the
+head.
 The scheduler and the SB are shared pools ordered by age matrices.
 
 .. list-table::
@@ -279,33 +280,83 @@ Queues and positions
 
 The LQ (64 entries) and the SQ (48 entries) are split into per-thread
 partitions by mode, like the ROB. Each partition is a ring with a head and a
-tail, and each pointer carries a lap bit that flips whenever it wraps at the end
-of the partition, so a full partition and an empty one differ. Rename allocates
-consecutive entries at the tail, commit frees them at the head, and a branch
-flush puts the tail back to the value saved with the checkpoint. A thread can
-use every entry of its partition (48, 24 or 12 SQ entries in SMT1, SMT2 and
-SMT4), up to its cap. A flush kills the window from the restored tail up to the
-old tail, and that window is decoded against the pointers with their lap bits.
+tail. A pointer is an entry index plus a lap bit, and the lap bit flips
+whenever the pointer passes the last entry of the partition and goes back to
+its base. Equal entries with equal laps mean an empty partition, and equal
+entries with different laps a full one. Rename allocates consecutive entries at
+the tail and commit frees them at the head. A thread can use every entry of its
+partition (48, 24 or 12 SQ entries in SMT1, SMT2 and SMT4), up to its cap.
 
 Every load and store gets an SQ position (``sq_idx``, 7 bits) at allocation. A
 store's position is its own entry with the lap bit clear. A load's position is
-the SQ tail at the load's allocation, with the tail's lap bit on top, so it
-marks where the load sits among the stores of its thread. The stores older than
-the load are those from the SQ head up to the entry before the load's position.
-When the load's lap bit equals the head's, that window does not wrap. When they
-differ, it wraps at the end of the partition. So a load whose position has the
-head's index and lap sees no older store, and one with the head's index and the
-other lap sees a full partition of older stores.
+the SQ tail after every older store of its thread, including the stores ahead
+of it in its own rename group, with the lap bit of that pointer. We compute it
+per lane as the tail plus the number of stores in the lower lanes, wrapped at
+the end of the partition with the lap flipped, so a group that crosses the
+last entry gives its later lanes the new lap. The stores older than the load
+are those from the SQ head up to the entry before the load's position. When
+the load's lap bit equals the head's, that window does not wrap. When they
+differ, it wraps at the end of the partition. A load whose position has the
+head's entry and lap therefore sees no older store, and one with the head's
+entry and the other lap sees a full partition of older stores. While a load
+lives, its position lies between the head and one partition beyond it, and
+assertions check this at allocation and at every search.
 
 For example, in SMT4 thread 1 owns SQ entries 12 to 23. With the head at entry
 20, lap 0, a load at position 14, lap 1, has the older stores 20 to 23 and 12
 to 13. A load at position 20, lap 1, was allocated behind a full partition and
-has all twelve as older stores, while one at position 20, lap 0, has none.
+has all twelve as older stores, while one at position 20, lap 0, has none. If
+instead the tail is at entry 23, lap 0, and the group ``sd; sd; ld; add`` is
+taken, the stores get entries 23 and 12 and the load gets position 13, lap 1.
 
-Loads carry only their LQ entry. No LQ position is ever compared by age with
-another. The flush window is decoded against the ring's own pointers, which
-carry their lap bits, and the violation and snoop checks order loads by ROB
-position.
+The pointers change in these cases, always entry and lap together:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Head and tail
+   * - Reset
+     - both at entry 0, lap 0
+   * - Allocation
+     - tail advances past the group's loads (LQ) or stores (SQ)
+   * - Commit
+     - head advances past the committed loads or stores
+   * - Branch checkpoint
+     - the tail as it stands after the branch's lane, lap included, is saved
+       with the checkpoint
+   * - Branch flush
+     - tail set to the saved value, entry and lap
+   * - Thread flush
+     - tail set to the head, lap included, after that cycle's commits
+   * - Mode change
+     - head and tail of every thread, continuing or restarted, set to the
+       base of its new partition with lap 0
+
+A cap change without a mode change leaves the pointers where they are, because
+the partitions do not move. The head never passes a checkpoint's saved tail,
+because the stores younger than a mispredicted branch cannot commit before its
+flush, so a restored tail always lies between the head and the current tail.
+A flush kills the window from the restored tail up to the old tail, and that
+window is decoded against the pointers with their lap bits.
+
+The SQ search and the SB hand-off read the head register as it stands at the
+start of the cycle, entry and lap from the same flops. A store that leaves the
+head for the SB in a load's search cycle is therefore still found in the SQ.
+
+Loads carry only their LQ entry, without a lap. No LQ position is ever compared
+by age with another. The LQ flush window is decoded against the ring's own
+pointers, which carry their lap bits, and the violation and snoop checks order
+loads by ROB position. So the LQ needs no reserve either, and a group of four
+loads is taken by an empty four-entry partition.
+
+At the proof size (``NhCfgProof``) a thread in SMT2 has four entries in each of
+the ROB, LQ and SQ partitions, four scheduler entries per half and two
+checkpoints, so a group of four stores is taken by an empty thread. The ROB
+partition is never larger than the SQ partition there, so a load never sits
+behind a full SQ partition at the proof size. That case is covered at full
+size, where the ROB partition is four times the SQ partition.
 
 Forwarding
 ~~~~~~~~~~
@@ -345,10 +396,28 @@ Violation check
 ~~~~~~~~~~~~~~~
 
 When a store's address arrives, nh_lq checks the younger loads of its thread
-that have already searched. A load that overlaps it and did not take its data
-from this store or a younger one is marked. The ROB does not commit a marked
-load. When it reaches the head, nh_recover flushes the thread from that load and
-it is fetched again.
+that have already searched, including a load searching in that very cycle. A
+load that overlaps the store is marked, whatever its data came from. The ROB
+does not commit a marked load. When it reaches the head, nh_recover flushes the
+thread from that load and it is fetched again.
+
+We do not track which store a load forwarded from. A load that forwarded from
+a store between the late store and itself already has the right data, and
+marking it costs a needless flush in a case that is rare. In exchange, the
+check never compares SQ positions, so it cannot be misled once the forwarding
+store has left the SQ and its entry has been reused.
+
+Loads and the store are ordered by ROB index. Within a thread's ROB partition,
+an index below the thread's ROB head has wrapped and is younger than every
+index at or above the head, and two indices on the same side of the head
+compare directly. Both indices belong to live uops, and the head is the oldest
+live uop, so this also holds when the ROB partition is exactly full and its
+head equals its tail. The ROB tells full from empty by its count, which never
+enters this compare. The head is the ROB's register at the start of the cycle.
+
+For example, in SMT2 thread 1 owns ROB entries 96 to 191. With the head at 180,
+a store at 185 and a load at 100, the load lies below the head, so it is the
+younger of the two and is marked if it overlaps the store.
 
 Snoop and the TSO rule
 ~~~~~~~~~~~~~~~~~~~~~~
