@@ -222,20 +222,20 @@ Port types
    * - ``nh_issue_t``
      - valid, thread (2), op, lat, rob_idx (8), br_mask (16), ckpt_valid, ckpt
        (4), src1, src2, dst (valid, rclass, 9-bit index), lq_idx (6), sq_idx
-       (6), size, mem_unsigned
+       (7), size, mem_unsigned
    * - ``nh_exec_result_t``
      - valid, thread, rob_idx, exc, cause, br_valid, br_mispredict, ckpt,
        br_target (64)
    * - ``nh_slot_req_t``
      - valid, dst
    * - ``nh_addr_result_t``
-     - valid, thread, rob_idx, lq_idx, sq_idx, paddr (40), size, data (64),
-       exc, cause
+     - valid, thread, rob_idx, lq_idx, sq_idx (7), paddr (40), size, data
+       (64), exc, cause
    * - ``nh_prf_write_t``
      - valid, dst, data (64)
    * - ``nh_commit_t``
      - valid, thread, op, dst_areg, dst, old_dst, is_store, is_load, lq_idx,
-       sq_idx, marker_begin
+       sq_idx (7), marker_begin
    * - ``nh_flush_t``
      - valid, thread, kind (``FLUSH_BRANCH``, ``FLUSH_THREAD``), reason
        (``flush_reason_e``, 3), cause, ckpt, rob_idx, target (64)
@@ -257,6 +257,35 @@ Port types
      - valid, line (34)
    * - ``nh_atomic_wr_t``
      - valid, thread, line
+
+``sq_idx`` is an SQ position: the SQ entry in bits 5:0 and a lap bit in bit 6.
+It is set once, when the uop is allocated, and every port below shows that
+same value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Port
+     - Store
+     - Load
+   * - ``issue_o``
+     - its own SQ entry, bit 6 is 0
+     - the SQ tail after the older stores of its thread, lap bit included
+   * - ``addr_result_i``
+     - must be returned as issued, so bit 6 must be 0
+     - not used by the block, any value is accepted
+   * - ``commit_o``
+     - as on ``issue_o``
+     - as on ``issue_o``
+
+A load's position counts the stores ahead of it in its own rename group. For
+example, in SMT2 thread 0 owns entries 0 to 3 (proof size). With the SQ tail
+at entry 3, lap 0, the group ``sd; ld; add; add`` gives the store entry 3 and
+the load entry 0 with lap 1. Bits 5:0 of a store's returned ``sq_idx`` select
+the entry that its address and data are written to. Bit 6 is not read, and a
+simulation assertion fails if it is 1. Uops other than loads and stores carry
+a value of no meaning.
 
 A region marker is a uop with ``op = OP_MARKER``. ``marker_begin`` is 1 for a
 region begin and 0 for a region end. It has no register or memory effect.
