@@ -86,7 +86,8 @@ Threads, partitions and caps
 
 SMT1 runs thread 0, SMT2 threads 0 and 1, SMT4 all four. The ROB, LQ and SQ are
 split into equal per-thread partitions. Each partition is a circular buffer with
-its own head, tail and wrap bit, so age within a thread is an index compare.
+its own head and tail, so age within a thread is an index compare against the
+head.
 The scheduler and the SB are shared pools ordered by age matrices.
 
 .. list-table::
@@ -274,6 +275,89 @@ Variable-latency uops are not selected while any source is still speculative.
 Loads and stores
 ----------------
 
+Queues and positions
+~~~~~~~~~~~~~~~~~~~~
+
+The LQ (64 entries) and the SQ (48 entries) are split into per-thread
+partitions by mode, like the ROB. Each partition is a ring with a head and a
+tail. A pointer is an entry index plus a lap bit, and the lap bit flips
+whenever the pointer passes the last entry of the partition and goes back to
+its base. Equal entries with equal laps mean an empty partition, and equal
+entries with different laps a full one. Rename allocates consecutive entries at
+the tail and commit frees them at the head. A thread can use every entry of its
+partition (48, 24 or 12 SQ entries in SMT1, SMT2 and SMT4), up to its cap.
+
+Every load and store gets an SQ position (``sq_idx``, 7 bits) at allocation. A
+store's position is its own entry with the lap bit clear. A load's position is
+the SQ tail after every older store of its thread, including the stores ahead
+of it in its own rename group, with the lap bit of that pointer. We compute it
+per lane as the tail plus the number of stores in the lower lanes, wrapped at
+the end of the partition with the lap flipped, so a group that crosses the
+last entry gives its later lanes the new lap. The stores older than the load
+are those from the SQ head up to the entry before the load's position. When
+the load's lap bit equals the head's, that window does not wrap. When they
+differ, it wraps at the end of the partition. A load whose position has the
+head's entry and lap therefore sees no older store, and one with the head's
+entry and the other lap sees a full partition of older stores. While a load
+lives, its position lies between the head and one partition beyond it, and
+assertions check this at allocation and at every search.
+
+For example, in SMT4 thread 1 owns SQ entries 12 to 23. With the head at entry
+20, lap 0, a load at position 14, lap 1, has the older stores 20 to 23 and 12
+to 13. A load at position 20, lap 1, was allocated behind a full partition and
+has all twelve as older stores, while one at position 20, lap 0, has none. If
+instead the tail is at entry 23, lap 0, and the group ``sd; sd; ld; add`` is
+taken, the stores get entries 23 and 12 and the load gets position 13, lap 1.
+
+The pointers change in these cases, always entry and lap together:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Head and tail
+   * - Reset
+     - both at entry 0, lap 0
+   * - Allocation
+     - tail advances past the group's loads (LQ) or stores (SQ)
+   * - Commit
+     - head advances past the committed loads or stores
+   * - Branch checkpoint
+     - the tail as it stands after the branch's lane, lap included, is saved
+       with the checkpoint
+   * - Branch flush
+     - tail set to the saved value, entry and lap
+   * - Thread flush
+     - tail set to the head, lap included, after that cycle's commits
+   * - Mode change
+     - head and tail of every thread, continuing or restarted, set to the
+       base of its new partition with lap 0
+
+A cap change without a mode change leaves the pointers where they are, because
+the partitions do not move. The head never passes a checkpoint's saved tail,
+because the stores younger than a mispredicted branch cannot commit before its
+flush, so a restored tail always lies between the head and the current tail.
+A flush kills the window from the restored tail up to the old tail, and that
+window is decoded against the pointers with their lap bits.
+
+The SQ search and the SB hand-off read the head register as it stands at the
+start of the cycle, entry and lap from the same flops. A store that leaves the
+head for the SB in a load's search cycle is therefore still found in the SQ.
+
+Loads carry only their LQ entry, without a lap. No LQ position is ever compared
+by age with another. The LQ flush window is decoded against the ring's own
+pointers, which carry their lap bits, and the violation and snoop checks order
+loads by ROB position. So the LQ needs no reserve either, and a group of four
+loads is taken by an empty four-entry partition.
+
+At the proof size (``NhCfgProof``) a thread in SMT2 has four entries in each of
+the ROB, LQ and SQ partitions, four scheduler entries per half and two
+checkpoints, so a group of four stores is taken by an empty thread. The ROB
+partition is never larger than the SQ partition there, so a load never sits
+behind a full SQ partition at the proof size. That case is covered at full
+size, where the ROB partition is four times the SQ partition.
+
 Forwarding
 ~~~~~~~~~~
 
@@ -289,20 +373,51 @@ overlaps both. The youngest is the byte store, which does not cover the word, so
 the load fails to forward until both stores have performed and then reads the
 cache.
 
+The SQ search is split over pipe cycles 3 and 4 to keep each cycle short. In
+cycle 3 every entry is compared with the load: older than the load, address
+written, same doubleword and overlapping bytes. The matches are registered as
+two vectors, those below the load's position and those from the head up to the
+end of the partition when the window wraps, together with a vector of the
+entries whose bytes cover the whole load. In cycle 4 the youngest match is the
+highest entry of the first vector, or of the second when the first is empty.
+Its data is muxed straight into the merge. The data of a matched entry cannot
+change in between, because an entry is written again only after it has left
+the SQ and been allocated to a new store.
+
 A store address that arrives in the same cycle as a load's search is compared
 with that load by exactly one of two paths: the load's search sees the store if
 its address was written before the search, and otherwise the store's
 violation check sees the load. A store moving from the SQ head to the SB in the
-search cycle is found in one of the two structures, never in neither.
+search cycle is found in one of the two structures, never in neither. Both
+rules refer to pipe cycle 3, in which the SQ registers its matches against the
+head and the address-valid bits of that cycle.
 
 Violation check
 ~~~~~~~~~~~~~~~
 
 When a store's address arrives, nh_lq checks the younger loads of its thread
-that have already searched. A load that overlaps it and did not take its data
-from this store or a younger one is marked. The ROB does not commit a marked
-load. When it reaches the head, nh_recover flushes the thread from that load and
-it is fetched again.
+that have already searched, including a load searching in that very cycle. A
+load that overlaps the store is marked, whatever its data came from. The ROB
+does not commit a marked load. When it reaches the head, nh_recover flushes the
+thread from that load and it is fetched again.
+
+We do not track which store a load forwarded from. A load that forwarded from
+a store between the late store and itself already has the right data, and
+marking it costs a needless flush in a case that is rare. In exchange, the
+check never compares SQ positions, so it cannot be misled once the forwarding
+store has left the SQ and its entry has been reused.
+
+Loads and the store are ordered by ROB index. Within a thread's ROB partition,
+an index below the thread's ROB head has wrapped and is younger than every
+index at or above the head, and two indices on the same side of the head
+compare directly. Both indices belong to live uops, and the head is the oldest
+live uop, so this also holds when the ROB partition is exactly full and its
+head equals its tail. The ROB tells full from empty by its count, which never
+enters this compare. The head is the ROB's register at the start of the cycle.
+
+For example, in SMT2 thread 1 owns ROB entries 96 to 191. With the head at 180,
+a store at 185 and a load at 100, the load lies below the head, so it is the
+younger of the two and is marked if it overlaps the store.
 
 Snoop and the TSO rule
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -480,6 +595,64 @@ followed by ``lbu x4, 2(t4)``: the load may read the line early, the report
 marks it one cycle later, and the thread is flushed from the load when it
 reaches the head. The cost is at most one commit cycle per AMO or SC.
 
+ROB partitions and pointers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ROB indices are global. Entry ``i`` sits in payload bank ``i mod 4`` at row
+``i / 4``, and thread ``t`` owns the entries from ``t`` times the partition size
+on (0 to 191 in SMT1, 96 to 191 for thread 1 in SMT2, 48 to 95 for thread 1 in
+SMT4). A partition is therefore a whole number of rows (48, 24 or 12). Each
+thread keeps its head and tail as global indices, and a count of the entries it
+holds. The count, not a compare of head and tail, tells a full partition from an
+empty one, so a thread can fill its whole partition and no entry is kept in
+reserve. Every unit that orders two ROB indices of a thread does so by their
+distance from the thread's head, which is unambiguous for live entries also in
+a full partition.
+
+Beside each head we keep the two rows that follow it in the partition, and
+beside each tail the one row that follows it, already wrapped. Commit and
+allocation move a pointer by at most four entries, so the new pointer is the
+two bank bits plus the step, on the kept row picked by the carry. The kept rows
+move on by one wrapped increment of a flop, so no pointer is added to and
+compared with the end of its partition on the commit or allocation paths. For
+example, in SMT4 thread 1 owns rows 12 to 23. With its head at entry 94 (row 23,
+bank 2) the kept rows are 12 and 13, and three commits move the head to entry
+49 (row 12, bank 1).
+
+The partition geometry is registered from the live mode. The mode only changes
+while every thread is empty and stopped, and on the edge where a new geometry
+takes effect every thread's head and tail are placed at the first entry of its
+new partition. No pointer is outside its thread's partition in any cycle. The
+repartition pulse from nh_reconfig, which comes later, places them there again.
+
+The payload sits in four RAM banks of 48 rows. Commit reads it through a window
+of one register per thread and bank, which holds the thread's next entry in
+that bank. Every cycle each bank reads one row, for the first thread from the
+commit pointer whose register is empty or, failing that, whose register is full
+and whose next entry in the bank is dispatched. The read data stands in for an
+empty register in the cycle it arrives. An entry is read only once it has been
+written at dispatch, which is the cycle after its allocation.
+
+Status outputs
+~~~~~~~~~~~~~~
+
+``rob_head_o``, ``rob_empty_o`` and ``rob_avail_o`` show the pointers of the
+current cycle, and ``rob_avail_o`` is net of the allocation of the cycle. Two
+outputs are computed from the state at the start of the previous cycle and
+registered, because each searches every entry of the thread:
+
+* ``rob_store_pending_o`` is high while the thread holds a store, AMO or SC. It
+  is also raised by an allocation or dispatch of the thread, because the op of a
+  uop is only known at dispatch. nh_reconfig reads it only for a thread whose
+  rename is stopped, where no store can enter, so one cycle of lag can only keep
+  it high one cycle after the last store has committed.
+* ``rob_ord_valid_o`` and ``rob_ord_idx_o`` show the oldest load, fence or
+  atomic of the thread that has not completed. A cycle old, the entry shown can
+  only be older than the true one (it may have completed in the last cycle), so
+  nh_lq may mark a load that did not need it but never misses one. An entry
+  shown that a flush has removed lies at or past the new tail and reads as
+  younger than every live load.
+
 Recovery
 --------
 
@@ -498,6 +671,13 @@ never flushed. A memory-order flush is taken as soon as it is serviced. An
 exception at the ROB head holds the thread flush and redirect until every SB
 entry of that thread has performed, because a trap ends the region and the
 handler must see the region's stores performed.
+
+In the ROB, a thread flush moves the thread's tail back to its head as it
+stands after the commits of the cycle, and a branch flush moves the tail to the
+entry after the branch and sets the count to the branch's distance from the
+head plus one, less the commits of the cycle. Rename allocates nothing for the
+flushed thread in that cycle. The thread's commit window is emptied and
+refills from the payload RAM from the next cycle on.
 
 For example, mispredicts on threads 0, 1 and 2 and a violation on thread 3 in
 one cycle are all latched. Two of them are serviced in that cycle and the other
