@@ -508,33 +508,33 @@ the target reports as a failed simulation.
        region flag and drain policy
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 46 s, 50 s
+     - 49 s, 61 s
    * - sb_order
      - the same harness
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 48 s, 50 s
+     - 48 s, 56 s
    * - reconfig_bound
      - ``nh_regs``, ``nh_reconfig``, ``nh_sb`` and ``nh_freelist``, APB
        master, cache store port, contract of the ROB, LQ and SQ
      - smtbmc bitwuzla
      - proved unbounded (invariants in one step, bound in 15)
-     - 71 s, 104 s
+     - 64 s, 104 s
    * - commit_order
      - ``nh_rob`` alone with per-thread sequence tags, branch and thread
        flushes
      - abc bmc3
      - bounded to depth 9
-     - 82 s, 93 s
+     - 66 s, 96 s
    * - reg_state
      - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
        in-order ROB model
      - smtbmc yices
      - bounded to depth 16
-     - 163 s, 192 s
+     - 142 s, 190 s
 
 The times are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
-415 s of wall time and 489 s of CPU time. They include the Verilator builds,
+374 s of wall time and 507 s of CPU time. They include the Verilator builds,
 which take most of the CPU time. That run shared an 8-core machine with other
 jobs at a load average of about 16, so its wall times are longer than an idle
 machine needs. The CPU time is the better guide for a small CI machine.
