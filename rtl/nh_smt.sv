@@ -130,6 +130,7 @@ module nh_smt
 
   // Commit and recovery
   nh_commit_t [CommitWidth-1:0] commit;
+  fe_tag_t commit_tag[CommitWidth];
   nh_flush_req_t [Threads-1:0] flush_req;
   fe_tag_t flush_req_tag[Threads];
   nh_flush_t [NumFlushes-1:0] flush;
@@ -167,9 +168,41 @@ module nh_smt
   logic [Threads-1:0] sq_empty;
 
   assign active_o  = live.active[Threads-1:0];
-  assign commit_o  = commit;
   assign flush_o   = flush;
   assign resolve_o = resolve;
+
+  // Commit report register. The ports see every commit one cycle after the
+  // units inside have acted on it, because the ROB's commit select leaves too
+  // little of the cycle for the output delay. Flushes never clear it, since a
+  // reported uop has already committed.
+  logic [CommitWidth-1:0] commit_valid_q;
+  nh_commit_t [CommitWidth-1:0] commit_data_q;
+  fe_tag_t commit_tag_q[CommitWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < CommitWidth; s++) begin
+        commit_valid_q[s] <= commit[s].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    commit_data_q <= commit;
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      commit_tag_q[s] <= commit_tag[s];
+    end
+  end
+
+  always_comb begin
+    commit_o = commit_data_q;
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      commit_o[s].valid = commit_valid_q[s];
+      commit_tag_o[s]   = commit_tag_q[s];
+    end
+  end
 
   // Registers and reconfiguration
   nh_regs #(
@@ -317,7 +350,7 @@ module nh_smt
       .sb_can_accept_i    (sb_can_accept),
       .sb_drained_i       (sb_drained),
       .commit_o           (commit),
-      .commit_tag_o       (commit_tag_o),
+      .commit_tag_o       (commit_tag),
       .commit_count_o     (commit_count),
       .sb_stall_o         (sb_stall),
       .flush_req_o        (flush_req),
@@ -472,5 +505,22 @@ module nh_smt
       .st_done_i   (st_done_i),
       .perform_o   (sb_perform)
   );
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [CommitWidth-1:0] commit_valid;
+  logic [CommitWidth-1:0] commit_valid_port;
+
+  always_comb begin
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      commit_valid[s] = commit[s].valid;
+      commit_valid_port[s] = commit_o[s].valid;
+    end
+  end
+
+  a_commit_report_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_port == $past(commit_valid))
+  else $error("commit port valid bits are not the internal ones of the cycle before");
+`endif
 
 endmodule
