@@ -58,6 +58,18 @@ always @(negedge clk) begin
       corner_load[ld_fill.lq_idx].missed = 0;
     end
 
+    // A raced load is confirmed when it commits or a memory-order flush takes it. The reason
+    // a snoop flush carries is not pinned down, so order and snoop are both taken. A commit
+    // is reported the cycle after the block commits, so it is taken before this cycle's
+    // atomic write.
+    for (int s = 0; s < CommitWidth; s++) begin
+      if (commit[s].valid && commit[s].is_load && corner_load[commit[s].lq_idx].live) begin
+        if (corner_load[commit[s].lq_idx].raced_other) atomic_confirmed_other++;
+        if (corner_load[commit[s].lq_idx].raced_own) atomic_confirmed_own++;
+        corner_load[commit[s].lq_idx].live = 0;
+      end
+    end
+
     // Atomic writes against loads that have read the line and are still in flight
     if (atomic_wr.valid) begin
       foreach (corner_load[i]) begin
@@ -70,15 +82,6 @@ always @(negedge clk) begin
       end
     end
 
-    // A raced load is confirmed when it commits or a memory-order flush takes it. The reason
-    // a snoop flush carries is not pinned down, so order and snoop are both taken.
-    for (int s = 0; s < CommitWidth; s++) begin
-      if (commit[s].valid && commit[s].is_load && corner_load[commit[s].lq_idx].live) begin
-        if (corner_load[commit[s].lq_idx].raced_other) atomic_confirmed_other++;
-        if (corner_load[commit[s].lq_idx].raced_own) atomic_confirmed_own++;
-        corner_load[commit[s].lq_idx].live = 0;
-      end
-    end
     for (int f = 0; f < NumFlushes; f++) begin
       if (flush[f].valid && flush[f].kind == FLUSH_THREAD) begin
         bit order_flush;
@@ -625,6 +628,7 @@ task automatic run_inval_completed_load();
   bit load_committed[InvalRounds];
   bit older_filled[InvalRounds];
   bit counted[InvalRounds];
+  bit inval_seen[InvalRounds];
   bit snooped[InvalRounds];
   int hits[3];
 
@@ -653,6 +657,7 @@ task automatic run_inval_completed_load();
     load_committed[k] = 0;
     older_filled[k] = 0;
     counted[k] = 0;
+    inval_seen[k] = 0;
     snooped[k] = 0;
 
     emit_add(0, 20, 7, 8);
@@ -707,6 +712,16 @@ task automatic run_inval_completed_load();
           end
         end
       end
+      // An invalidation counts once the commit reports show that the load did not commit in
+      // its cycle, since a commit is reported the cycle after
+      for (int k = 0; k < InvalRounds; k++) begin
+        if (inval_seen[k] && !load_committed[k]) begin
+          counted[k] = 1;
+          hits[k%3]++;
+        end
+        inval_seen[k] = 0;
+      end
+
       for (int f = 0; f < NumFlushes; f++) begin
         if (flush[f].valid && flush[f].thread == 0 && flush[f].kind == FLUSH_THREAD &&
             flush[f].reason inside {REASON_SNOOP, REASON_ORDER})
@@ -740,10 +755,7 @@ task automatic run_inval_completed_load();
           bit older_pending;
           if (!triggered[k] || counted[k] || 64'(inval.line) != line_of(shared_addr[k])) continue;
           older_pending = k % 3 == 2 ? !older_filled[k] : !store_performed[k];
-          if (!load_committed[k] && older_pending) begin
-            counted[k] = 1;
-            hits[k%3]++;
-          end
+          if (!load_committed[k] && older_pending) inval_seen[k] = 1;
         end
       end
 
@@ -1034,7 +1046,10 @@ task automatic run_snoop_windows();
         if (!commit[s].valid || t > 1) continue;
         for (int k = 0; k < SnoopRounds; k++) begin
           if (commit_tag[s] == flag_pc[t][k] && committed_value(s) == 64'd1) flag_new[t][k] = 1;
-          if (commit_tag[s] == data_pc[t][k] && data_inval[t][k] < 0) data_committed[t][k] = 1;
+          // Reported a cycle after it committed, so an invalidation of this cycle came later
+          if (commit_tag[s] == data_pc[t][k] &&
+              (data_inval[t][k] < 0 || data_inval[t][k] == longint'(cycle)))
+            data_committed[t][k] = 1;
         end
       end
       for (int f = 0; f < NumFlushes; f++) begin

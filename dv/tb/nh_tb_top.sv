@@ -161,6 +161,7 @@ module nh_tb_top;
   longint unsigned committed_uops;
   longint unsigned idle_cycles;
   longint unsigned last_perform_cycle;
+  int perform_carry;
   string test_name;
   int seed;
   int commit_log;
@@ -221,29 +222,10 @@ module nh_tb_top;
         end
       end
 
-      for (int f = 0; f < NumFlushes; f++) begin
-        if (flush[f].valid && flush[f].kind == FLUSH_THREAD && flush[f].reason == REASON_EXCEPTION) begin
-          if (ref_model != null)
-            ref_model.check_trap(int'(flush[f].thread), flush_tag[f], int'(flush[f].cause));
-          if (tso != null) tso.barrier(int'(flush[f].thread), longint'(cycle));
-          if (thread_used[flush[f].thread] && flush_tag[f] == exit_pc[flush[f].thread])
-            thread_done[flush[f].thread] = 1;
-          if (commit_log != 0)
-            $fdisplay(
-                commit_log,
-                "T %0d %0d %016h %08h %0d",
-                cycle,
-                flush[f].thread,
-                flush_tag[f],
-                nh_tb_mem::read32(
-                    flush_tag[f]
-                ),
-                flush[f].cause
-            );
-        end
-      end
-
-      while (nh_tb_log::performed.size() > 0) begin
+      // Performs are taken one monitor cycle late, so that the commit reports, which come a
+      // cycle after the block commits, meet the same performs as the block did. Flushes are
+      // not delayed and come after them.
+      for (int n = 0; n < perform_carry && nh_tb_log::performed.size() > 0; n++) begin
         nh_tb_store_t store;
         store = nh_tb_log::performed.pop_front();
         if (store.thread >= 0) last_perform_cycle = store.cycle;
@@ -269,6 +251,29 @@ module nh_tb_top;
               store.data
           );
       end
+
+      for (int f = 0; f < NumFlushes; f++) begin
+        if (flush[f].valid && flush[f].kind == FLUSH_THREAD && flush[f].reason == REASON_EXCEPTION) begin
+          if (ref_model != null)
+            ref_model.check_trap(int'(flush[f].thread), flush_tag[f], int'(flush[f].cause));
+          if (tso != null) tso.barrier(int'(flush[f].thread), longint'(cycle));
+          if (thread_used[flush[f].thread] && flush_tag[f] == exit_pc[flush[f].thread])
+            thread_done[flush[f].thread] = 1;
+          if (commit_log != 0)
+            $fdisplay(
+                commit_log,
+                "T %0d %0d %016h %08h %0d",
+                cycle,
+                flush[f].thread,
+                flush_tag[f],
+                nh_tb_mem::read32(
+                    flush_tag[f]
+                ),
+                flush[f].cause
+            );
+        end
+      end
+      perform_carry = nh_tb_log::performed.size();
 
       if (st_req.valid || cache_outstanding > 0 || fe_take_valid) idle_cycles <= 0;
       else idle_cycles <= idle_cycles + 1;
@@ -296,8 +301,10 @@ module nh_tb_top;
     if (slot.op == OP_LOAD && slot.dst.valid) begin
       addr = mem_ld_addr[slot.lq_idx];
       mask = nh_byte_mask(mem_ld_size[slot.lq_idx], addr[2:0]);
+      // The block commits a cycle before the port reports it, so that is the latest time
+      // at which the load may have read
       tso.load_commit(t, addr & ~64'd7, mask, lanes_of(mask, value << (8 * addr[2:0])), -1,
-                      longint'(cycle));
+                      longint'(cycle) - 1);
     end else if (slot.is_store) begin
       addr = mem_st_addr[slot.sq_idx];
       mask = nh_byte_mask(mem_st_size[slot.sq_idx], addr[2:0]);
@@ -696,6 +703,7 @@ module nh_tb_top;
     tso = null;
     cycle = 0;
     idle_cycles = 0;
+    perform_carry = 0;
     ref_model = null;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
