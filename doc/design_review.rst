@@ -5,7 +5,10 @@ The plan was reviewed before any RTL was written by reviewers who saw only the
 requirements and the plan. Each finding below comes with the case that breaks
 the plan. All of them were accepted and fixed in the plan, and the
 specification describes the fixed design. A second review of the fixed plan
-found six more cases (R2-1 to R2-6), which the design also adopts.
+found six more cases (R2-1 to R2-6), which the design also adopts. The later
+change that drives ``commit_o`` and ``commit_tag_o`` from a register, a cycle
+after the internal commit, had the same review and found two cases (CP-1 and
+CP-2).
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -208,3 +211,23 @@ counterexamples`` shows that each model check fails with its fix turned off.
        every SB entry of that thread has performed. Memory-order flushes need
        no wait.
      - nh_drain model (TRAP_WAIT counterexample), exceptions (random), trap_waits_stores
+   * - CP-1
+     - SMT1 with the SB empty. An ``sd`` commits at edge N and enters the SB,
+       and its request goes out in N+1 and hits. The registered commit port
+       reports the store in N+1 too, so a memory-order model that files the
+       request before the report sees a store perform before its commit.
+     - minor
+     - The interface states that a store's request and a hit answer to it can
+       come in the cycle of its commit report but never earlier, and that the
+       receiver takes the report first. The testbench monitor takes store
+       performs a cycle late, after the commit reports.
+     - memory-order checker and reference model in every top-level test
+   * - CP-2
+     - Reconfiguration of a thread whose last store commits at edge S. The
+       flush waits 16 cycles without a store commit, counted on the internal
+       commit, but the port reports the store in S+1. A check of the rule at
+       the ports fails on the earliest flush.
+     - minor
+     - The specification gives the rule in port terms as well: 15 cycles after
+       the last store's commit report.
+     - no testbench check measures this wait at the ports

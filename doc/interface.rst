@@ -154,7 +154,8 @@ Ports
      - out
      - ``nh_commit_t``
      - up to four commits per cycle, any threads, in order within a thread
-       and lowest slot oldest
+       and lowest slot oldest. Registered: a commit is reported in the cycle
+       after the block has acted on it
    * - ``commit_tag_o[4]``
      - out
      - ``fe_tag_t``
@@ -162,7 +163,8 @@ Ports
    * - ``flush_o[2]``
      - out
      - ``nh_flush_t``
-     - up to two flushes per cycle, on different threads
+     - up to two flushes per cycle, on different threads, valid in the cycle
+       in which the block carries them out
    * - ``flush_tag_o[2]``
      - out
      - ``fe_tag_t``
@@ -271,6 +273,33 @@ filled oldest first from a rotating first thread. At most one store and one
 region marker commit per cycle, and a marker is the last uop of its thread in
 that cycle.
 
+``commit_o`` and ``commit_tag_o`` come from a register, so the ports report a
+commit one cycle after the block has acted on it. A uop reported in cycle N+1
+committed at edge N: its ROB, LQ and SQ entries and its ``old_dst`` were
+released at that edge, and a store entered the SB there. The order and the
+content of the reports are those of the commits. The register is loaded every
+cycle and a flush never clears it, because a reported uop has already
+committed.
+
+``flush_o`` is registered inside nh_recover but is not delayed in the same
+way. A flush on ``flush_o`` in cycle N is carried out by every unit at edge N.
+A flush and a commit of one thread made at the same edge are therefore seen as
+the flush in cycle N and the commit report in N+1.
+
+At most the thread's ROB cap plus four taken uops of one thread are neither
+reported committed nor flushed, which is 196 in SMT1 at the default cap. The
+extra four are the commits of the last edge, still in the register.
+
+NH_CNT_COMMIT(t) counts each commit at the edge it is made, one cycle ahead of
+``commit_o``. The commit rates and the 32-cycle commit gap of the targets in
+the specification are measured between commit reports on ``commit_o``. A gap
+measured from an event that is not delayed, such as the NH_COMMIT write, comes
+out one cycle longer.
+
+During a reconfiguration, the last commit report of an affected thread comes
+before NH_STATUS.done can be read as set. The commit reports of unaffected
+threads go on throughout, with no relation to ``done``.
+
 Execution results
 -----------------
 
@@ -337,7 +366,24 @@ Where requests meet
    * - A flush and a commit of the same thread in one cycle
      - Uops older than the flush point may commit in that cycle. No uop at or
        after it commits, except the mispredicted branch itself, which
-       commits after its flush has been taken.
+       commits after its flush has been taken. At the ports the flush comes
+       first. For a branch flush on ``flush_o`` in cycle N, the older uops
+       that committed with it are reported in N+1, older uops can go on
+       being reported in any later cycle, and the mispredicted branch is
+       reported no earlier than N+2. A thread flush starts at the ROB head,
+       and the ROB stops the thread's commit from the cycle in which the head
+       asks for it. Every commit of the thread is therefore reported before
+       ``flush_o``, and none in the cycle of ``flush_o`` or the one after.
+   * - A store's commit report and its request on ``st_req_o``
+     - The request, and a hit answer to it, can come in the cycle of the
+       store's commit report but never earlier. A receiver that sees both in
+       one cycle must take the commit report first.
+   * - An atomic write on ``atomic_wr_i`` and the commit report of its AMO or
+       SC
+     - The cache writes in the cycle of the atomic's result or the one after,
+       and the AMO or SC is reported no earlier than two cycles after its
+       result. The write report always comes at least one cycle before the
+       commit report.
    * - A slot request and a booked result cycle on one port
      - No grant in a booked cycle. The request stays until the next unbooked
        cycle, in which it is granted and select books nothing.
@@ -379,7 +425,10 @@ a transfer: ``fe_take_valid_o``, ``issue_o``, ``commit_o``, ``flush_o``,
 ``resolve_o``, ``ld_req_o``, ``st_req_o``, ``load_result_o`` and
 ``exec_slot_gnt_o`` are all idle, and results, fills, dones, invalidations and
 atomic writes are ignored. The testbench must not drive a fill or a done that
-belongs to a request from before the reset. PREADY is low in reset. In the
+belongs to a request from before the reset. The reset also clears the commit
+report register. A reset that asserts after edge N and before edge N+1 drops
+the commits made at edge N, which are never reported. An AMO or SC among them
+leaves its atomic write without a commit report. PREADY is low in reset. In the
 first cycle after ``rst_ni`` rises the APB port works: a read returns the reset
 value and a write to a shadow register is stored. NH_STATUS.busy is set during the build,
 and a group offered in the first cycle after the build is taken.

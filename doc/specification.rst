@@ -492,8 +492,10 @@ boundary.
 
 For each affected thread, nh_reconfig stops rename and lets commit run. Once
 every SB entry of the thread has performed and no store has committed for 16
-cycles, the thread is flushed from its ROB head, uncommitted stores included, and
-its front end is redirected to the oldest flushed uop. An AMO or SC that has
+cycles (at the ports, 15 cycles after the last store's commit report, which
+comes a cycle after its commit), the thread is flushed from its ROB head,
+uncommitted stores included, and its front end is redirected to the oldest
+flushed uop. An AMO or SC that has
 already issued completes before the flush. nh_reconfig then waits until every
 SB entry of the thread has performed again and releases its retained entries.
 
