@@ -53,9 +53,12 @@ model, and checks every performed store against the thread's committed stores
 (each exactly once, sync and overlapping stores in program order). The
 memory-order checker (``dv/tb/nh_tso_checker.sv``) sees load values with the
 cycle they read memory, performed stores, markers and fences, and flags what
-TSO with data-race-free regions forbids. Each test also has a cycle watchdog,
-and a thread that stops committing for 4,000 cycles fails it. Assertions in
-the RTL are on.
+TSO with data-race-free regions forbids. Since ``commit_o`` reports a commit a
+cycle after the block has acted on it, the monitor hands store performs to both
+checkers a cycle late, after that cycle's commit reports, and takes the cycle
+before a load's report as the latest time it can have read. Each test also has
+a cycle watchdog, and a thread that stops committing for 4,000 cycles fails it.
+Assertions in the RTL are on.
 
 The reference model is itself checked against Spike. ``make refcheck`` builds
 the RV64 programs in ``dv/tests/cases/rv64`` with gcc-riscv64-unknown-elf,
