@@ -712,8 +712,9 @@ task automatic run_inval_completed_load();
           end
         end
       end
-      // An invalidation counts once the commit reports show that the load did not commit in
-      // its cycle, since a commit is reported the cycle after
+
+      // A commit is reported the cycle after it is made, so an invalidation counts only once
+      // the next cycle's reports show that the load did not commit in the invalidation's cycle
       for (int k = 0; k < InvalRounds; k++) begin
         if (inval_seen[k] && !load_committed[k]) begin
           counted[k] = 1;
