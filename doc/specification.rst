@@ -699,8 +699,10 @@ every SB entry of the thread has performed and no store has committed for 16
 cycles (at the ports, 15 cycles after the last store's commit report, which
 comes a cycle after its commit), the thread is flushed from its ROB head,
 uncommitted stores included, and its front end is redirected to the oldest
-flushed uop. An AMO or SC that has
-already issued completes before the flush. nh_reconfig then waits until every
+flushed uop. An AMO or SC at the ROB
+head completes before the flush, because the ROB does not track whether it has
+issued and its cache write must not be made twice. Its write is a store, so the
+bound below counts from it. An LR is flushed like any load. nh_reconfig then waits until every
 SB entry of the thread has performed again and releases its retained entries.
 
 It then rebuilds partitions and caps and, on a mode change, the free lists from

@@ -593,11 +593,11 @@ check that the proof can fail, raising the controller's quiet wait from 16 to
 
 Note that the 16-cycle flush is an assumption about ``nh_rob`` and
 ``nh_recover``, which this harness does not contain. It includes an AMO or SC
-at the ROB head that has already issued and has to complete. ``nh_rob`` holds
-the quiesce flush while any atomic is at the head, including an LR and an
-atomic that has not issued yet. An LR at the head that misses keeps the change
-waiting until its fill returns, and the interface places no bound on fills,
-so the full block can miss the bound in a case that this proof assumes away.
+at the ROB head, which ``nh_rob`` lets complete before the flush whether or not
+it has issued. Its cache write is a store, so its completion counts as the last
+affected store performing. An LR at the head is flushed like a load. An earlier
+version also held the flush behind an LR whose fill had not returned, which the
+interface does not bound. No proof covers ``nh_rob`` and ``nh_recover`` here.
 
 Store buffer properties
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -33,9 +33,9 @@ module nh_rob_flush
   // Raise by priority: exception, ordering redo, quiesce
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      automatic
-      logic
-      atomic = head_op_i[t] == OP_AMO || head_op_i[t] == OP_LR || head_op_i[t] == OP_SC;
+      // An LR has no memory effect but its reservation, so it is flushed like
+      // a load and never holds a quiesce behind a fill of unbounded latency.
+      automatic logic atomic = head_op_i[t] == OP_AMO || head_op_i[t] == OP_SC;
       req_raise[t] = '0;
       if (!req_q[t].valid && head_present_i[t]) begin
         if (head_done_i[t] && head_exc_i[t] && sb_drained_i[t]) begin
