@@ -595,9 +595,8 @@ Note that the 16-cycle flush is an assumption about ``nh_rob`` and
 ``nh_recover``, which this harness does not contain. It includes an AMO or SC
 at the ROB head, which ``nh_rob`` lets complete before the flush whether or not
 it has issued. Its cache write is a store, so its completion counts as the last
-affected store performing. An LR at the head is flushed like a load. An earlier
-version also held the flush behind an LR whose fill had not returned, which the
-interface does not bound. No proof covers ``nh_rob`` and ``nh_recover`` here.
+affected store performing. An LR at the head is flushed like a load, so no fill
+latency, which the interface does not bound, can hold the flush. No proof covers ``nh_rob`` and ``nh_recover`` here.
 
 Store buffer properties
 ~~~~~~~~~~~~~~~~~~~~~~~
