@@ -230,6 +230,27 @@ bits of the loads its value depends on. A speculative wakeup sets both, a
 confirm clears the shadow bit, and a poison resets the entry. Dispatch merges
 the wakeups, confirms and poisons of its own cycle into the entries it writes,
 so a consumer dispatched in the cycle its producer broadcasts is never missed.
+It does so by reading the table as registered and comparing its source tags
+with the wakeup buses of the cycle, the same compare that every entry makes.
+
+Select and wakeup form a loop of one cycle, because a latency-1 uop selected in
+cycle S must let its dependent be selected in S+1. We keep the loop to the age
+pick of each port, the mux of the picked entry's destination tag, and the
+compare of that tag with the source tags of every entry and of the dispatching
+group. Everything else that decides whether an entry may be picked is settled
+from registered state before the pick. The entry holds its port one-hot and its
+latency class is matched against the port's registered bookings. The poison of
+the cycle is applied to the entry's shadows, and every wakeup source drops its
+own poisoned broadcasts, so a match needs only the valid bit of the bus.
+
+Two conditions arrive late and act after the pick. A slot grant decided in
+cycle S takes result cycle S+1, so the port may not select a latency-1 uop in
+S. Each port therefore makes two picks, the oldest ready uop and the oldest
+ready uop that is not latency 1, and the grant chooses between them. A load
+port that the LQ reserves for a resend selects nothing. A slot request that is
+still waiting from the cycle before holds back new latency-3 and latency-4
+bookings on its port, so a stream of multiplies cannot starve a divide. The
+hold starts in the request's second cycle, because the request arrives late.
 
 nh_replay gives each load in flight a shadow bit (12 shadows cover two loads per
 cycle over the six-cycle window). The load pipe, counted from the load's select

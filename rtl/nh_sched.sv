@@ -291,10 +291,18 @@ module nh_sched
   //--------------------------------------------------------------------------
 
   logic [NumExecPorts-1:0][3:0] lat_ok;
+  logic [NumExecPorts-1:0] lat1_block;
   logic [PortsA-1:0][3:0] lat_ok_a;
   logic [PortsB-1:0][3:0] lat_ok_b;
+  logic [PortsA-1:0] lat1_block_a;
+  logic [PortsB-1:0] lat1_block_b;
   logic [PortsA-1:0] block_a;
   logic [PortsB-1:0] block_b;
+  nh_wakeup_t [PortsA-1:0] select_wakeup_a;
+  nh_wakeup_t [PortsB-1:0] select_wakeup_b;
+  nh_wakeup_t [NumExecPorts-1:0] select_wakeup;
+  nh_wakeup_t [NumExecPorts-1:0] exec_wakeup;
+  nh_wakeup_t [NumExecPorts-1:0] port_wakeup;
 
   logic [PortsA-1:0] grant_valid_a;
   nh_issue_t [PortsA-1:0] grant_uop_a;
@@ -317,6 +325,12 @@ module nh_sched
     lat_ok_a[LocalInt1] = lat_ok[ISSUE_INT1];
     lat_ok_b[LocalInt2] = lat_ok[ISSUE_INT2];
     lat_ok_b[LocalFp] = lat_ok[ISSUE_FP];
+    lat1_block_a = '0;
+    lat1_block_b = '0;
+    lat1_block_a[LocalInt0] = lat1_block[2'(ISSUE_INT0)];
+    lat1_block_a[LocalInt1] = lat1_block[2'(ISSUE_INT1)];
+    lat1_block_b[LocalInt2] = lat1_block[2'(ISSUE_INT2)];
+    lat1_block_b[LocalFp] = lat1_block[2'(ISSUE_FP)];
     block_a = '0;
     block_b = '0;
     block_a[LocalLoad0] = ld_reserve_i[0];
@@ -342,6 +356,7 @@ module nh_sched
       .write_shadow2_i(write_shadow2),
       .write_payload_i(disp_payload_i),
       .lat_ok_i       (lat_ok_a),
+      .lat1_block_i   (lat1_block_a),
       .port_block_i   (block_a),
       .rob_head_i     (rob_head_i),
       .sb_drained_i   (sb_drained_i),
@@ -354,6 +369,7 @@ module nh_sched
       .grant_uop_o    (grant_uop_a),
       .grant_shadow_o (grant_shadow_a),
       .grant_payload_o(grant_payload_a),
+      .select_wakeup_o(select_wakeup_a),
       .valid_o        (half_valid[0]),
       .thread_o       (half_thread[0]),
       .waiting_o      (waiting_a)
@@ -378,6 +394,7 @@ module nh_sched
       .write_shadow2_i(write_shadow2),
       .write_payload_i(disp_payload_i),
       .lat_ok_i       (lat_ok_b),
+      .lat1_block_i   (lat1_block_b),
       .port_block_i   (block_b),
       .rob_head_i     (rob_head_i),
       .sb_drained_i   (sb_drained_i),
@@ -390,6 +407,7 @@ module nh_sched
       .grant_uop_o    (grant_uop_b),
       .grant_shadow_o (grant_shadow_b),
       .grant_payload_o(grant_payload_b),
+      .select_wakeup_o(select_wakeup_b),
       .valid_o        (half_valid[1]),
       .thread_o       (half_thread[1]),
       .waiting_o      (waiting_b)
@@ -449,14 +467,27 @@ module nh_sched
         .select_thread_i(select_uop[p].thread),
         .select_mask_i  (select_uop[p].br_mask),
         .lat_ok_o       (lat_ok[p]),
+        .lat1_block_o   (lat1_block[p]),
         .slot_req_i     (exec_slot_req_i[p]),
         .slot_gnt_o     (exec_slot_gnt_o[p]),
         .confirm_i      (shadow_confirm_i),
         .poison_i       (shadow_poison_i),
         .flush_i        (flush_i),
         .resolve_i      (resolve_i),
-        .wakeup_o       (wakeup[p])
+        .wakeup_o       (exec_wakeup[p])
     );
+  end
+
+  // The latency-1 wakeup of a select and the delayed or granted wakeup of a
+  // port never meet, and each is all zero when idle
+  always_comb begin
+    select_wakeup[ISSUE_INT0] = select_wakeup_a[LocalInt0];
+    select_wakeup[ISSUE_INT1] = select_wakeup_a[LocalInt1];
+    select_wakeup[ISSUE_INT2] = select_wakeup_b[LocalInt2];
+    select_wakeup[ISSUE_FP]   = select_wakeup_b[LocalFp];
+    for (int unsigned p = 0; p < NumExecPorts; p++) begin
+      port_wakeup[p] = nh_wakeup_t'(select_wakeup[p] | exec_wakeup[p]);
+    end
   end
 
   // Speculative load wakeups pass only for loads that are still alive
@@ -464,6 +495,7 @@ module nh_sched
   load_stage_t [NumLoadPipes-1:0][LoadStages:2] load_stage_d;
 
   always_comb begin
+    for (int unsigned p = 0; p < NumExecPorts; p++) wakeup[p] = port_wakeup[p];
     for (int unsigned p = 0; p < NumLoadPipes; p++) begin
       issue_port_e port;
       port = (p == 0) ? ISSUE_LD0 : ISSUE_LD1;
@@ -483,11 +515,12 @@ module nh_sched
       wakeup[NumExecPorts+p] = spec_wakeup_i[p];
       if (!load_stage_q[p][LoadStages].valid || nh_flush_kills(
               load_stage_q[p][LoadStages].thread, load_stage_q[p][LoadStages].mask, flush_i
-          )) begin
+          ) || |(spec_wakeup_i[p].shadow & shadow_poison_i)) begin
         wakeup[NumExecPorts+p].valid = 1'b0;
       end
     end
     wakeup[Wakeups-1] = ld_wakeup_i;
+    if (|(ld_wakeup_i.shadow & shadow_poison_i)) wakeup[Wakeups-1].valid = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

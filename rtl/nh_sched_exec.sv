@@ -4,7 +4,8 @@
 // its dependents in cycle S+L-1. A pending slot request is granted the next
 // cycle when nothing is booked, and the grant blocks a latency-1 select in
 // the cycle it is decided. Every wakeup leaves one cycle ahead of its result,
-// so one bus per port is enough.
+// so one bus per port is enough. The latency-1 wakeup itself is sent by the
+// half that selects, and this unit sends the delayed and granted ones.
 module nh_sched_exec
   import nh_pkg::*;
 (
@@ -19,8 +20,10 @@ module nh_sched_exec
     input thread_t   select_thread_i,
     input br_mask_t  select_mask_i,
 
-    // Latencies that may be selected in this cycle
+    // Latencies that may be selected in this cycle, from registered state,
+    // and the late block of latency 1 by a slot grant
     output logic [3:0] lat_ok_o,
+    output logic       lat1_block_o,
 
     input  nh_slot_req_t slot_req_i,
     output logic         slot_gnt_o,
@@ -51,25 +54,24 @@ module nh_sched_exec
   logic grant_d;
   logic grant_q;
   logic select_killed;
-  logic slot_wait;
-
-
-
-  // A waiting request holds back new bookings, so a steady stream of
-  // multiplies cannot keep every future cycle booked and starve a divide
-  assign slot_wait = slot_req_i.valid && !grant_q;
+  logic slot_wait_q;
 
   // A request is not taken again in the cycle its grant is out
   assign grant_d = slot_req_i.valid && !grant_q && !booked_q[1];
   assign slot_gnt_o = grant_q;
 
+  // A request still waiting from the last cycle holds back new bookings, so
+  // a steady stream of multiplies cannot keep every future cycle booked and
+  // starve a divide. The request port arrives late, so the hold starts in
+  // the request's second cycle.
   always_comb begin
     lat_ok_o = '0;
-    lat_ok_o[LAT_1] = !booked_q[1] && !grant_d;
-    lat_ok_o[LAT_3] = !booked_q[3] && !slot_wait;
-    lat_ok_o[LAT_4] = !slot_wait;
+    lat_ok_o[LAT_1] = !booked_q[1];
+    lat_ok_o[LAT_3] = !booked_q[3] && !slot_wait_q;
+    lat_ok_o[LAT_4] = !slot_wait_q;
     lat_ok_o[LAT_VAR] = 1'b1;
   end
+  assign lat1_block_o = grant_d;
 
   // Booking shift
   always_comb begin
@@ -108,27 +110,28 @@ module nh_sched_exec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      booked_q  <= '0;
-      pending_q <= '0;
-      grant_q   <= 1'b0;
+      booked_q    <= '0;
+      pending_q   <= '0;
+      grant_q     <= 1'b0;
+      slot_wait_q <= 1'b0;
     end else begin
-      booked_q  <= booked_d;
-      pending_q <= pending_d;
-      grant_q   <= grant_d;
+      booked_q    <= booked_d;
+      pending_q   <= pending_d;
+      grant_q     <= grant_d;
+      slot_wait_q <= slot_req_i.valid && !grant_d;
     end
   end
 
-  // One wakeup per cycle: latency-1 select, delayed wakeup or slot grant
+  // Delayed wakeup or slot grant. Fields stay zero unless valid, so the
+  // latency-1 wakeup of the half can be merged in with an OR.
   always_comb begin
     wakeup_o = '0;
-    if (select_valid_i && select_lat_i == LAT_1 && select_dst_i.valid) begin
-      wakeup_o.valid  = 1'b1;
-      wakeup_o.dst    = select_dst_i;
-      wakeup_o.shadow = select_shadow_i;
-    end else if (pending_q[0].valid) begin
-      wakeup_o.valid  = 1'b1;
-      wakeup_o.dst    = pending_q[0].dst;
-      wakeup_o.shadow = pending_q[0].shadow;
+    if (pending_q[0].valid) begin
+      if (!(|(pending_q[0].shadow & poison_i))) begin
+        wakeup_o.valid  = 1'b1;
+        wakeup_o.dst    = pending_q[0].dst;
+        wakeup_o.shadow = pending_q[0].shadow & ~confirm_i;
+      end
     end else if (grant_d && slot_req_i.dst.valid) begin
       wakeup_o.valid = 1'b1;
       wakeup_o.dst   = slot_req_i.dst;
@@ -141,6 +144,8 @@ module nh_sched_exec
       select_valid_i |-> lat_ok_o[select_lat_i]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(select_valid_i && select_lat_i == LAT_1 && grant_d));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (slot_wait_q && select_valid_i) |-> select_lat_i inside {LAT_1, LAT_VAR});
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(select_valid_i && select_lat_i == LAT_1 && pending_q[0].valid));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_d && pending_q[0].valid));

@@ -3,7 +3,9 @@
 // Every entry is bound to one local port at dispatch. Each cycle a port
 // grants the oldest entry whose sources are ready and whose latency fits the
 // port's booking. A selected entry stays, marked issued, until every shadow
-// it depends on is confirmed, and a poison sends it back to waiting.
+// it depends on is confirmed, and a poison sends it back to waiting. The
+// select-to-wakeup loop is kept to the age pick, the destination mux and the
+// tag compare; everything else is settled from registered state.
 module nh_sched_half
   import nh_pkg::*;
 #(
@@ -29,8 +31,10 @@ module nh_sched_half
     input shadow_t   [GroupWidth-1:0]              write_shadow2_i,
     input payload_t                                write_payload_i[GroupWidth],
 
-    // Select conditions per local port
+    // Select conditions per local port. Latency fits come from registered
+    // booking state, the two blocks arrive late and act after the pick.
     input logic [Ports-1:0][3:0] lat_ok_i,
+    input logic [Ports-1:0]      lat1_block_i,
     input logic [Ports-1:0]      port_block_i,
 
     input rob_idx_t [Cfg.threads-1:0] rob_head_i,
@@ -48,6 +52,9 @@ module nh_sched_half
     output shadow_t   [Ports-1:0] grant_shadow_o,
     output payload_t              grant_payload_o[Ports],
 
+    // Latency-1 wakeup of the selected uop per local port
+    output nh_wakeup_t [Ports-1:0] select_wakeup_o,
+
     // Occupancy
     output logic [Entries-1:0] valid_o,
     output logic [Entries-1:0][Cfg.threads-1:0] thread_o,
@@ -57,7 +64,8 @@ module nh_sched_half
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] issued_q;
   nh_issue_t [Entries-1:0] uop_q;
-  logic [Entries-1:0][PortW-1:0] port_q;
+  logic [Entries-1:0][Ports-1:0] port_onehot_q;
+  logic [Entries-1:0] lat1_q;
   logic [Entries-1:0] serial_q;
   logic [Entries-1:0] ready1_q;
   logic [Entries-1:0] ready2_q;
@@ -75,11 +83,14 @@ module nh_sched_half
 
   logic [Entries-1:0] at_head;
   logic [Entries-1:0] eligible;
+  logic [Entries-1:0] poisoned_now;
+  logic [Entries-1:0] wake_mask;
   logic [Ports-1:0][Entries-1:0] request;
+  logic [2*Ports-1:0][Entries-1:0] pick_request;
+  logic [2*Ports-1:0][Entries-1:0] pick;
   logic [Ports-1:0][Entries-1:0] grant;
   logic [Entries-1:0] granted;
   logic [GroupWidth-1:0][Entries-1:0] write_enable;
-  logic [Wakeups-1:0] wake_live;
 
   function automatic logic source_match(preg_ref_t source, preg_ref_t dst);
     return source.valid && dst.valid && source.rclass == dst.rclass && source.idx == dst.idx;
@@ -96,29 +107,62 @@ module nh_sched_half
         end
       end
       eligible[i] = valid_q[i] && !issued_q[i] && (!serial_q[i] || at_head[i]) &&
-          (uop_q[i].lat != LAT_VAR || (shadow1_q[i] == '0 && shadow2_q[i] == '0));
+          (uop_q[i].lat != LAT_VAR || (shadow1_q[i] == '0 && shadow2_q[i] == '0)) &&
+          ready1_q[i] && ready2_q[i];
+      poisoned_now[i] = |((shadow1_q[i] | shadow2_q[i]) & poison_i);
+      wake_mask[i] = lat1_q[i] && uop_q[i].dst.valid && !poisoned_now[i];
     end
     for (int unsigned p = 0; p < Ports; p++) begin
       for (int unsigned i = 0; i < Entries; i++) begin
-        request[p][i] = eligible[i] && ready1_q[i] && ready2_q[i] &&
-            port_q[i] == PortW'(p) && lat_ok_i[p][uop_q[i].lat] && !port_block_i[p];
-        waiting_o[p][i] = valid_q[i] && !issued_q[i] && port_q[i] == PortW'(p);
+        request[p][i]   = eligible[i] && port_onehot_q[i][p] && lat_ok_i[p][uop_q[i].lat];
+        waiting_o[p][i] = valid_q[i] && !issued_q[i] && port_onehot_q[i][p];
       end
+      // The second pick of a port leaves latency-1 uops out, for the cycle
+      // in which a slot grant takes the next result cycle. The grant arrives
+      // late, so both picks are made and the grant chooses between them.
+      pick_request[p] = request[p];
+      pick_request[Ports+p] = request[p] & ~lat1_q;
     end
   end
 
   nh_age_matrix #(
       .Entries(Entries),
       .Writes (GroupWidth),
-      .Ports  (Ports)
+      .Ports  (2 * Ports)
   ) u_age (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (valid_q),
       .write_i  (write_enable),
-      .request_i(request),
-      .grant_o  (grant)
+      .request_i(pick_request),
+      .grant_o  (pick)
   );
+
+  always_comb begin
+    for (int unsigned p = 0; p < Ports; p++) begin
+      if (port_block_i[p]) grant[p] = '0;
+      else if (lat1_block_i[p]) grant[p] = pick[Ports+p];
+      else grant[p] = pick[p];
+    end
+  end
+
+  // Latency-1 wakeup. It is taken from the first pick, where a latency-1
+  // uop can win, and only the valid waits for the late blocks.
+  always_comb begin
+    for (int unsigned p = 0; p < Ports; p++) begin
+      logic [Entries-1:0] waking;
+      waking = pick[p] & wake_mask;
+      select_wakeup_o[p] = '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if (waking[i]) begin
+          select_wakeup_o[p].dst |= uop_q[i].dst;
+          select_wakeup_o[p].shadow |= (shadow1_q[i] | shadow2_q[i]) & ~confirm_i;
+        end
+      end
+      select_wakeup_o[p].valid = |waking;
+      if (port_block_i[p] || lat1_block_i[p]) select_wakeup_o[p] = '0;
+    end
+  end
 
   // Selected uop per port
   always_comb begin
@@ -139,11 +183,9 @@ module nh_sched_half
     end
   end
 
-  // Source wakeup, confirm and poison
+  // Source wakeup, confirm and poison. Every wakeup source drops its own
+  // poisoned broadcasts, so the valid bit alone qualifies a match here.
   always_comb begin
-    for (int unsigned w = 0; w < Wakeups; w++) begin
-      wake_live[w] = wakeup_i[w].valid && !(|(wakeup_i[w].shadow & poison_i));
-    end
     for (int unsigned i = 0; i < Entries; i++) begin
       logic woken1;
       logic woken2;
@@ -155,16 +197,16 @@ module nh_sched_half
       wake_shadow1 = '0;
       wake_shadow2 = '0;
       for (int unsigned w = 0; w < Wakeups; w++) begin
-        if (wake_live[w] && source_match(uop_q[i].src1, wakeup_i[w].dst)) begin
+        if (wakeup_i[w].valid && source_match(uop_q[i].src1, wakeup_i[w].dst)) begin
           woken1 = 1'b1;
           wake_shadow1 |= wakeup_i[w].shadow;
         end
-        if (wake_live[w] && source_match(uop_q[i].src2, wakeup_i[w].dst)) begin
+        if (wakeup_i[w].valid && source_match(uop_q[i].src2, wakeup_i[w].dst)) begin
           woken2 = 1'b1;
           wake_shadow2 |= wakeup_i[w].shadow;
         end
       end
-      poisoned = |((shadow1_q[i] | shadow2_q[i]) & poison_i);
+      poisoned = poisoned_now[i];
 
       if (woken1) begin
         ready1_d[i]  = 1'b1;
@@ -220,7 +262,8 @@ module nh_sched_half
       valid_q  <= '0;
       issued_q <= '0;
       uop_q    <= '0;
-      port_q   <= '0;
+      port_onehot_q <= '0;
+      lat1_q   <= '0;
       serial_q <= '0;
       ready1_q <= '0;
       ready2_q <= '0;
@@ -239,15 +282,16 @@ module nh_sched_half
       for (int unsigned u = 0; u < GroupWidth; u++) begin
         for (int unsigned i = 0; i < Entries; i++) begin
           if (write_enable[u][i]) begin
-            valid_q[i]   <= 1'b1;
-            issued_q[i]  <= 1'b0;
-            uop_q[i]     <= write_uop_i[u];
-            port_q[i]    <= write_port_i[u];
-            serial_q[i]  <= write_serial_i[u];
-            ready1_q[i]  <= write_ready1_i[u];
-            ready2_q[i]  <= write_ready2_i[u];
-            shadow1_q[i] <= write_shadow1_i[u];
-            shadow2_q[i] <= write_shadow2_i[u];
+            valid_q[i]       <= 1'b1;
+            issued_q[i]      <= 1'b0;
+            uop_q[i]         <= write_uop_i[u];
+            port_onehot_q[i] <= Ports'(1) << write_port_i[u];
+            lat1_q[i]        <= write_uop_i[u].lat == LAT_1;
+            serial_q[i]      <= write_serial_i[u];
+            ready1_q[i]      <= write_ready1_i[u];
+            ready2_q[i]      <= write_ready2_i[u];
+            shadow1_q[i]     <= write_shadow1_i[u];
+            shadow2_q[i]     <= write_shadow2_i[u];
           end
         end
       end
@@ -275,7 +319,14 @@ module nh_sched_half
   assign valid_o = valid_q;
 
 `ifndef SYNTHESIS
+  for (genvar w = 0; w < Wakeups; w++) begin : gen_wakeup_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wakeup_i[w].valid |-> !(|(wakeup_i[w].shadow & poison_i)));
+  end
   for (genvar p = 0; p < Ports; p++) begin : gen_port_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        select_wakeup_o[p].valid |-> (grant_valid_o[p] && grant_uop_o[p].lat == LAT_1 &&
+        grant_uop_o[p].dst == select_wakeup_o[p].dst));
     // One issue per port, never an entry that is not ready
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant[p]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)

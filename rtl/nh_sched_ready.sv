@@ -4,8 +4,8 @@
 // value depends on. A wakeup sets both, confirm clears shadow bits, poison
 // resets every register holding a poisoned bit, and a register allocated at
 // dispatch becomes not ready. Dispatch reads see this cycle's wakeups,
-// confirms and poisons already applied, so a consumer cannot miss a
-// broadcast made in its own dispatch cycle.
+// confirms and poisons applied, so a consumer cannot miss a broadcast made in
+// its own dispatch cycle.
 module nh_sched_ready
   import nh_pkg::*;
 #(
@@ -35,12 +35,13 @@ module nh_sched_ready
   shadow_t [Regs-1:0] shadow_merged;
   logic [Regs-1:0] allocated;
 
-  // Live wakeups of this class
+  // Wakeups of this class. Each source has already dropped its poisoned
+  // broadcasts.
   logic [Wakeups-1:0] wake_live;
   always_comb begin
     for (int unsigned w = 0; w < Wakeups; w++) begin
       wake_live[w] = wakeup_i[w].valid && wakeup_i[w].dst.valid &&
-          (wakeup_i[w].dst.rclass == Class) && !(|(wakeup_i[w].shadow & poison_i));
+          (wakeup_i[w].dst.rclass == Class);
     end
   end
 
@@ -101,11 +102,33 @@ module nh_sched_ready
     end
   end
 
-  // Dispatch reads
+  // Dispatch reads. The table is read as registered and this cycle's
+  // wakeups are compared with the read tags directly, so a select in this
+  // cycle never has to pass the per-register merge and the wide read mux.
   always_comb begin
     for (int unsigned k = 0; k < Reads; k++) begin
-      read_ready_o[k]  = ready_merged[read_i[k].idx[RegW-1:0]];
-      read_shadow_o[k] = shadow_merged[read_i[k].idx[RegW-1:0]];
+      logic    woken;
+      shadow_t woken_shadow;
+      preg_t   index;
+      index = read_i[k].idx;
+      woken = 1'b0;
+      woken_shadow = '0;
+      for (int unsigned w = 0; w < Wakeups; w++) begin
+        if (wake_live[w] && (wakeup_i[w].dst.idx == index)) begin
+          woken = 1'b1;
+          woken_shadow |= wakeup_i[w].shadow;
+        end
+      end
+      if (woken) begin
+        read_ready_o[k]  = 1'b1;
+        read_shadow_o[k] = woken_shadow & ~confirm_i;
+      end else if (|(shadow_q[index[RegW-1:0]] & poison_i)) begin
+        read_ready_o[k]  = 1'b0;
+        read_shadow_o[k] = '0;
+      end else begin
+        read_ready_o[k]  = ready_q[index[RegW-1:0]];
+        read_shadow_o[k] = shadow_q[index[RegW-1:0]] & ~confirm_i;
+      end
     end
   end
 
