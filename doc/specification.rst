@@ -167,11 +167,11 @@ Rename pipeline
    * - Stage
      - Work
    * - R1
-     - thread select by policy, map and free-list read, checkpoint and
-       resource checks
+     - thread select by policy, checkpoint and resource checks, intra-group
+       dependences and free-list ranks, free-list read address
    * - R2
-     - intra-group bypass, map write, checkpoint save, ROB, LQ, SQ and
-       scheduler entries allocated
+     - free-list read, map read and intra-group bypass, map write, checkpoint
+       save, ROB, LQ, SQ and scheduler entries allocated
    * - D
      - ROB, scheduler, LQ and SQ written, ready bits read from the ready table
    * - S
@@ -183,6 +183,24 @@ The map read of a group sees the writes of the group renamed in the cycle
 before. A uop written in D can be selected in the next cycle. Rename takes a
 whole group from one thread per cycle or stalls it. The only partial take is the
 checkpoint cut: a group is cut before its second uop that needs a checkpoint.
+
+R1 works out everything about a group that depends only on the group itself,
+for every thread that offers one, and the selected thread's results are
+registered with the group. For each source and destination it names the
+youngest older uop of the group that writes the same architectural register,
+and for each destination its rank among the group's pops of that class. R2
+then only muxes: a destination takes the free-list head entry of its rank, and
+a source takes either the map entry or the destination of the named older uop.
+The resource checks compare the group's counts with thresholds of the free
+counts (at least one, two, three or four), so no adder sits between the front
+end and the take.
+
+A flush in the R2 cycle of its thread kills the group there. Only the valid
+and per-uop valid bits of the allocation carry that kill. Its kind bits (load,
+store, scheduled, half-A only) come from the R2 registers alone, and every
+unit that allocates gates them with the per-uop valid. The scheduler's room
+counts the R2 group from the kind bits, so the flush stays off the path back to
+R1, and the flushed thread takes nothing in that cycle anyway.
 
 Thread select is round robin over threads with a group and room
 (ROUND_ROBIN), or picks the thread with the fewest uops in its ROB partition
@@ -218,6 +236,14 @@ int0 or int1, multiply and divide to int2. A store issues once, when both its
 base and data registers are ready, and its address result carries the data. Each
 port selects the oldest ready uop bound to it through the 32x32 age matrix of
 its half.
+
+Rename takes a group only when the scheduler has room for it. The room of a
+thread is what its cap and each half's share leave after the entries it holds
+and the groups in R2 and D, which are counted at their worst split between the
+halves. Because a group is at most four uops, the room is worked out saturated
+at eight. The part that does not depend on the group now in R2 is summed a
+cycle ahead, so in the first cycle after reset, and in the first cycle of a new
+mode or scheduler cap, no thread is offered room.
 
 Each port books the result cycle of every uop it issues, and select skips a uop
 whose result would land on a booked cycle. A variable-latency unit (divide, FP

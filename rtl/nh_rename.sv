@@ -99,14 +99,6 @@ module nh_rename
         (port == PORT_BRANCH || port == PORT_STORE || op == OP_FENCE);
   endfunction
 
-  // Integer x0 gets no destination
-  function automatic logic areg_dst_int(areg_ref_t dst);
-    return dst.valid && dst.rclass == RC_INT && dst.idx != '0;
-  endfunction
-
-  function automatic logic areg_dst_fp(logic valid, rclass_e rclass);
-    return valid && rclass == RC_FP;
-  endfunction
 
 
   function automatic br_mask_t ckpt_bits(nh_resolve_t [NumResolves-1:0] resolve);
@@ -169,72 +161,63 @@ module nh_rename
   assign ckpt_any_free = !(&ckpt_busy_q);
   assign ckpt_quota = CkptCntW'(Ckpts >> nh_mode_shift(live_i.smt_mode));
 
-  // R1: group shape and resource check per thread
+  // R1: group shape, resource check, destination ranks and bypass per thread
+
+  localparam int unsigned Fields = 3;
+  localparam int unsigned FieldSrc1 = 0;
+  localparam int unsigned FieldSrc2 = 1;
+  localparam int unsigned FieldDst = 2;
+
+  typedef logic [GroupWidth-1:0] group_vec_t;
 
   logic [Threads-1:0][GroupWidth-1:0] take;
   logic [Threads-1:0][GroupCntW-1:0] take_count;
   logic [Threads-1:0] grp_ckpt;
   logic [Threads-1:0][1:0] grp_ckpt_slot;
   logic [Threads-1:0] fits;
+  logic [Threads-1:0] ckpt_ok;
   logic [Threads-1:0] flush_hit;
   logic [Threads-1:0] eligible;
+  logic [Threads-1:0][GroupWidth-1:0] grp_pop_int;
+  logic [Threads-1:0][GroupWidth-1:0] grp_pop_fp;
+  logic [Threads-1:0][GroupWidth-1:0][1:0] grp_int_rank;
+  logic [Threads-1:0][GroupWidth-1:0][1:0] grp_fp_rank;
+  group_vec_t [Threads-1:0][GroupWidth-1:0][Fields-1:0] grp_bypass;
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_group
+    assign ckpt_ok[t] = ckpt_any_free && ckpt_used_q[t] < ckpt_quota;
+
+    nh_rename_group u_group (
+        .uop_i          (fe_uop_i[t]),
+        .rob_avail_i    (rob_avail_i[t]),
+        .lq_avail_i     (lq_avail_i[t]),
+        .sq_avail_i     (sq_avail_i[t]),
+        .sched_avail_a_i(sched_avail_a_i[t]),
+        .sched_avail_b_i(sched_avail_b_i[t]),
+        .fl_avail_int_i (fl_avail_int_i[t]),
+        .fl_avail_fp_i  (fl_avail_fp_i[t]),
+        .ckpt_ok_i      (ckpt_ok[t]),
+        .take_o         (take[t]),
+        .take_count_o   (take_count[t]),
+        .ckpt_o         (grp_ckpt[t]),
+        .ckpt_slot_o    (grp_ckpt_slot[t]),
+        .fits_o         (fits[t]),
+        .pop_int_o      (grp_pop_int[t]),
+        .pop_fp_o       (grp_pop_fp[t]),
+        .int_rank_o     (grp_int_rank[t]),
+        .fp_rank_o      (grp_fp_rank[t]),
+        .bypass_o       (grp_bypass[t])
+    );
+  end
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      logic open;
-      logic [GroupWidth-1:0] loads;
-      logic [GroupWidth-1:0] stores;
-      logic [GroupWidth-1:0] sched_all;
-      logic [GroupWidth-1:0] sched_a;
-      logic [GroupWidth-1:0] dst_int;
-      logic [GroupWidth-1:0] dst_fp;
-      logic [CapW:0] sched_total;
-      logic room_queues;
-      logic room_sched;
-      logic room_regs;
-      logic room_ckpt;
-
-      // Cut before a second branch or at the first empty slot
-      open = 1'b1;
-      grp_ckpt[t] = 1'b0;
-      grp_ckpt_slot[t] = '0;
-      for (int unsigned j = 0; j < GroupWidth; j++) begin
-        if (!fe_uop_i[t][j].valid || (fe_uop_i[t][j].needs_ckpt && grp_ckpt[t])) open = 1'b0;
-        take[t][j] = open;
-        if (open && fe_uop_i[t][j].needs_ckpt && !grp_ckpt[t]) begin
-          grp_ckpt[t] = 1'b1;
-          grp_ckpt_slot[t] = 2'(j);
-        end
-      end
-
-      for (int unsigned j = 0; j < GroupWidth; j++) begin
-        loads[j] = take[t][j] && uop_is_load(fe_uop_i[t][j].op, fe_uop_i[t][j].fe_exc);
-        stores[j] = take[t][j] && uop_is_store(fe_uop_i[t][j].op, fe_uop_i[t][j].fe_exc);
-        sched_all[j] = take[t][j] && uop_to_sched(fe_uop_i[t][j].op, fe_uop_i[t][j].fe_exc);
-        sched_a[j] = take[t][j] &&
-            uop_half_a(fe_uop_i[t][j].op, fe_uop_i[t][j].fe_exc, fe_uop_i[t][j].port);
-        dst_int[j] = take[t][j] && areg_dst_int(fe_uop_i[t][j].dst);
-        dst_fp[j] = take[t][j] && areg_dst_fp(fe_uop_i[t][j].dst.valid, fe_uop_i[t][j].dst.rclass);
-      end
-      take_count[t] = nh_group_count(take[t]);
-      sched_total = {1'b0, sched_avail_a_i[t]} + {1'b0, sched_avail_b_i[t]};
-
-      room_queues = CapW'(take_count[t]) <= rob_avail_i[t] && CapW'(nh_group_count(loads)) <=
-          lq_avail_i[t] && CapW'(nh_group_count(stores)) <= sq_avail_i[t];
-      room_sched = CapW'(nh_group_count(sched_a)) <= sched_avail_a_i[t] &&
-          (CapW + 1)'(nh_group_count(sched_all)) <= sched_total;
-      room_regs = PregW'(nh_group_count(dst_int)) <= fl_avail_int_i[t] &&
-          PregW'(nh_group_count(dst_fp)) <= fl_avail_fp_i[t];
-      room_ckpt = !grp_ckpt[t] || (ckpt_any_free && ckpt_used_q[t] < ckpt_quota);
-      fits[t] = room_queues && room_sched && room_regs && room_ckpt;
-
       flush_hit[t] = 1'b0;
       for (int unsigned f = 0; f < NumFlushes; f++) begin
         if (flush_i[f].valid && flush_i[f].thread == thread_t'(t)) flush_hit[t] = 1'b1;
       end
-
-      eligible[t] = live_i.active[t] && !thread_stop_i[t] && fe_valid_i[t] && take[t][0]
-          && fits[t] && !flush_hit[t];
+      eligible[t] = live_i.active[t] && !thread_stop_i[t] && fe_valid_i[t] && take[t][0] &&
+          fits[t] && !flush_hit[t];
     end
   end
 
@@ -379,6 +362,11 @@ module nh_rename
   logic r2_ckpt_valid_q;
   ckpt_t r2_ckpt_q;
   logic [1:0] r2_ckpt_slot_q;
+  logic [GroupWidth-1:0] r2_pop_int_q;
+  logic [GroupWidth-1:0] r2_pop_fp_q;
+  logic [GroupWidth-1:0][1:0] r2_int_rank_q;
+  logic [GroupWidth-1:0][1:0] r2_fp_rank_q;
+  group_vec_t [GroupWidth-1:0][Fields-1:0] r2_bypass_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,6 +377,11 @@ module nh_rename
       r2_ckpt_valid_q <= 1'b0;
       r2_ckpt_q       <= '0;
       r2_ckpt_slot_q  <= '0;
+      r2_pop_int_q    <= '0;
+      r2_pop_fp_q     <= '0;
+      r2_int_rank_q   <= '0;
+      r2_fp_rank_q    <= '0;
+      r2_bypass_q     <= '0;
     end else begin
       r2_valid_q <= take_valid;
       if (take_valid) begin
@@ -401,6 +394,11 @@ module nh_rename
         r2_ckpt_valid_q <= grp_ckpt[take_thread];
         r2_ckpt_q       <= ckpt_free_id;
         r2_ckpt_slot_q  <= grp_ckpt_slot[take_thread];
+        r2_pop_int_q    <= grp_pop_int[take_thread];
+        r2_pop_fp_q     <= grp_pop_fp[take_thread];
+        r2_int_rank_q   <= grp_int_rank[take_thread];
+        r2_fp_rank_q    <= grp_fp_rank[take_thread];
+        r2_bypass_q     <= grp_bypass[take_thread];
       end
     end
   end
@@ -429,24 +427,24 @@ module nh_rename
   preg_t [GroupWidth-1:0] src1_preg;
   preg_t [GroupWidth-1:0] src2_preg;
   preg_t [GroupWidth-1:0] old_dst;
+  group_vec_t [GroupWidth-1:0] src1_bypass;
+  group_vec_t [GroupWidth-1:0] src2_bypass;
+  group_vec_t [GroupWidth-1:0] dst_bypass;
 
   assign r2_live = r2_valid_q && !flushed(flush_i, r2_thread_q, r2_mask_q);
 
   always_comb begin
-    logic [GroupCntW-1:0] int_rank;
-    logic [GroupCntW-1:0] fp_rank;
-    int_rank = '0;
-    fp_rank  = '0;
     for (int unsigned j = 0; j < GroupWidth; j++) begin
       r2_take[j] = r2_valid_q && r2_uop_q[j].valid;
-      pop_int[j] = r2_take[j] && areg_dst_int(r2_uop_q[j].dst);
-      pop_fp[j] = r2_take[j] && areg_dst_fp(r2_uop_q[j].dst.valid, r2_uop_q[j].dst.rclass);
+      pop_int[j] = r2_valid_q && r2_pop_int_q[j];
+      pop_fp[j] = r2_valid_q && r2_pop_fp_q[j];
       dst_valid[j] = pop_int[j] || pop_fp[j];
       dst_preg[j] = '0;
-      if (pop_int[j]) dst_preg[j] = fl_free_int_i[int_rank[1:0]];
-      if (pop_fp[j]) dst_preg[j] = fl_free_fp_i[fp_rank[1:0]];
-      int_rank = int_rank + GroupCntW'(pop_int[j]);
-      fp_rank = fp_rank + GroupCntW'(pop_fp[j]);
+      if (r2_pop_int_q[j]) dst_preg[j] = fl_free_int_i[r2_int_rank_q[j]];
+      if (r2_pop_fp_q[j]) dst_preg[j] = fl_free_fp_i[r2_fp_rank_q[j]];
+      src1_bypass[j] = r2_bypass_q[j][FieldSrc1];
+      src2_bypass[j] = r2_bypass_q[j][FieldSrc2];
+      dst_bypass[j] = r2_bypass_q[j][FieldDst];
 
       uop_mask[j] = r2_mask_q & ~resolved;
       if (r2_ckpt_valid_q && j > 32'(r2_ckpt_slot_q)) uop_mask[j][r2_ckpt_q] = 1'b1;
@@ -462,6 +460,10 @@ module nh_rename
   assign fl_pop_int_o    = pop_int;
   assign fl_pop_fp_o     = pop_fp;
 
+  // Only valid and uop_valid carry the flush of this cycle. The kind bits
+  // are taken from the R2 registers alone, so a unit that counts the group
+  // without its flush sees no flush path, and every unit that allocates
+  // gates them with uop_valid.
   always_comb begin
     alloc_o            = '0;
     alloc_o.valid      = r2_live;
@@ -471,12 +473,10 @@ module nh_rename
     alloc_o.ckpt_slot  = r2_ckpt_slot_q;
     for (int unsigned j = 0; j < GroupWidth; j++) begin
       alloc_o.uop_valid[j] = r2_live && r2_take[j];
-      alloc_o.is_load[j] = alloc_o.uop_valid[j] && uop_is_load(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
-      alloc_o.is_store[j] = alloc_o.uop_valid[j] &&
-          uop_is_store(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
-      alloc_o.to_sched[j] = alloc_o.uop_valid[j] &&
-          uop_to_sched(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
-      alloc_o.half_a_only[j] = alloc_o.uop_valid[j] &&
+      alloc_o.is_load[j] = r2_take[j] && uop_is_load(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
+      alloc_o.is_store[j] = r2_take[j] && uop_is_store(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
+      alloc_o.to_sched[j] = r2_take[j] && uop_to_sched(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
+      alloc_o.half_a_only[j] = r2_take[j] &&
           uop_half_a(r2_uop_q[j].op, r2_uop_q[j].fe_exc, r2_uop_q[j].port);
     end
   end
@@ -484,28 +484,31 @@ module nh_rename
   nh_rename_map #(
       .Cfg(Cfg)
   ) u_map (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .restart_i       (restart_i),
-      .grp_write_i     (r2_live),
-      .grp_thread_i    (r2_thread_q),
-      .grp_src1_i      (src1_areg),
-      .grp_src2_i      (src2_areg),
-      .grp_dst_i       (dst_areg),
-      .grp_dst_valid_i (dst_valid),
-      .grp_dst_preg_i  (dst_preg),
-      .grp_ckpt_valid_i(r2_ckpt_valid_q),
-      .grp_ckpt_i      (r2_ckpt_q),
-      .grp_ckpt_slot_i (r2_ckpt_slot_q),
-      .src1_preg_o     (src1_preg),
-      .src2_preg_o     (src2_preg),
-      .old_dst_o       (old_dst),
-      .commit_i        (commit_i),
-      .flush_i         (flush_i),
-      .rmt_rd_thread_i (rmt_rd_thread_i),
-      .rmt_rd_class_i  (rmt_rd_class_i),
-      .rmt_rd_areg_i   (rmt_rd_areg_i),
-      .rmt_rd_preg_o   (rmt_rd_preg_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .restart_i        (restart_i),
+      .grp_write_i      (r2_live),
+      .grp_thread_i     (r2_thread_q),
+      .grp_src1_i       (src1_areg),
+      .grp_src2_i       (src2_areg),
+      .grp_dst_i        (dst_areg),
+      .grp_dst_valid_i  (dst_valid),
+      .grp_dst_preg_i   (dst_preg),
+      .grp_src1_bypass_i(src1_bypass),
+      .grp_src2_bypass_i(src2_bypass),
+      .grp_dst_bypass_i (dst_bypass),
+      .grp_ckpt_valid_i (r2_ckpt_valid_q),
+      .grp_ckpt_i       (r2_ckpt_q),
+      .grp_ckpt_slot_i  (r2_ckpt_slot_q),
+      .src1_preg_o      (src1_preg),
+      .src2_preg_o      (src2_preg),
+      .old_dst_o        (old_dst),
+      .commit_i         (commit_i),
+      .flush_i          (flush_i),
+      .rmt_rd_thread_i  (rmt_rd_thread_i),
+      .rmt_rd_class_i   (rmt_rd_class_i),
+      .rmt_rd_areg_i    (rmt_rd_areg_i),
+      .rmt_rd_preg_o    (rmt_rd_preg_o)
   );
 
   // D stage

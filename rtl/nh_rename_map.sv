@@ -1,8 +1,9 @@
 // Speculative and committed map tables, with the checkpointed maps
 //
 // The R2 group reads the map of its thread and bypasses from the older uops
-// of its own group. The previous group wrote the map at the end of the last
-// cycle, so no bypass between groups is needed. A branch flush loads the
+// of its own group, as named by the bypass selects worked out in R1. The
+// previous group wrote the map at the end of the last cycle, so no bypass
+// between groups is needed. A branch flush loads the
 // checkpointed map, a thread flush loads the committed map as it stands
 // after this cycle's commits, and a restart clears both maps to register 0.
 module nh_rename_map
@@ -16,19 +17,22 @@ module nh_rename_map
     input logic [Cfg.threads-1:0] restart_i,
 
     // R2 group
-    input  logic                       grp_write_i,
-    input  thread_t                    grp_thread_i,
-    input  areg_ref_t [GroupWidth-1:0] grp_src1_i,
-    input  areg_ref_t [GroupWidth-1:0] grp_src2_i,
-    input  areg_ref_t [GroupWidth-1:0] grp_dst_i,
-    input  logic      [GroupWidth-1:0] grp_dst_valid_i,
-    input  preg_t     [GroupWidth-1:0] grp_dst_preg_i,
-    input  logic                       grp_ckpt_valid_i,
-    input  ckpt_t                      grp_ckpt_i,
-    input  logic      [           1:0] grp_ckpt_slot_i,
-    output preg_t     [GroupWidth-1:0] src1_preg_o,
-    output preg_t     [GroupWidth-1:0] src2_preg_o,
-    output preg_t     [GroupWidth-1:0] old_dst_o,
+    input  logic                                       grp_write_i,
+    input  thread_t                                    grp_thread_i,
+    input  areg_ref_t [GroupWidth-1:0]                 grp_src1_i,
+    input  areg_ref_t [GroupWidth-1:0]                 grp_src2_i,
+    input  areg_ref_t [GroupWidth-1:0]                 grp_dst_i,
+    input  logic      [GroupWidth-1:0]                 grp_dst_valid_i,
+    input  preg_t     [GroupWidth-1:0]                 grp_dst_preg_i,
+    input  logic      [GroupWidth-1:0][GroupWidth-1:0] grp_src1_bypass_i,
+    input  logic      [GroupWidth-1:0][GroupWidth-1:0] grp_src2_bypass_i,
+    input  logic      [GroupWidth-1:0][GroupWidth-1:0] grp_dst_bypass_i,
+    input  logic                                       grp_ckpt_valid_i,
+    input  ckpt_t                                      grp_ckpt_i,
+    input  logic      [           1:0]                 grp_ckpt_slot_i,
+    output preg_t     [GroupWidth-1:0]                 src1_preg_o,
+    output preg_t     [GroupWidth-1:0]                 src2_preg_o,
+    output preg_t     [GroupWidth-1:0]                 old_dst_o,
 
     input nh_commit_t [CommitWidth-1:0] commit_i,
     input nh_flush_t  [ NumFlushes-1:0] flush_i,
@@ -84,20 +88,25 @@ module nh_rename_map
     return a.valid && b.valid && a.rclass == b.rclass && a.idx == b.idx;
   endfunction
 
+  function automatic preg_t bypass_pick(logic [GroupWidth-1:0] select,
+                                        preg_t [GroupWidth-1:0] dst_preg, preg_t mapped);
+    preg_t picked;
+    picked = (select == '0) ? mapped : '0;
+    for (int unsigned i = 0; i < GroupWidth; i++) begin
+      if (select[i]) picked |= dst_preg[i];
+    end
+    return picked;
+  endfunction
+
   // Map read with intra-group bypass
   always_comb begin
     for (int unsigned j = 0; j < GroupWidth; j++) begin
-      src1_preg_o[j] = map_read(grp_map_int, grp_map_fp, grp_src1_i[j]);
-      src2_preg_o[j] = map_read(grp_map_int, grp_map_fp, grp_src2_i[j]);
-      old_dst_o[j]   = map_read(grp_map_int, grp_map_fp, grp_dst_i[j]);
-      for (int unsigned i = 0; i < j; i++) begin
-        if (grp_dst_valid_i[i]) begin
-          if (same_areg(grp_src1_i[j], grp_dst_i[i])) src1_preg_o[j] = grp_dst_preg_i[i];
-          if (same_areg(grp_src2_i[j], grp_dst_i[i])) src2_preg_o[j] = grp_dst_preg_i[i];
-          if (grp_dst_valid_i[j] && same_areg(grp_dst_i[j], grp_dst_i[i]))
-            old_dst_o[j] = grp_dst_preg_i[i];
-        end
-      end
+      src1_preg_o[j] = bypass_pick(grp_src1_bypass_i[j], grp_dst_preg_i,
+                                   map_read(grp_map_int, grp_map_fp, grp_src1_i[j]));
+      src2_preg_o[j] = bypass_pick(grp_src2_bypass_i[j], grp_dst_preg_i,
+                                   map_read(grp_map_int, grp_map_fp, grp_src2_i[j]));
+      old_dst_o[j] = bypass_pick(grp_dst_bypass_i[j], grp_dst_preg_i,
+                                 map_read(grp_map_int, grp_map_fp, grp_dst_i[j]));
       if (!grp_dst_valid_i[j]) old_dst_o[j] = '0;
     end
   end
@@ -137,6 +146,28 @@ module nh_rename_map
     end
   end
 
+  // Checkpointed map named by each flush. The index is decoded first and the
+  // maps are picked by AND-OR, so the raw checkpoint bits of the flush keep a
+  // small fanout and reach the R2 and D kills early.
+  int_map_t [NumFlushes-1:0] flush_map_int;
+  fp_map_t  [NumFlushes-1:0] flush_map_fp;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFlushes; f++) begin
+      logic [Ckpts-1:0] pick;
+      pick = '0;
+      pick[CkptIdxW'(flush_i[f].ckpt)] = 1'b1;
+      flush_map_int[f] = '0;
+      flush_map_fp[f] = '0;
+      for (int unsigned c = 0; c < Ckpts; c++) begin
+        if (pick[c]) begin
+          flush_map_int[f] |= ckpt_int_q[c];
+          flush_map_fp[f] |= ckpt_fp_q[c];
+        end
+      end
+    end
+  end
+
   // Speculative map
   always_comb begin
     map_int_d = map_int_q;
@@ -158,8 +189,8 @@ module nh_rename_map
             map_int_d[t] = rmt_int_d[t];
             map_fp_d[t]  = rmt_fp_d[t];
           end else begin
-            map_int_d[t] = ckpt_int_q[CkptIdxW'(flush_i[f].ckpt)];
-            map_fp_d[t]  = ckpt_fp_q[CkptIdxW'(flush_i[f].ckpt)];
+            map_int_d[t] = flush_map_int[f];
+            map_fp_d[t]  = flush_map_fp[f];
           end
         end
       end
@@ -223,6 +254,35 @@ module nh_rename_map
       if (map_int_q[t][0] != '0 || rmt_int_q[t][0] != '0) x0_unmapped = 1'b0;
     end
   end
+
+  // The bypass selects name exactly the youngest older writer of each field
+  logic bypass_agrees;
+  always_comb begin
+    bypass_agrees = 1'b1;
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      logic [GroupWidth-1:0] want1;
+      logic [GroupWidth-1:0] want2;
+      logic [GroupWidth-1:0] want_dst;
+      want1 = '0;
+      want2 = '0;
+      want_dst = '0;
+      for (int unsigned i = 0; i < j; i++) begin
+        if (grp_dst_valid_i[i]) begin
+          if (same_areg(grp_src1_i[j], grp_dst_i[i])) want1 = GroupWidth'(1) << i;
+          if (same_areg(grp_src2_i[j], grp_dst_i[i])) want2 = GroupWidth'(1) << i;
+          if (grp_dst_valid_i[j] && same_areg(grp_dst_i[j], grp_dst_i[i]))
+            want_dst = GroupWidth'(1) << i;
+        end
+      end
+      if (want1 != grp_src1_bypass_i[j] || want2 != grp_src2_bypass_i[j] ||
+          want_dst != grp_dst_bypass_i[j])
+        bypass_agrees = 1'b0;
+    end
+  end
+
+  a_bypass_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grp_write_i |-> bypass_agrees)
+  else $error("intra-group bypass select disagrees with the register compare");
 
   a_group_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grp_write_i |-> grp_in_range)

@@ -74,9 +74,6 @@ module nh_sched
 
 
 
-  function automatic int unsigned min_of(int unsigned a, int unsigned b);
-    return (a < b) ? a : b;
-  endfunction
 
   // Half state seen by dispatch and by the counters
   logic [1:0][Entries-1:0] half_valid;
@@ -88,11 +85,8 @@ module nh_sched
   logic [Threads-1:0][1:0][CountW-1:0] thread_count_q;
   logic [Threads-1:0][1:0][CountW-1:0] placed_count_q;
   logic [Threads-1:0][1:0][CountW-1:0] placed_count_d;
-  logic [Threads-1:0][1:0][CountW-1:0] thread_count_d;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_q;
-  logic [NumIssuePorts-1:0][CountW-1:0] port_count_d;
   logic alloc_valid_q;
-  thread_t alloc_thread_q;
   logic [GroupWidth-1:0] alloc_sched_q;
   logic [GroupWidth-1:0] alloc_a_only_q;
   logic [NumIssuePorts-1:0][Entries-1:0] waiting;
@@ -109,9 +103,7 @@ module nh_sched
   logic [GroupWidth-1:0] disp_half_b;
   logic [GroupWidth-1:0] disp_fits;
   logic [GroupWidth-1:0][1:0] disp_rank;
-  int unsigned half_limit;
-
-  assign half_limit = Entries >> nh_mode_shift(live_i.smt_mode);
+  logic [CountW-1:0] half_limit;
 
   nh_sched_bind #(
       .Cfg(Cfg)
@@ -120,7 +112,7 @@ module nh_sched
       .rst_ni        (rst_ni),
       .disp_uop_i    (disp_uop_i),
       .flush_i       (flush_i),
-      .half_limit_i  (CountW'(half_limit)),
+      .half_limit_i  (half_limit),
       .port_count_i  (port_count_q),
       .thread_count_i(thread_count_q),
       .placed_count_i(placed_count_q),
@@ -597,86 +589,26 @@ module nh_sched
   // Occupancy and room for the next group
   //--------------------------------------------------------------------------
 
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned h = 0; h < 2; h++) begin
-        thread_count_d[t][h] = '0;
-        for (int unsigned i = 0; i < Entries; i++) begin
-          thread_count_d[t][h] += CountW'(half_thread[h][i][t]);
-        end
-      end
-    end
-    for (int unsigned p = 0; p < NumIssuePorts; p++) begin
-      port_count_d[p] = '0;
-      for (int unsigned i = 0; i < Entries; i++) port_count_d[p] += CountW'(waiting[p][i]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      thread_count_q <= '0;
-      placed_count_q <= '0;
-      port_count_q   <= '0;
-      alloc_valid_q  <= 1'b0;
-      alloc_thread_q <= '0;
-      alloc_sched_q  <= '0;
-      alloc_a_only_q <= '0;
-    end else begin
-      thread_count_q <= thread_count_d;
-      placed_count_q <= placed_count_d;
-      port_count_q   <= port_count_d;
-      alloc_valid_q  <= alloc_i.valid;
-      alloc_thread_q <= alloc_i.thread;
-      alloc_sched_q  <= alloc_i.uop_valid & alloc_i.to_sched;
-      alloc_a_only_q <= alloc_i.uop_valid & alloc_i.to_sched & alloc_i.half_a_only;
-    end
-  end
-
-  // Groups at R2 and D are counted at their worst split, so a later check
-  // never depends on where dispatch puts their flexible uops. A group that
-  // may hold a B-only uop is let in only when it fits in B as a whole.
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      int unsigned used_a;
-      int unsigned used_b;
-      int unsigned any_count;
-      int unsigned room_thread;
-      int unsigned room_half_a;
-      int unsigned room_half_b;
-      int unsigned limit;
-      int unsigned avail_a;
-      used_a = 32'(thread_count_q[t][0]) + 32'(placed_count_q[t][0]);
-      used_b = 32'(thread_count_q[t][1]) + 32'(placed_count_q[t][1]);
-      any_count = 0;
-      if (alloc_valid_q && alloc_thread_q == thread_t'(t)) begin
-        used_a += 32'(nh_group_count(alloc_a_only_q));
-        any_count += 32'(nh_group_count(alloc_sched_q & ~alloc_a_only_q));
-      end
-      if (alloc_i.valid && alloc_i.thread == thread_t'(t)) begin
-        used_a += 32'(nh_group_count(alloc_i.uop_valid & alloc_i.to_sched & alloc_i.half_a_only));
-        any_count += 32'(nh_group_count(
-            alloc_i.uop_valid & alloc_i.to_sched & ~alloc_i.half_a_only
-        ));
-      end
-      room_half_a = (used_a + any_count < half_limit) ? half_limit - used_a - any_count : 0;
-      room_half_b = (used_b + any_count < half_limit) ? half_limit - used_b - any_count : 0;
-      room_thread = (used_a + used_b + any_count < 32'(live_i.cap_sched[t])) ?
-          32'(live_i.cap_sched[t]) - used_a - used_b - any_count : 0;
-      if (room_half_b >= GroupWidth) begin
-        limit = min_of(room_thread, room_half_a + room_half_b);
-      end else begin
-        limit = min_of(room_thread, room_half_b);
-      end
-      avail_a = min_of(room_half_a, limit);
-      if (live_i.active[t]) begin
-        sched_avail_a_o[t] = cap_t'(avail_a);
-        sched_avail_b_o[t] = cap_t'(limit - avail_a);
-      end else begin
-        sched_avail_a_o[t] = '0;
-        sched_avail_b_o[t] = '0;
-      end
-    end
-  end
+  nh_sched_room #(
+      .Cfg(Cfg)
+  ) u_room (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .live_i         (live_i),
+      .alloc_i        (alloc_i),
+      .half_thread_i  (half_thread),
+      .waiting_i      (waiting),
+      .placed_count_i (placed_count_d),
+      .half_limit_o   (half_limit),
+      .port_count_o   (port_count_q),
+      .thread_count_o (thread_count_q),
+      .placed_count_o (placed_count_q),
+      .sched_avail_a_o(sched_avail_a_o),
+      .sched_avail_b_o(sched_avail_b_o),
+      .alloc_valid_o  (alloc_valid_q),
+      .alloc_sched_o  (alloc_sched_q),
+      .alloc_a_only_o (alloc_a_only_q)
+  );
 
 `ifndef SYNTHESIS
   // Dispatch always finds a free entry

@@ -4,6 +4,7 @@ rtl/nh_age_matrix.sv
 rtl/nh_regs.sv
 rtl/nh_reconfig.sv
 rtl/nh_rename_map.sv
+rtl/nh_rename_group.sv
 rtl/nh_rename.sv
 rtl/nh_freelist_class.sv
 rtl/nh_freelist.sv
@@ -15,6 +16,7 @@ rtl/nh_sched_ready.sv
 rtl/nh_sched_half.sv
 rtl/nh_sched_exec.sv
 rtl/nh_sched_bind.sv
+rtl/nh_sched_room.sv
 rtl/nh_sched.sv
 rtl/nh_replay.sv
 rtl/nh_lq_ring.sv

@@ -6,7 +6,7 @@ UNIT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
 UNIT_ROB_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_rob_commit.sv rtl/nh_rob_status.sv \
 	rtl/nh_rob.sv rtl/nh_recover.sv dv/unit/rob/tb_rob.sv
 UNIT_SCHED_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_age_matrix.sv rtl/nh_sched_ready.sv \
-	rtl/nh_sched_half.sv rtl/nh_sched_exec.sv rtl/nh_sched_bind.sv rtl/nh_sched.sv \
+	rtl/nh_sched_half.sv rtl/nh_sched_exec.sv rtl/nh_sched_bind.sv rtl/nh_sched_room.sv rtl/nh_sched.sv \
 	rtl/nh_replay.sv dv/unit/sched/tb_sched.sv
 UNIT_SEEDS ?= 1 2 3
 
