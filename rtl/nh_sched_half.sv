@@ -106,11 +106,11 @@ module nh_sched_half
           at_head[i] = 1'b1;
         end
       end
+      poisoned_now[i] = |((shadow1_q[i] | shadow2_q[i]) & poison_i);
       eligible[i] = valid_q[i] && !issued_q[i] && (!serial_q[i] || at_head[i]) &&
           (uop_q[i].lat != LAT_VAR || (shadow1_q[i] == '0 && shadow2_q[i] == '0)) &&
-          ready1_q[i] && ready2_q[i];
-      poisoned_now[i] = |((shadow1_q[i] | shadow2_q[i]) & poison_i);
-      wake_mask[i] = lat1_q[i] && uop_q[i].dst.valid && !poisoned_now[i];
+          ready1_q[i] && ready2_q[i] && !poisoned_now[i];
+      wake_mask[i] = lat1_q[i] && uop_q[i].dst.valid;
     end
     for (int unsigned p = 0; p < Ports; p++) begin
       for (int unsigned i = 0; i < Entries; i++) begin
@@ -337,7 +337,7 @@ module nh_sched_half
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (granted[i] && serial_q[i]) |-> at_head[i]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        granted[i] |-> (ready1_q[i] && ready2_q[i]));
+        granted[i] |-> (ready1_q[i] && ready2_q[i] && !poisoned_now[i]));
     if (Cfg.threads < MaxThreads) begin : gen_thread_check
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           valid_q[i] |-> (uop_q[i].thread < thread_t'(Cfg.threads)));

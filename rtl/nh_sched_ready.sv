@@ -45,6 +45,15 @@ module nh_sched_ready
     end
   end
 
+  // Each bus is decoded once to a register one-hot
+  logic [Wakeups-1:0][Regs-1:0] wake_hit;
+  always_comb begin
+    for (int unsigned w = 0; w < Wakeups; w++) begin
+      wake_hit[w] = '0;
+      if (wake_live[w]) wake_hit[w][wakeup_i[w].dst.idx[RegW-1:0]] = 1'b1;
+    end
+  end
+
   // Wakeup, poison and confirm applied per register
   always_comb begin
     for (int unsigned r = 0; r < Regs; r++) begin
@@ -53,7 +62,7 @@ module nh_sched_ready
       woken = 1'b0;
       woken_shadow = '0;
       for (int unsigned w = 0; w < Wakeups; w++) begin
-        if (wake_live[w] && (wakeup_i[w].dst.idx == preg_t'(r))) begin
+        if (wake_hit[w][r]) begin
           woken = 1'b1;
           woken_shadow |= wakeup_i[w].shadow;
         end
