@@ -136,7 +136,7 @@ module nh_rename_group
         bypass_o[j][f] = '0;
         for (int unsigned i = 0; i < j; i++) begin
           if ((pop_int_o[i] || pop_fp_o[i]) && same_areg(field[f], uop_i[i].dst)) begin
-            bypass_o[j][f] = GroupWidth'(1) << i;
+            bypass_o[j][f] = GroupWidth'(1'b1) << i;
           end
         end
       end

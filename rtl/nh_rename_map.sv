@@ -268,10 +268,10 @@ module nh_rename_map
       want_dst = '0;
       for (int unsigned i = 0; i < j; i++) begin
         if (grp_dst_valid_i[i]) begin
-          if (same_areg(grp_src1_i[j], grp_dst_i[i])) want1 = GroupWidth'(1) << i;
-          if (same_areg(grp_src2_i[j], grp_dst_i[i])) want2 = GroupWidth'(1) << i;
+          if (same_areg(grp_src1_i[j], grp_dst_i[i])) want1 = GroupWidth'(1'b1) << i;
+          if (same_areg(grp_src2_i[j], grp_dst_i[i])) want2 = GroupWidth'(1'b1) << i;
           if (grp_dst_valid_i[j] && same_areg(grp_dst_i[j], grp_dst_i[i]))
-            want_dst = GroupWidth'(1) << i;
+            want_dst = GroupWidth'(1'b1) << i;
         end
       end
       if (want1 != grp_src1_bypass_i[j] || want2 != grp_src2_bypass_i[j] ||

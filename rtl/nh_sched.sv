@@ -478,7 +478,7 @@ module nh_sched
     select_wakeup[ISSUE_INT2] = select_wakeup_b[LocalInt2];
     select_wakeup[ISSUE_FP]   = select_wakeup_b[LocalFp];
     for (int unsigned p = 0; p < NumExecPorts; p++) begin
-      port_wakeup[p] = nh_wakeup_t'(select_wakeup[p] | exec_wakeup[p]);
+      port_wakeup[p] = select_wakeup[p] | exec_wakeup[p];
     end
   end
 

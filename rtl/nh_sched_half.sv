@@ -285,7 +285,7 @@ module nh_sched_half
             valid_q[i]       <= 1'b1;
             issued_q[i]      <= 1'b0;
             uop_q[i]         <= write_uop_i[u];
-            port_onehot_q[i] <= Ports'(1) << write_port_i[u];
+            port_onehot_q[i] <= Ports'(1'b1) << write_port_i[u];
             lat1_q[i]        <= write_uop_i[u].lat == LAT_1;
             serial_q[i]      <= write_serial_i[u];
             ready1_q[i]      <= write_ready1_i[u];

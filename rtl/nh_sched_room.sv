@@ -49,10 +49,11 @@ module nh_sched_room
 
   typedef logic [RoomW-1:0] room_t;
 
-  function automatic room_t room_sat(int signed value);
-    if (value <= 0) return '0;
-    if (value >= RoomMax) return room_t'(RoomMax);
-    return room_t'(value);
+  // What is left of total after used, saturated
+  function automatic room_t room_left(int unsigned total, int unsigned used);
+    int unsigned left;
+    left = (used < total) ? total - used : 0;
+    return (left >= RoomMax) ? room_t'(RoomMax) : room_t'(left);
   endfunction
 
   function automatic room_t room_min(room_t a, room_t b);
@@ -122,9 +123,9 @@ module nh_sched_room
   // dispatch puts their flexible uops.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      int signed used_a;
-      int signed used_b;
-      int signed any_count;
+      int unsigned used_a;
+      int unsigned used_b;
+      int unsigned any_count;
       used_a = 32'(thread_count_d[t][0]) + 32'(placed_count_i[t][0]);
       used_b = 32'(thread_count_d[t][1]) + 32'(placed_count_i[t][1]);
       any_count = 0;
@@ -132,9 +133,9 @@ module nh_sched_room
         used_a += 32'(nh_group_count(live_a_only));
         any_count += 32'(nh_group_count(live_sched & ~alloc_i.half_a_only));
       end
-      room_a_d[t] = room_sat(32'(half_limit) - used_a - any_count);
-      room_b_d[t] = room_sat(32'(half_limit) - used_b - any_count);
-      room_thread_d[t] = room_sat(32'(live_i.cap_sched[t]) - used_a - used_b - any_count);
+      room_a_d[t] = room_left(half_limit, used_a + any_count);
+      room_b_d[t] = room_left(half_limit, used_b + any_count);
+      room_thread_d[t] = room_left(32'(live_i.cap_sched[t]), used_a + used_b + any_count);
     end
   end
 
@@ -182,6 +183,7 @@ module nh_sched_room
       room_t room_thread;
       room_t limit;
       room_t avail_a;
+      room_t avail_b;
       logic [GroupCntW-1:0] take_a;
       logic [GroupCntW-1:0] take_any;
       take_a   = '0;
@@ -190,16 +192,17 @@ module nh_sched_room
         take_a   = now_a_count;
         take_any = now_any_count;
       end
-      room_a = room_sat(32'(room_a_q[t]) - 32'(take_a) - 32'(take_any));
-      room_b = room_sat(32'(room_b_q[t]) - 32'(take_any));
-      room_thread = room_sat(32'(room_thread_q[t]) - 32'(take_a) - 32'(take_any));
+      room_a = room_left(32'(room_a_q[t]), 32'(take_a) + 32'(take_any));
+      room_b = room_left(32'(room_b_q[t]), 32'(take_any));
+      room_thread = room_left(32'(room_thread_q[t]), 32'(take_a) + 32'(take_any));
       if (32'(room_b) >= GroupWidth)
-        limit = room_min(room_thread, room_sat(32'(room_a) + 32'(room_b)));
+        limit = room_min(room_thread, room_left(32'(room_a) + 32'(room_b), 0));
       else limit = room_min(room_thread, room_b);
       avail_a = room_min(room_a, limit);
+      avail_b = limit - avail_a;
       if (live_i.active[t] && !rooms_stale) begin
         sched_avail_a_o[t] = cap_t'(avail_a);
-        sched_avail_b_o[t] = cap_t'(room_t'(limit - avail_a));
+        sched_avail_b_o[t] = cap_t'(avail_b);
       end else begin
         sched_avail_a_o[t] = '0;
         sched_avail_b_o[t] = '0;
@@ -221,14 +224,14 @@ module nh_sched_room
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      int signed used_a;
-      int signed used_b;
-      int signed any_count;
-      int signed full_a;
-      int signed full_b;
-      int signed full_thread;
-      int signed full_limit;
-      int signed full_avail_a;
+      int unsigned used_a;
+      int unsigned used_b;
+      int unsigned any_count;
+      int unsigned full_a;
+      int unsigned full_b;
+      int unsigned full_thread;
+      int unsigned full_limit;
+      int unsigned full_avail_a;
       used_a = 32'(thread_count_q[t][0]) + 32'(placed_count_q[t][0]);
       used_b = 32'(thread_count_q[t][1]) + 32'(placed_count_q[t][1]);
       any_count = 0;
@@ -240,12 +243,10 @@ module nh_sched_room
         used_a += 32'(now_a_count);
         any_count += 32'(now_any_count);
       end
-      full_a = 32'(half_limit) - used_a - any_count;
-      full_b = 32'(half_limit) - used_b - any_count;
-      full_thread = 32'(live_i.cap_sched[t]) - used_a - used_b - any_count;
-      if (full_a < 0) full_a = 0;
-      if (full_b < 0) full_b = 0;
-      if (full_thread < 0) full_thread = 0;
+      full_a = (used_a + any_count < half_limit) ? half_limit - used_a - any_count : 0;
+      full_b = (used_b + any_count < half_limit) ? half_limit - used_b - any_count : 0;
+      full_thread = (used_a + used_b + any_count < 32'(live_i.cap_sched[t])) ?
+          32'(live_i.cap_sched[t]) - used_a - used_b - any_count : 0;
       if (full_b >= GroupWidth)
         full_limit = (full_thread < full_a + full_b) ? full_thread : full_a + full_b;
       else full_limit = (full_thread < full_b) ? full_thread : full_b;
@@ -259,7 +260,7 @@ module nh_sched_room
         full_limit   = 0;
         full_avail_a = 0;
       end
-      for (int signed k = 1; k <= GroupWidth; k++) begin
+      for (int unsigned k = 1; k <= GroupWidth; k++) begin
         if ((full_avail_a >= k) != (32'(sched_avail_a_o[t]) >= k)) room_agrees[t] = 1'b0;
         if ((full_limit >= k) != (32'(sched_avail_a_o[t]) + 32'(sched_avail_b_o[t]) >= k))
           room_agrees[t] = 1'b0;
