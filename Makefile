@@ -36,6 +36,8 @@ elab:
 
 -include dv/sim.mk
 include dv/unit/unit.mk
+-include dv/coverage.mk
+-include dv/mutants.mk
 include dv/tests/cases/rv64/rv64.mk
 -include formal/formal.mk
 -include syn/syn.mk

@@ -1,0 +1,60 @@
+# Line, branch and cover-point coverage over the test list and the unit testbenches
+COV_DIR := $(abspath $(BUILD))/coverage
+COV_FLAGS := --coverage-line --coverage-user
+COV_POINTS := dv/coverage/nh_cover_points.sv
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_TARGET ?= 90
+
+# The top-level build is the test build with coverage and its own object folder
+COV_TOP_FLAGS := $(filter-out -Mdir $(SIM_DIR)/obj,$(SIM_FLAGS)) $(COV_FLAGS)
+COV_UNIT_FLAGS := $(UNIT_VFLAGS) $(COV_FLAGS) -Wno-MULTITOP
+
+COV_RENAME_SRCS := rtl/nh_pkg.sv rtl/nh_rename_map.sv rtl/nh_rename.sv rtl/nh_freelist_class.sv \
+	rtl/nh_freelist.sv dv/unit/rename/tb_rename.sv
+COV_LSQ_SRCS := rtl/nh_pkg.sv rtl/nh_lq_ring.sv rtl/nh_lq_order.sv rtl/nh_lq_pipe.sv rtl/nh_lq.sv \
+	rtl/nh_sq.sv dv/unit/lsq/nh_lsq_tb.sv
+COV_SB_SRCS := rtl/nh_pkg.sv rtl/nh_sb.sv dv/unit/sb/tb_sb.sv
+COV_RECONFIG_SRCS := rtl/nh_pkg.sv rtl/nh_regs.sv rtl/nh_reconfig.sv dv/unit/sb/tb_reconfig.sv
+
+COV_UNIT_BINS := $(addprefix $(COV_DIR)/unit/,rename0/tb rename1/tb rob_full/tb rob_proof/tb \
+	sched/tb lsq_full/tb lsq_proof/tb sb_full/tb sb_proof/tb reconfig/tb)
+
+.PHONY: coverage coverage-build
+
+coverage-build: $(COV_DIR)/top/Vnh_tb_top $(COV_UNIT_BINS)
+
+$(COV_DIR)/top/Vnh_tb_top: $(TB_SRCS) dv/tb/nh_tb_tests.svh $(RTL_SRCS) $(COV_POINTS)
+	@mkdir -p $(@D)
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(COV_TOP_FLAGS) -Mdir $(@D)/obj \
+		$(RTL_SRCS) $(TB_SRCS) $(COV_POINTS) -o $@ >$(@D)/build.log 2>&1 \
+		|| { tail -40 $(@D)/build.log; exit 1; }
+
+# name, sources, top module, parameters
+define cov_unit
+$(COV_DIR)/unit/$(1)/tb: $(2) $(COV_POINTS)
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(COV_UNIT_FLAGS) --top-module $(3) $(4) -Mdir $$(@D)/obj $(2) $(COV_POINTS) \
+		-o $$@ >$$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; exit 1; }
+endef
+
+$(eval $(call cov_unit,rename0,$(COV_RENAME_SRCS),tb_rename,-GProofSize=0))
+$(eval $(call cov_unit,rename1,$(COV_RENAME_SRCS),tb_rename,-GProofSize=1))
+$(eval $(call cov_unit,rob_full,$(UNIT_ROB_SRCS),tb_rob,))
+$(eval $(call cov_unit,rob_proof,$(UNIT_ROB_SRCS),tb_rob,-GProof=1))
+$(eval $(call cov_unit,sched,$(UNIT_SCHED_SRCS),tb_sched,))
+$(eval $(call cov_unit,lsq_full,$(COV_LSQ_SRCS),nh_lsq_tb,))
+$(eval $(call cov_unit,lsq_proof,$(COV_LSQ_SRCS),nh_lsq_tb,-GProof=1))
+$(eval $(call cov_unit,sb_full,$(COV_SB_SRCS),tb_sb,))
+$(eval $(call cov_unit,sb_proof,$(COV_SB_SRCS),tb_sb,-GProof=1))
+$(eval $(call cov_unit,reconfig,$(COV_RECONFIG_SRCS),tb_reconfig,))
+
+coverage: coverage-build
+	-@$(MAKE) --no-print-directory $(HDR_DUMP)
+	rm -rf $(COV_DIR)/runs
+	JOBS=$(SIM_JOBS) SEEDS="$(UNIT_SEEDS)" dv/coverage/run.sh $(COV_DIR) \
+		+HDR_DUMP=$(abspath $(HDR_DUMP))
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/runs/*/coverage.dat
+	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat >/dev/null
+	set -o pipefail; python3 dv/coverage/report.py $(COV_DIR)/merged.dat --rtl-list $(RTL_F) \
+		--exclusions $(COV_EXCLUSIONS) --covers $(COV_POINTS) --target $(COV_TARGET) \
+		--missed $(COV_DIR)/missed.txt | tee $(COV_DIR)/report.txt

@@ -1,0 +1,398 @@
+// Test-plan cover points, bound into the RTL for the coverage build only
+
+// SMT modes and mode changes
+module nh_cover_reconfig
+  import nh_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input nh_live_t live_i,
+    input logic     busy_i
+);
+
+  smt_mode_e mode_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mode_q <= SMT1;
+    else mode_q <= live_i.smt_mode;
+  end
+
+  c_smt1 : cover property (@(posedge clk_i) disable iff (!rst_ni) !busy_i && live_i.smt_mode == SMT1);
+  c_smt2 : cover property (@(posedge clk_i) disable iff (!rst_ni) !busy_i && live_i.smt_mode == SMT2);
+  c_smt4 : cover property (@(posedge clk_i) disable iff (!rst_ni) !busy_i && live_i.smt_mode == SMT4);
+
+  c_smt1_to_smt2 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_q == SMT1 && live_i.smt_mode == SMT2);
+  c_smt1_to_smt4 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_q == SMT1 && live_i.smt_mode == SMT4);
+  c_smt2_to_smt1 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_q == SMT2 && live_i.smt_mode == SMT1);
+  c_smt2_to_smt4 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_q == SMT2 && live_i.smt_mode == SMT4);
+  c_smt4_to_smt1 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_q == SMT4 && live_i.smt_mode == SMT1);
+  c_smt4_to_smt2 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_q == SMT4 && live_i.smt_mode == SMT2);
+
+endmodule
+
+// Drain policies, policy changes, SB full, retain eviction and store port
+module nh_cover_sb
+  import nh_pkg::*;
+#(
+    parameter int unsigned Threads = 4,
+    parameter int unsigned Slots   = 16
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input nh_live_t                    live_i,
+    input logic     [Threads-1:0]      region_flag_q,
+    input logic     [Threads-1:0]      region_end,
+    input drain_e   [Threads-1:0]      drain_q,
+    input logic                        enq_take,
+    input thread_t                     enq_thread,
+    input logic     [  Slots-1:0]      slot_valid_q,
+    input logic     [  Slots-1:0]      evict_vec,
+    input logic     [  Slots-1:0]      slot_done_held_q,
+    input logic                        send_valid,
+    input cache_status_e               store_status,
+    input logic                        store_done
+);
+
+  drain_e enq_drain;
+  logic [Threads-1:0] change_pending;
+
+  always_comb begin
+    enq_drain = DRAIN_STRICT;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (enq_thread == thread_t'(t)) enq_drain = drain_q[t];
+      change_pending[t] = live_i.drain[t] != drain_q[t];
+    end
+  end
+
+  c_enter_strict : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    enq_take && enq_drain == DRAIN_STRICT);
+  c_enter_region : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    enq_take && enq_drain == DRAIN_REGION);
+  c_enter_region_retain : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    enq_take && enq_drain == DRAIN_REGION_RETAIN);
+
+  c_policy_change_outside_region : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |(change_pending & ~region_flag_q));
+  c_policy_change_held_in_region : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |(change_pending & region_flag_q & ~region_end));
+  c_policy_change_at_region_end : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |(change_pending & region_flag_q & region_end));
+
+  c_sb_full : cover property (@(posedge clk_i) disable iff (!rst_ni) &slot_valid_q);
+  c_retain_eviction : cover property (@(posedge clk_i) disable iff (!rst_ni) |evict_vec);
+
+  c_store_hit : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    send_valid && store_status == CACHE_HIT);
+  c_store_miss : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    send_valid && store_status == CACHE_MISS);
+  c_store_retry : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    send_valid && store_status == CACHE_RETRY);
+  c_store_done : cover property (@(posedge clk_i) disable iff (!rst_ni) store_done);
+  c_store_done_held : cover property (@(posedge clk_i) disable iff (!rst_ni) |slot_done_held_q);
+
+endmodule
+
+// Flush reasons per thread and two flushes in one cycle
+module nh_cover_recover
+  import nh_pkg::*;
+#(
+    parameter int unsigned Threads = 4
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input nh_flush_t [NumFlushes-1:0] flush_o
+);
+
+  function automatic logic flushed(nh_flush_t [NumFlushes-1:0] flush, int unsigned thread,
+                                   flush_reason_e reason);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned f = 0; f < NumFlushes; f++) begin
+      if (flush[f].valid && 32'(flush[f].thread) == thread && flush[f].reason == reason) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  for (genvar t = 0; t < Threads; t++) begin : thread
+    c_mispredict : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      flushed(flush_o, t, REASON_MISPREDICT));
+    c_exception : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      flushed(flush_o, t, REASON_EXCEPTION));
+    c_order : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      flushed(flush_o, t, REASON_ORDER));
+    c_snoop : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      flushed(flush_o, t, REASON_SNOOP));
+    c_reconfig : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      flushed(flush_o, t, REASON_RECONFIG));
+  end
+
+  c_two_flushes : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_o[0].valid && flush_o[1].valid);
+
+endmodule
+
+// Load outcomes at pipe cycle 4
+module nh_cover_load_pipe
+  import nh_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       s4_alive,
+    input logic       s4_exc,
+    input logic       s4_sent,
+    input nh_ld_rsp_t ld_rsp_i,
+    input logic       forward_full,
+    input logic       forward_fail,
+    input logic       s4_miss_o
+);
+
+  logic live;
+  logic from_cache;
+  assign live = s4_alive && !s4_exc;
+  assign from_cache = live && s4_sent && ld_rsp_i.valid && !forward_full && !forward_fail;
+
+  c_load_hit : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    from_cache && ld_rsp_i.status == CACHE_HIT);
+  c_load_miss : cover property (@(posedge clk_i) disable iff (!rst_ni) live && s4_miss_o);
+  c_load_retry : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    from_cache && ld_rsp_i.status == CACHE_RETRY);
+  c_load_forward : cover property (@(posedge clk_i) disable iff (!rst_ni) live && forward_full);
+  c_load_forward_fail : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    live && forward_fail);
+
+endmodule
+
+module nh_cover_lq (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic fill_drop
+);
+
+  c_load_stale_drop : cover property (@(posedge clk_i) disable iff (!rst_ni) fill_drop);
+
+endmodule
+
+// Replay of issued uops, and of a chain behind one load
+module nh_cover_sched_half
+  import nh_pkg::*;
+#(
+    parameter int unsigned Entries = 32
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic    [Entries-1:0]  issued_q,
+    input shadow_t [Entries-1:0]  shadow1_q,
+    input shadow_t [Entries-1:0]  shadow2_q,
+    input shadow_t                poison_i
+);
+
+  logic [Entries-1:0] sent_back;
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      sent_back[i] = issued_q[i] && |((shadow1_q[i] | shadow2_q[i]) & poison_i);
+    end
+  end
+
+  c_replay_issued : cover property (@(posedge clk_i) disable iff (!rst_ni) |sent_back);
+
+endmodule
+
+// One poisoned load resets its own result and a dependent's result
+module nh_cover_sched_ready
+  import nh_pkg::*;
+#(
+    parameter int unsigned Regs = 288
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic    [Regs-1:0]  ready_q,
+    input shadow_t [Regs-1:0]  shadow_q,
+    input shadow_t             poison_i
+);
+
+  int unsigned reset_count;
+  always_comb begin
+    reset_count = 0;
+    for (int unsigned r = 0; r < Regs; r++) begin
+      if (ready_q[r] && |(shadow_q[r] & poison_i)) reset_count++;
+    end
+  end
+
+  c_replay_chain : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot(poison_i) && reset_count >= 2);
+
+endmodule
+
+// Every issue port busy, alone and all in one cycle
+module nh_cover_sched
+  import nh_pkg::*;
+(
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input nh_issue_t [NumIssuePorts-1:0] issue_o
+);
+
+  logic [NumIssuePorts-1:0] busy;
+  always_comb begin
+    for (int unsigned p = 0; p < NumIssuePorts; p++) busy[p] = issue_o[p].valid;
+  end
+
+  for (genvar p = 0; p < NumIssuePorts; p++) begin : port
+    c_issue : cover property (@(posedge clk_i) disable iff (!rst_ni) busy[p]);
+  end
+
+  c_all_ports_busy : cover property (@(posedge clk_i) disable iff (!rst_ni) &busy);
+
+endmodule
+
+// Refused register accesses
+module nh_cover_regs
+  import nh_pkg::*;
+#(
+    parameter int unsigned Threads = 4,
+    parameter int unsigned Fields  = 6,
+    parameter int unsigned DrainField = 5
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            access,
+    input logic                            pwrite_i,
+    input logic                            pslverr_o,
+    input logic                            mapped,
+    input logic                            read_only,
+    input logic                            hit_mode,
+    input logic                            mode_legal,
+    input logic                            hit_commit,
+    input logic                            busy_i,
+    input logic [Threads-1:0][Fields-1:0]  hit_thread,
+    input logic                            drain_legal
+);
+
+  logic hit_drain;
+  always_comb begin
+    hit_drain = 1'b0;
+    for (int unsigned t = 0; t < Threads; t++) hit_drain |= hit_thread[t][DrainField];
+  end
+
+  c_error_unmapped_read : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    access && pslverr_o && !pwrite_i && !mapped);
+  c_error_unmapped_write : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    access && pslverr_o && pwrite_i && !mapped);
+  c_error_read_only_write : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    access && pslverr_o && pwrite_i && read_only);
+  c_error_mode_value : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    access && pslverr_o && pwrite_i && hit_mode && !mode_legal);
+  c_error_drain_value : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    access && pslverr_o && pwrite_i && hit_drain && !drain_legal);
+  c_error_commit_busy : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    access && pslverr_o && pwrite_i && hit_commit && busy_i);
+
+endmodule
+
+// Binds
+
+bind nh_reconfig nh_cover_reconfig u_cover (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .live_i(live_o),
+    .busy_i(busy_o)
+);
+
+bind nh_sb nh_cover_sb #(
+    .Threads(Threads),
+    .Slots  (Slots)
+) u_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .live_i          (live_i),
+    .region_flag_q   (region_flag_q),
+    .region_end      (region_end),
+    .drain_q         (drain_q),
+    .enq_take        (enq_take),
+    .enq_thread      (enq_thread),
+    .slot_valid_q    (slot_valid_q),
+    .evict_vec       (evict_vec),
+    .slot_done_held_q(slot_done_held_q),
+    .send_valid      (send_valid),
+    .store_status    (st_rsp_i.status),
+    .store_done      (st_done_i.valid)
+);
+
+bind nh_recover nh_cover_recover #(
+    .Threads(Threads)
+) u_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_o(flush_o)
+);
+
+bind nh_lq_pipe nh_cover_load_pipe u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .s4_alive    (s4_alive),
+    .s4_exc      (s4_q.exc),
+    .s4_sent     (s4_q.sent),
+    .ld_rsp_i    (ld_rsp_i),
+    .forward_full(forward_full),
+    .forward_fail(forward_fail),
+    .s4_miss_o   (s4_miss_o)
+);
+
+bind nh_lq nh_cover_lq u_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .fill_drop(fill_drop)
+);
+
+bind nh_sched_half nh_cover_sched_half #(
+    .Entries(Entries)
+) u_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .issued_q (issued_q),
+    .shadow1_q(shadow1_q),
+    .shadow2_q(shadow2_q),
+    .poison_i (poison_i)
+);
+
+bind nh_sched_ready nh_cover_sched_ready #(
+    .Regs(Regs)
+) u_cover (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .ready_q (ready_q),
+    .shadow_q(shadow_q),
+    .poison_i(poison_i)
+);
+
+bind nh_sched nh_cover_sched u_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .issue_o(issue_o)
+);
+
+bind nh_regs nh_cover_regs #(
+    .Threads(Threads),
+    .Fields (ThreadFields),
+    .DrainField(int'(FIELD_DRAIN))
+) u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .access     (access),
+    .pwrite_i   (pwrite_i),
+    .pslverr_o  (pslverr_o),
+    .mapped     (mapped),
+    .read_only  (read_only),
+    .hit_mode   (hit_mode),
+    .mode_legal (mode_legal),
+    .hit_commit (hit_commit),
+    .busy_i     (busy_i),
+    .hit_thread (hit_thread),
+    .drain_legal(drain_legal)
+);

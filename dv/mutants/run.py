@@ -1,0 +1,240 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of rtl/, build its testbench and run it."""
+import argparse
+import filecmp
+import multiprocessing
+import os
+import re
+import resource
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+VERILATE = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+            "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+            "+libext+.sv"]
+# Generated code at -O1, the slow (initial) code unoptimized
+MAKE_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
+SEEDS = ["1", "2", "3"]
+
+# The full-size build of each unit testbench and the runs of its make target,
+# on seeds 1 to 3. Submodules are found in the rtl copy by module name.
+LSQ_CONFIGS = ["1:32:20", "2:32:20", "4:32:20", "1:4:20", "4:4:20", "1:16:250"]
+TESTS = {
+    "tb_rename": {
+        "source": "dv/unit/rename/tb_rename.sv", "pass": r"^PASS$",
+        "runs": [[f"+SEED={seed}"] for seed in SEEDS]},
+    "tb_rob": {
+        "source": "dv/unit/rob/tb_rob.sv", "pass": r"^PASS",
+        "runs": [[f"+SEED={seed}"] for seed in SEEDS]},
+    "tb_sched": {
+        "source": "dv/unit/sched/tb_sched.sv", "pass": r"^PASS",
+        "runs": [[f"+TEST={test}", f"+SEED={seed}"] for seed in SEEDS
+                 for test in ("chain", "stream", "random", "muldiv", "flush")]},
+    "nh_lsq_tb": {
+        "source": "dv/unit/lsq/nh_lsq_tb.sv", "pass": r"^PASS nh_lsq_tb",
+        "runs": [[f"+SEED={seed}", f"+THREADS={threads}", f"+DWORDS={dwords}",
+                  f"+INVAL={inval}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+                 for seed in SEEDS
+                 for threads, dwords, inval in (c.split(":") for c in LSQ_CONFIGS)]},
+    "tb_sb": {
+        "source": "dv/unit/sb/tb_sb.sv", "pass": r"^PASS",
+        "runs": [[f"+seed={seed}"] for seed in SEEDS]},
+    "tb_reconfig": {
+        "source": "dv/unit/sb/tb_reconfig.sv", "pass": r"^PASS", "runs": [[]]},
+}
+
+
+def read_table(path):
+    rows = []
+    for raw in Path(path).read_text().splitlines():
+        if not raw or raw.startswith("#"):
+            continue
+        fields = raw.split("\t")
+        if len(fields) != 8:
+            sys.exit(f"mutants: unparsed table row: {raw[:60]}")
+        keys = ["id", "file", "line", "class", "operator", "test", "old", "new"]
+        rows.append(dict(zip(keys, fields)))
+    return rows
+
+
+def read_waivers(path):
+    waivers = {}
+    if path and Path(path).exists():
+        for raw in Path(path).read_text().splitlines():
+            if raw and not raw.startswith("#"):
+                ident, kind, reason = raw.split("\t")
+                waivers[ident] = (kind, reason)
+    return waivers
+
+
+def build(root, work, rtl, test, reuse=None):
+    """Verilate the testbench against an rtl folder; True when it builds.
+
+    With reuse, the unmutated object folder is copied first, and every file
+    that Verilator writes again unchanged gets its old time back, so make
+    compiles only what the mutant changed.
+    """
+    recipe = TESTS[test]
+    obj = work / "obj"
+    if reuse:
+        shutil.copytree(reuse, obj, dirs_exist_ok=True)
+    obj.mkdir(parents=True, exist_ok=True)
+    log = open(work / "build.log", "w")
+    command = VERILATE + ["--top-module", test, "-y", str(rtl), "-Mdir", str(obj), "-o", "tb",
+                          str(rtl / "nh_pkg.sv"), str(root / recipe["source"])]
+    if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode:
+        return False
+    if reuse:
+        for path in obj.iterdir():
+            old = reuse / path.name
+            if path.suffix in (".cpp", ".h", ".mk") and old.exists() and \
+                    filecmp.cmp(path, old, shallow=False):
+                stamp = old.stat()
+                os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
+    make = ["make", "-C", str(obj), "-f", f"V{test}.mk"] + MAKE_OPT
+    return subprocess.run(make, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+
+
+def run(work, test, limit):
+    """First failing run, 'timeout', or None when every run passes."""
+    recipe = TESTS[test]
+    for index, args in enumerate(recipe["runs"]):
+        log = work / f"run{index}.log"
+        try:
+            with open(log, "w") as out:
+                result = subprocess.run([str(work / "obj" / "tb")] + args, stdout=out,
+                                        stderr=subprocess.STDOUT, cwd=work, timeout=limit)
+        except subprocess.TimeoutExpired:
+            return "timeout " + " ".join(args)
+        text = log.read_text(errors="replace")
+        if result.returncode or not re.search(recipe["pass"], text, re.M):
+            return " ".join(args) or "run"
+    return None
+
+
+def locate(root, row):
+    """Line number of the old text, or None when the line is gone."""
+    lines = (root / row["file"]).read_text().splitlines()
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def mutate(job):
+    root, base, row, limit = job
+    start = time.time()
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
+    work = base / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    rtl = work / "rtl"
+    shutil.copytree(root / "rtl", rtl)
+
+    number = locate(root, row)
+    if number is None:
+        verdict, detail = "LINE-GONE", ""
+    else:
+        path = rtl / Path(row["file"]).name
+        lines = path.read_text().splitlines(keepends=True)
+        lines[number - 1] = row["new"] + "\n"
+        path.write_text("".join(lines))
+        if not build(root, work, rtl, row["test"], base / "base" / row["test"] / "obj"):
+            verdict, detail = "BUILD-ERROR", str(work / "build.log")
+        else:
+            failed = run(work, row["test"], limit)
+            if failed is None:
+                verdict, detail = "SURVIVED", ""
+            elif failed.startswith("timeout"):
+                verdict, detail = "TIMEOUT", failed[8:]
+            else:
+                verdict, detail = "KILLED", failed
+        if number != int(row["line"]):
+            detail += f" (line moved to {number})"
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = (after.ru_utime - before.ru_utime) + (after.ru_stime - before.ru_stime)
+    shutil.rmtree(work / "obj", ignore_errors=True)
+    shutil.rmtree(rtl, ignore_errors=True)
+    return row, verdict, detail.strip(), cpu, time.time() - start
+
+
+def baseline(job):
+    """Unmutated build and runs of one testbench, which must pass."""
+    root, base, test, limit = job
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
+    work = base / "base" / test
+    shutil.rmtree(work, ignore_errors=True)
+    ok = build(root, work, root / "rtl", test)
+    failed = run(work, test, limit) if ok else "build"
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = (after.ru_utime - before.ru_utime) + (after.ru_stime - before.ru_stime)
+    return test, failed, cpu
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--waivers")
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--limit", type=int, default=600, help="wall-clock seconds per run")
+    parser.add_argument("--ids", help="comma-separated ids to run")
+    args = parser.parse_args()
+    root = Path(".").resolve()
+    base = Path(args.build).resolve()
+    base.mkdir(parents=True, exist_ok=True)
+
+    rows = read_table(args.table)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    waivers = read_waivers(args.waivers)
+    if sum(kind == "waived" for kind, _ in waivers.values()) > 2:
+        sys.exit("mutants: more than two waivers")
+    unknown = sorted({row["test"] for row in rows} - set(TESTS))
+    if unknown:
+        sys.exit("mutants: no recipe for " + " ".join(unknown))
+
+    status = 0
+    total_cpu = 0.0
+    start = time.time()
+    with multiprocessing.Pool(args.jobs) as pool:
+        tests = sorted({row["test"] for row in rows})
+        for test, failed, cpu in pool.imap_unordered(
+                baseline, [(root, base, test, args.limit) for test in tests]):
+            total_cpu += cpu
+            print(f"BASE  {test:12} {'PASS' if failed is None else 'FAIL ' + failed} "
+                  f"cpu {cpu:.0f} s", flush=True)
+            if failed is not None:
+                status = 1
+        if status:
+            sys.exit("mutants: an unmutated testbench fails, so no mutant can be judged")
+
+        results = []
+        jobs = [(root, base, row, args.limit) for row in rows]
+        for row, verdict, detail, cpu, wall in pool.imap_unordered(mutate, jobs):
+            total_cpu += cpu
+            results.append((row["id"], verdict, detail))
+            note = ""
+            if verdict == "SURVIVED" and row["id"] in waivers:
+                note = " [{}: {}]".format(*waivers[row["id"]])
+            elif verdict != "KILLED":
+                status = 1
+            print(f"{verdict:11} {row['id']} {row['file']}:{row['line']} {row['operator']:16} "
+                  f"{row['test']:11} {detail}{note} cpu {cpu:.0f} s wall {wall:.0f} s",
+                  flush=True)
+
+    with open(base / "results.txt", "w") as out:
+        for ident, verdict, detail in sorted(results):
+            out.write(f"{ident}\t{verdict}\t{detail}\n")
+    killed = sum(verdict == "KILLED" for _, verdict, _ in results)
+    print(f"mutants: {killed} of {len(results)} killed, cpu {total_cpu / 60:.1f} min, "
+          f"wall {(time.time() - start) / 60:.1f} min")
+    print("mutants: " + ("PASS" if status == 0 else "FAIL"))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
