@@ -37,8 +37,9 @@ $(COV_DIR)/unit/$(1)/tb: $(2) $(COV_POINTS)
 		-o $$@ >$$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; exit 1; }
 endef
 
-$(eval $(call cov_unit,rename0,$(COV_RENAME_SRCS),tb_rename,-GProofSize=0))
-$(eval $(call cov_unit,rename1,$(COV_RENAME_SRCS),tb_rename,-GProofSize=1))
+# gcc takes many minutes to optimize the long test task of the rename testbench
+$(eval $(call cov_unit,rename0,$(COV_RENAME_SRCS),tb_rename,-GProofSize=0 -CFLAGS -O0))
+$(eval $(call cov_unit,rename1,$(COV_RENAME_SRCS),tb_rename,-GProofSize=1 -CFLAGS -O0))
 $(eval $(call cov_unit,rob_full,$(UNIT_ROB_SRCS),tb_rob,))
 $(eval $(call cov_unit,rob_proof,$(UNIT_ROB_SRCS),tb_rob,-GProof=1))
 $(eval $(call cov_unit,sched,$(UNIT_SCHED_SRCS),tb_sched,))

@@ -101,9 +101,7 @@ endmodule
 // Flush reasons per thread and two flushes in one cycle
 module nh_cover_recover
   import nh_pkg::*;
-#(
-    parameter int unsigned Threads = 4
-) (
+(
     input logic                       clk_i,
     input logic                       rst_ni,
     input nh_flush_t [NumFlushes-1:0] flush_o
@@ -119,18 +117,51 @@ module nh_cover_recover
     return hit;
   endfunction
 
-  for (genvar t = 0; t < Threads; t++) begin : thread
-    c_mispredict : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      flushed(flush_o, t, REASON_MISPREDICT));
-    c_exception : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      flushed(flush_o, t, REASON_EXCEPTION));
-    c_order : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      flushed(flush_o, t, REASON_ORDER));
-    c_snoop : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      flushed(flush_o, t, REASON_SNOOP));
-    c_reconfig : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      flushed(flush_o, t, REASON_RECONFIG));
-  end
+  // One point per thread and reason, written out because Verilator merges the
+  // points of a generate loop
+  c_mispredict_t0 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 0, REASON_MISPREDICT));
+  c_exception_t0 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 0, REASON_EXCEPTION));
+  c_order_t0 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 0, REASON_ORDER));
+  c_snoop_t0 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 0, REASON_SNOOP));
+  c_reconfig_t0 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 0, REASON_RECONFIG));
+
+  c_mispredict_t1 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 1, REASON_MISPREDICT));
+  c_exception_t1 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 1, REASON_EXCEPTION));
+  c_order_t1 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 1, REASON_ORDER));
+  c_snoop_t1 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 1, REASON_SNOOP));
+  c_reconfig_t1 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 1, REASON_RECONFIG));
+
+  c_mispredict_t2 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 2, REASON_MISPREDICT));
+  c_exception_t2 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 2, REASON_EXCEPTION));
+  c_order_t2 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 2, REASON_ORDER));
+  c_snoop_t2 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 2, REASON_SNOOP));
+  c_reconfig_t2 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 2, REASON_RECONFIG));
+
+  c_mispredict_t3 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 3, REASON_MISPREDICT));
+  c_exception_t3 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 3, REASON_EXCEPTION));
+  c_order_t3 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 3, REASON_ORDER));
+  c_snoop_t3 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 3, REASON_SNOOP));
+  c_reconfig_t3 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    flushed(flush_o, 3, REASON_RECONFIG));
 
   c_two_flushes : cover property (@(posedge clk_i) disable iff (!rst_ni)
     flush_o[0].valid && flush_o[1].valid);
@@ -243,9 +274,13 @@ module nh_cover_sched
     for (int unsigned p = 0; p < NumIssuePorts; p++) busy[p] = issue_o[p].valid;
   end
 
-  for (genvar p = 0; p < NumIssuePorts; p++) begin : port
-    c_issue : cover property (@(posedge clk_i) disable iff (!rst_ni) busy[p]);
-  end
+  c_issue_int0 : cover property (@(posedge clk_i) disable iff (!rst_ni) busy[0]);
+  c_issue_int1 : cover property (@(posedge clk_i) disable iff (!rst_ni) busy[1]);
+  c_issue_int2 : cover property (@(posedge clk_i) disable iff (!rst_ni) busy[2]);
+  c_issue_fp : cover property (@(posedge clk_i) disable iff (!rst_ni) busy[3]);
+  c_issue_load0 : cover property (@(posedge clk_i) disable iff (!rst_ni) busy[4]);
+  c_issue_load1 : cover property (@(posedge clk_i) disable iff (!rst_ni) busy[5]);
+  c_issue_store : cover property (@(posedge clk_i) disable iff (!rst_ni) busy[6]);
 
   c_all_ports_busy : cover property (@(posedge clk_i) disable iff (!rst_ni) &busy);
 
@@ -324,9 +359,7 @@ bind nh_sb nh_cover_sb #(
     .store_done      (st_done_i.valid)
 );
 
-bind nh_recover nh_cover_recover #(
-    .Threads(Threads)
-) u_cover (
+bind nh_recover nh_cover_recover u_cover (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .flush_o(flush_o)

@@ -120,6 +120,7 @@ def main():
     args = parser.parse_args()
     root = Path(args.root).resolve()
 
+    labels = cover_labels(args.covers)
     rtl = [line.strip() for line in Path(args.rtl_list).read_text().split() if line.strip()]
     rules = read_exclusions(args.exclusions, root)
     points = read_points(args.merged)
@@ -133,7 +134,10 @@ def main():
         source = point.get("f", "")
         kind = point.get("t", "")
         if point.get("page", "").startswith("v_user/nh_cover_"):
+            # Parameter variants of a module get a suffix, such as __Re0
             module = point["page"].split("/", 1)[1]
+            module = next((name for name in labels
+                           if module == name or module.startswith(name + "__")), module)
             scope = point["h"].split(".u_cover.", 1)[-1]
             cover_hits[(module, scope)] += point["count"]
             continue
@@ -202,8 +206,8 @@ def main():
     for (module, scope), count in cover_hits.items():
         print(f"cover {module}.{scope} {count}")
         hit_names[(module, scope.split(".")[-1])] += count
-    for module, labels in cover_labels(args.covers).items():
-        for label in labels:
+    for module, names in labels.items():
+        for label in names:
             if (module, label) not in hit_names:
                 print(f"COVER MISSING {module}.{label} (no data)")
                 status = 1

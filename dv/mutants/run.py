@@ -15,7 +15,8 @@ from pathlib import Path
 VERILATE = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
             "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
             "+libext+.sv"]
-# Generated code at -O1, the slow (initial) code unoptimized
+# Generated code at -O1 and the initial code unoptimized. The rename testbench
+# is compiled at -O0, because gcc takes many minutes over its long test task.
 MAKE_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 SEEDS = ["1", "2", "3"]
 
@@ -24,7 +25,7 @@ SEEDS = ["1", "2", "3"]
 LSQ_CONFIGS = ["1:32:20", "2:32:20", "4:32:20", "1:4:20", "4:4:20", "1:16:250"]
 TESTS = {
     "tb_rename": {
-        "source": "dv/unit/rename/tb_rename.sv", "pass": r"^PASS$",
+        "source": "dv/unit/rename/tb_rename.sv", "pass": r"^PASS$", "make": ["OPT_FAST=-O0"],
         "runs": [[f"+SEED={seed}"] for seed in SEEDS]},
     "tb_rob": {
         "source": "dv/unit/rob/tb_rob.sv", "pass": r"^PASS",
@@ -83,9 +84,10 @@ def build(root, work, rtl, test, reuse=None):
         shutil.copytree(reuse, obj, dirs_exist_ok=True)
     obj.mkdir(parents=True, exist_ok=True)
     log = open(work / "build.log", "w")
-    command = VERILATE + ["--top-module", test, "-y", str(rtl), "-Mdir", str(obj), "-o", "tb",
-                          str(rtl / "nh_pkg.sv"), str(root / recipe["source"])]
-    if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode:
+    # Relative paths keep the generated makefiles equal to the unmutated ones
+    command = VERILATE + ["--top-module", test, "-y", rtl.name, "-Mdir", obj.name, "-o", "tb",
+                          f"{rtl.name}/nh_pkg.sv", str(root / recipe["source"])]
+    if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, cwd=work).returncode:
         return False
     if reuse:
         for path in obj.iterdir():
@@ -94,7 +96,7 @@ def build(root, work, rtl, test, reuse=None):
                     filecmp.cmp(path, old, shallow=False):
                 stamp = old.stat()
                 os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
-    make = ["make", "-C", str(obj), "-f", f"V{test}.mk"] + MAKE_OPT
+    make = ["make", "-C", str(obj), "-f", f"V{test}.mk"] + MAKE_OPT + recipe.get("make", [])
     return subprocess.run(make, stdout=log, stderr=subprocess.STDOUT).returncode == 0
 
 
@@ -167,7 +169,8 @@ def baseline(job):
     before = resource.getrusage(resource.RUSAGE_CHILDREN)
     work = base / "base" / test
     shutil.rmtree(work, ignore_errors=True)
-    ok = build(root, work, root / "rtl", test)
+    shutil.copytree(root / "rtl", work / "rtl")
+    ok = build(root, work, work / "rtl", test)
     failed = run(work, test, limit) if ok else "build"
     after = resource.getrusage(resource.RUSAGE_CHILDREN)
     cpu = (after.ru_utime - before.ru_utime) + (after.ru_stime - before.ru_stime)
