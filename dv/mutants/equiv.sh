@@ -33,10 +33,9 @@ prep -top $module
 read_slang -D SYNTHESIS -f $out/gate.f --top $module
 prep -top $module
 
-[strategy sby]
-use sby
-depth 4
-engine smtbmc yices
+[strategy sat]
+use sat
+depth 5
 EOF
 
 cd "$out"
