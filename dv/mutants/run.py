@@ -48,6 +48,25 @@ TESTS = {
 }
 
 
+TOP_SOURCES = ["dv/tb/nh_tb_pkg.sv", "dv/tb/nh_tb_gen_pkg.sv", "dv/tb/nh_ref_pkg.sv",
+               "dv/tb/nh_tso_checker.sv", "dv/tb/nh_tb_fe.sv", "dv/tb/nh_tb_exec.sv",
+               "dv/tb/nh_tb_cache.sv", "dv/tb/nh_tb_top.sv"]
+
+
+def recipe_of(test):
+    """A unit testbench, or a top-level test named as top:<name>:<seed>."""
+    if test in TESTS:
+        return TESTS[test]
+    parts = test.split(":")
+    if len(parts) == 3 and parts[0] == "top":
+        name, seed = parts[1], parts[2]
+        return {"top": "nh_tb_top", "sources": TOP_SOURCES, "flags": [],
+                "pass": rf"^PASS {name}$",
+                "runs": [[f"+TEST={name}", f"+SEED={seed}", f"+verilator+seed+{seed}",
+                          "+verilator+rand+reset+2"]]}
+    return None
+
+
 def read_table(path):
     rows = []
     for raw in Path(path).read_text().splitlines():
@@ -78,15 +97,18 @@ def build(root, work, rtl, test, reuse=None):
     that Verilator writes again unchanged gets its old time back, so make
     compiles only what the mutant changed.
     """
-    recipe = TESTS[test]
+    recipe = recipe_of(test)
     obj = work / "obj"
     if reuse:
         shutil.copytree(reuse, obj, dirs_exist_ok=True)
     obj.mkdir(parents=True, exist_ok=True)
     log = open(work / "build.log", "w")
     # Relative paths keep the generated makefiles equal to the unmutated ones
-    command = VERILATE + ["--top-module", test, "-y", rtl.name, "-Mdir", obj.name, "-o", "tb",
-                          f"{rtl.name}/nh_pkg.sv", str(root / recipe["source"])]
+    top = recipe.get("top", test)
+    sources = [str(root / source) for source in recipe.get("sources", [recipe.get("source")])]
+    command = VERILATE + recipe.get("flags", []) + [
+        f"-I{root}/dv/tb", "--top-module", top, "-y", rtl.name, "-Mdir", obj.name, "-o", "tb",
+        f"{rtl.name}/nh_pkg.sv"] + sources
     if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, cwd=work).returncode:
         return False
     if reuse:
@@ -96,13 +118,13 @@ def build(root, work, rtl, test, reuse=None):
                     filecmp.cmp(path, old, shallow=False):
                 stamp = old.stat()
                 os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
-    make = ["make", "-C", str(obj), "-f", f"V{test}.mk"] + MAKE_OPT + recipe.get("make", [])
+    make = ["make", "-C", str(obj), "-f", f"V{top}.mk"] + MAKE_OPT + recipe.get("make", [])
     return subprocess.run(make, stdout=log, stderr=subprocess.STDOUT).returncode == 0
 
 
 def run(work, test, limit):
     """First failing run, 'timeout', or None when every run passes."""
-    recipe = TESTS[test]
+    recipe = recipe_of(test)
     for index, args in enumerate(recipe["runs"]):
         log = work / f"run{index}.log"
         try:
@@ -144,7 +166,7 @@ def mutate(job):
         lines = path.read_text().splitlines(keepends=True)
         lines[number - 1] = row["new"] + "\n"
         path.write_text("".join(lines))
-        if not build(root, work, rtl, row["test"], base / "base" / row["test"] / "obj"):
+        if not build(root, work, rtl, row["test"], base / "base" / row["test"].replace(":", "_") / "obj"):
             verdict, detail = "BUILD-ERROR", str(work / "build.log")
         else:
             failed = run(work, row["test"], limit)
@@ -167,7 +189,7 @@ def baseline(job):
     """Unmutated build and runs of one testbench, which must pass."""
     root, base, test, limit = job
     before = resource.getrusage(resource.RUSAGE_CHILDREN)
-    work = base / "base" / test
+    work = base / "base" / test.replace(":", "_")
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(root / "rtl", work / "rtl")
     ok = build(root, work, work / "rtl", test)
@@ -196,7 +218,7 @@ def main():
     waivers = read_waivers(args.waivers)
     if sum(kind == "waived" for kind, _ in waivers.values()) > 2:
         sys.exit("mutants: more than two waivers")
-    unknown = sorted({row["test"] for row in rows} - set(TESTS))
+    unknown = sorted(test for test in {row["test"] for row in rows} if recipe_of(test) is None)
     if unknown:
         sys.exit("mutants: no recipe for " + " ".join(unknown))
 
