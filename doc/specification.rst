@@ -360,6 +360,12 @@ program order among a thread's slots. Stores enter at commit, one per cycle,
 into any free slot while the thread is under its SB cap, and leave in program
 order per thread.
 
+A second 16x16 matrix, the block matrix, holds for each slot the older entries
+that must perform before it may be sent. Its row is written once, when the
+store enters, from the store's mode and a compare of its doubleword address and
+byte mask with every slot of its thread. After that the send logic only masks
+each row with the unperformed slots and never compares addresses.
+
 Each thread has a committed region flag. The begin marker sets it at commit,
 and the end marker, a fence, AMO, LR, SC or a trap clears it. On entry a store
 copies the flag into its mode bit, forced to sync when the thread's drain
@@ -399,8 +405,8 @@ thread, performed or not.
      - the flush and redirect wait until every SB entry of the thread has
        performed
    * - Policy change
-     - applied to a thread in a cycle in which it is outside a region and
-       commits no begin marker
+     - taken from the live configuration in every cycle that the thread
+       starts outside a region, and in the cycle its region ends
 
 The send logic reads the state at the start of the cycle. So an entry that
 enters in cycle N can be sent in N+1, and a hit or a done in cycle N makes a
@@ -419,7 +425,25 @@ SB-stall counter counts.
 
 A store and a marker of one thread can commit in the same cycle, the marker
 last. The store takes the flag as it was before the marker. A region end in the
-same cycle also clears the new store's retain bit.
+same cycle also clears the new store's retain bit. Because the policy is also
+taken in the cycle of a begin marker, a new policy governs the whole region
+that the marker opens. The store of that cycle is a sync store under either
+policy.
+
+The store from the SQ head arrives late in its cycle, behind the commit pick.
+So for every thread we prepare, from the slot state alone, the slot its store
+would take (free or released), the age row it would write and its mode and
+retain bits, and the arriving store only selects its thread's set. The byte
+compare for its block row is the one address-dependent step left in the entry
+cycle.
+
+The commit pick in turn waits on the SB's room and drain signals. To keep them
+short, four summaries are computed from the next slot state at the end of each
+cycle and held in flops: whether any slot is free, whether any slot is
+releasable, whether each thread's oldest entry is releasable, and whether each
+thread is drained. They equal what the slot state would give in the cycle they
+are used, so no answer changes timing. The room signal to commit is then only
+the cap compare and an OR of these flops.
 
 An example under DRAIN_REGION. Thread 0 commits ``begin; sd A; sd B; sd A';
 end; sd F``, where A misses and B hits. A is sent and answered miss. B, a region
@@ -456,6 +480,64 @@ followed by ``lbu x4, 2(t4)``: the load may read the line early, the report
 marks it one cycle later, and the thread is flushed from the load when it
 reaches the head. The cost is at most one commit cycle per AMO or SC.
 
+ROB partitions and pointers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ROB indices are global. Entry ``i`` sits in payload bank ``i mod 4`` at row
+``i / 4``, and thread ``t`` owns the entries from ``t`` times the partition size
+on (0 to 191 in SMT1, 96 to 191 for thread 1 in SMT2, 48 to 95 for thread 1 in
+SMT4). A partition is therefore a whole number of rows (48, 24 or 12). Each
+thread keeps its head and tail as global indices, and a count of the entries it
+holds. The count, not a compare of head and tail, tells a full partition from an
+empty one, so a thread can fill its whole partition and no entry is kept in
+reserve. Every unit that orders two ROB indices of a thread does so by their
+distance from the thread's head, which is unambiguous for live entries also in
+a full partition.
+
+Beside each head we keep the two rows that follow it in the partition, and
+beside each tail the one row that follows it, already wrapped. Commit and
+allocation move a pointer by at most four entries, so the new pointer is the
+two bank bits plus the step, on the kept row picked by the carry. The kept rows
+move on by one wrapped increment of a flop, so no pointer is added to and
+compared with the end of its partition on the commit or allocation paths. For
+example, in SMT4 thread 1 owns rows 12 to 23. With its head at entry 94 (row 23,
+bank 2) the kept rows are 12 and 13, and three commits move the head to entry
+49 (row 12, bank 1).
+
+The partition geometry is registered from the live mode. The mode only changes
+while every thread is empty and stopped, and on the edge where a new geometry
+takes effect every thread's head and tail are placed at the first entry of its
+new partition. No pointer is outside its thread's partition in any cycle. The
+repartition pulse from nh_reconfig, which comes later, places them there again.
+
+The payload sits in four RAM banks of 48 rows. Commit reads it through a window
+of one register per thread and bank, which holds the thread's next entry in
+that bank. Every cycle each bank reads one row, for the first thread from the
+commit pointer whose register is empty or, failing that, whose register is full
+and whose next entry in the bank is dispatched. The read data stands in for an
+empty register in the cycle it arrives. An entry is read only once it has been
+written at dispatch, which is the cycle after its allocation.
+
+Status outputs
+~~~~~~~~~~~~~~
+
+``rob_head_o``, ``rob_empty_o`` and ``rob_avail_o`` show the pointers of the
+current cycle, and ``rob_avail_o`` is net of the allocation of the cycle. Two
+outputs are computed from the state at the start of the previous cycle and
+registered, because each searches every entry of the thread:
+
+* ``rob_store_pending_o`` is high while the thread holds a store, AMO or SC. It
+  is also raised by an allocation or dispatch of the thread, because the op of a
+  uop is only known at dispatch. nh_reconfig reads it only for a thread whose
+  rename is stopped, where no store can enter, so one cycle of lag can only keep
+  it high one cycle after the last store has committed.
+* ``rob_ord_valid_o`` and ``rob_ord_idx_o`` show the oldest load, fence or
+  atomic of the thread that has not completed. A cycle old, the entry shown can
+  only be older than the true one (it may have completed in the last cycle), so
+  nh_lq may mark a load that did not need it but never misses one. An entry
+  shown that a flush has removed lies at or past the new tail and reads as
+  younger than every live load.
+
 Recovery
 --------
 
@@ -474,6 +556,13 @@ never flushed. A memory-order flush is taken as soon as it is serviced. An
 exception at the ROB head holds the thread flush and redirect until every SB
 entry of that thread has performed, because a trap ends the region and the
 handler must see the region's stores performed.
+
+In the ROB, a thread flush moves the thread's tail back to its head as it
+stands after the commits of the cycle, and a branch flush moves the tail to the
+entry after the branch and sets the count to the branch's distance from the
+head plus one, less the commits of the cycle. Rename allocates nothing for the
+flushed thread in that cycle. The thread's commit window is emptied and
+refills from the payload RAM from the next cycle on.
 
 For example, mispredicts on threads 0, 1 and 2 and a violation on thread 3 in
 one cycle are all latched. Two of them are serviced in that cycle and the other
@@ -507,11 +596,14 @@ throughout. NH_STATUS shows busy from NH_COMMIT until the restart, then done.
 The whole change must end within 256 cycles of the later of NH_COMMIT and the
 last affected store performing.
 
-For example, SMT4 to SMT2 with thread 2 inside a retaining region that fills its
-four slots: threads 0 and 1 keep running. Threads 2 and 3 stop renaming and are
-flushed after their stores stop committing. Thread 2's retained entries are
-released once all have performed, the free lists are rebuilt for two threads,
-and threads 0 and 1 continue in their new partitions.
+For example, take SMT4 to SMT2 with thread 2 inside a retaining region that
+fills its four slots. Every partition changes, so all four threads stop
+renaming and are flushed after their stores stop committing. Thread 2's
+retained entries are released once all have performed, the free lists are
+rebuilt for two threads, and threads 0 and 1 restart in their new, larger
+partitions. Only a cap change leaves other threads running. A ROB cap change of
+thread 3 stops thread 3 alone, while threads 0 to 2 keep renaming and
+committing.
 
 Reset
 -----

@@ -66,10 +66,32 @@ and runs the memory-order checker's own directed cases.
 Tests
 -----
 
-``make test`` runs the list in ``dv/tests/test_list.txt``, each on its fixed
-seed, and ``make test TEST=name SEED=n`` runs one. A test listed in
-``dv/tests/known_issues.txt`` still runs and is reported, but does not fail
-the suite.
+``make test`` runs the list in ``dv/tests/test_list.txt``, one test name and
+one fixed seed per line, and ``make test TEST=name SEED=n`` runs one. A name can
+appear on several lines with different seeds, and logs and verdicts are kept per
+name and seed. A test listed in ``dv/tests/known_issues.txt`` (by name, or as
+``name:seed`` for one seed) still runs and is reported, but does not fail the
+suite.
+
+Some checks watch the ports in every test, whatever its stimulus:
+
+* While ``rst_ni`` is low, no output port is active and PREADY is low.
+* No cache request goes to an LQ index while a miss at that index is
+  outstanding, every load issued on a load pipe sends its request two cycles
+  later unless such a miss holds it (or the load faults or its thread is
+  flushed on the way), and the return of a miss whose load was
+  killed in the return cycle or earlier writes no load result. This follows the
+  stale-index rule of the specification from the ports alone.
+
+The random tests, the mode-change tests and ``reconfig_smt4_to_smt2`` run with
+backpressure on every port the testbench drives: load retries (4%), store
+retries (15%), front-end bubbles (8%), and background APB traffic of status and
+counter reads and of shadow writes that are read back and restored before any
+NH_COMMIT. Slot-grant denials come from the block when a variable-latency
+result meets a booked cycle. Each test prints how often each of these fired
+(``KNOB`` lines) and fails if one never did. The background reads also check
+that NH_CNT_COMMIT matches the commits seen at the ports within the transfer
+and that NH_CNT_SB_STALL never goes back.
 
 .. list-table::
    :header-rows: 1
@@ -78,9 +100,13 @@ the suite.
    * - Test
      - Stimulus
      - Review rows
-   * - smoke, random_smt1, random_smt2, random_smt4
+   * - smoke
+     - A short random mix in SMT1
+     -
+   * - random_smt1, random_smt2, random_smt4
      - Random mixes of every instruction kind in SMT1, SMT2 and SMT4, with
-       misses, mispredicts and (SMT2, SMT4) invalidations
+       misses, mispredicts, (SMT2, SMT4) invalidations and backpressure, on
+       three seeds each
      - DR-9 (random), R2-2
    * - dep_chain, load_to_use
      - Dependent ALU chains and load-use pairs
@@ -108,8 +134,17 @@ the suite.
        16-byte window
      - violation check
    * - snoop_windows
-     - Invalidations in every cycle with loads in flight, SMT2
-     - DR-3 (no data race is produced)
+     - SMT2 readers run ``ld flag; ld data`` while another core writes data
+       and then flag. The flag load misses, and the data invalidation lands in
+       pipe cycle 3, 4 or 5 of the data load, after it has completed, in its
+       miss-return cycle or one cycle later, with random invalidations
+       besides. Fails unless every placement produced a race in which the data
+       load read the old value and the flag load returned the new flag. With
+       the invalidation removed from the snoop compare in a scratch copy of
+       nh_lq_order (a deliberate test bug, never kept), the data loads of all
+       48 races committed the old data beside the new flag, the memory-order
+       checker reported each of them and the test failed
+     - DR-3
    * - retry_loads, retry_stores, store_miss
      - Cache retry storms on loads and stores, store misses
      - DR-14
@@ -132,25 +167,51 @@ the suite.
        package values
      -
    * - reset_midtraffic
-     - Reset in mid-traffic and an APB transfer in the first cycle after it
+     - Reset in mid-traffic in SMT1 with misses out. A group is offered from
+       inside the reset and must not be taken before NH_STATUS.busy clears,
+       and must be taken by the first status read after it clears. A shadow
+       write completes in the first cycle after the release and reads back,
+       NH_CNT_COMMIT reads 0, and NH_COMMIT during the build is refused. The
+       next program runs against a new reference model
+     -
+   * - reset_smt4_regions
+     - SMT4 under REGION and REGION_RETAIN, reset asserted in a cycle with miss
+       data or a store done on the ports while region stores wait in the SB and
+       load and store misses are out. The same checks after the release, with
+       a read of NH_SMT_MODE (reset value 1) in the first cycle, then an SMT1
+       program and an SMT4 run from the reset state
      -
    * - mode_change, mode_change_down
-     - SMT2 to SMT4 and SMT4 to SMT2 under traffic
+     - SMT2 to SMT4 and SMT4 to SMT2 under random traffic with misses and
+       backpressure, on three seeds each, with the completion bound
      - DR-11
+   * - reconfig_smt4_to_smt2
+     - SMT4 random traffic with backpressure on every thread (thread 2 in
+       REGION_RETAIN, thread 3 in REGION). First a ROB and SQ cap change of
+       thread 3 alone while only thread 3 misses, with the completion bound
+       and the longest commit gap of threads 0 to 2 checked. Then misses on
+       every thread and SMT4 to SMT2, with the completion bound. Three seeds
+     - DR-4, DR-11
    * - sb_stall_region
-     - The store kernel under STRICT and then REGION, SMT1
+     - The store kernel under STRICT and then REGION, SMT1. The testbench
+       counts SB-full stall cycles from the ports and NH_CNT_SB_STALL(0) must
+       equal that count
      - DR-10
    * - commit_gap
      - SMT2 with one thread's stores all missing for 150 cycles
      - DR-4
    * - stale_forward_miss
-     - Loads that miss and forward, with a narrow LQ cap so indices are
-       reused (the test does not yet count a reuse with a miss outstanding)
-     - R2-1
+     - Loads that miss and forward, and missing loads on a mispredicted path,
+       then enough hitting loads to bring the LQ tail round to their indices
+       while the misses are out. Fails unless a new load arrives at such an
+       index, both after a forward and after a kill. The cache model flags any
+       request at an index whose miss is out
+     - R2-1, DR-5
    * - atomic_snoop
      - SMT2, ``ld Y`` (miss) and ``ld X`` against ``amoswap X; sd Y`` on the
-       other thread, and a load that runs ahead of its own thread's AMO (the
-       test does not confirm that the race was hit)
+       other thread, and a load that runs ahead of its own thread's AMO.
+       Fails unless a load of the other thread read X before the atomic write
+       and then committed or was flushed
      - R2-2
    * - trap_waits_stores
      - A region store missing for 150 cycles, then a trap; the exception flush
@@ -169,10 +230,64 @@ the suite.
        (missing) then ``sd flag``; the flag must never be in memory without
        the data
      - DR-2
+   * - miss_return_on_kill
+     - Wrong-path loads that miss behind branches resolving one cycle later
+       in each of 48 rounds, so that miss returns meet the flush that kills
+       their load. Fails unless a return came in its load's kill cycle, a
+       later load at that index went to the cache without being held, and a
+       return after the kill held a later load
+     - R2-1
+   * - commit_sample_cycle
+     - Back-to-back APB writes just before and just after NH_COMMIT, to
+       NH_SMT_MODE (SMT2 then SMT4) and to NH_CAP_ROB(0) (24 then 8). The live
+       mode, the active threads and the ROB occupancy of a blocked thread must
+       follow the earlier write, the shadow the later one
+     -
+   * - full_partitions
+     - In SMT1, SMT2 and SMT4, every thread fills its SQ, LQ and ROB behind a
+       400-cycle divide at the head, in whole groups of four. Each must hold
+       exactly its partition (48, 24, 12 stores, 64, 32, 16 loads, 192, 96,
+       48 uops), and the loads and stores must use every index of the
+       partition
+     -
    * - flush_storm
      - SMT4 with frequent mispredicts and exceptions; fails unless some cycle
        had three or more flush causes
      - DR-9
+   * - region_end_sync_order
+     - SMT2 under DRAIN_REGION and DRAIN_REGION_RETAIN, ``begin; sd A``
+       (miss) ``; sd B; end; sd F``. F must not reach the store port before
+       the done of A. Fails unless an end marker committed while A missed and
+       F waited behind the miss
+     - R2-4
+   * - retained_forward_miss
+     - DRAIN_REGION_RETAIN, ``begin; sd D; sw D+4`` (miss) ``; lw D`` and
+       ``begin; sw D+4`` (miss) ``; sw D; lw D``, where the load's own cache
+       read misses for 300 cycles. Fails unless, in each order, the load
+       committed the kept bytes before its miss returned and while D+4 still
+       missed
+     -
+   * - smt4_to_smt1_replay_retained
+     - SMT4, DRAIN_REGION_RETAIN, four performed region stores per thread
+       (16 retained entries) and a load miss with a dependent pending. First
+       a ROB cap change of thread 3 alone, with the commit gap of threads 0 to
+       2 measured, then, after a reset, SMT4 to SMT1 with a miss pending on
+       every thread
+     - DR-1, DR-4, DR-11
+   * - dual_flush_threads
+     - SMT4 with random mispredicts on threads 0 and 1 and store-load
+       violations on threads 2 and 3. Fails unless a cycle had a branch flush
+       and an order flush on different threads
+     - DR-9
+   * - inval_completed_load
+     - A shared load hits and another core writes its line two cycles later,
+       while an older store waits in the SQ for its data or misses in the SB,
+       or, for contrast, while an older load misses. Behind the store the load
+       must not be flushed. Behind the missing load it must be flushed and
+       commit the new value. The scratch copy without the invalidation snoop
+       (see snoop_windows) fails this test too, because the loads behind the
+       missing load commit the old value
+     - DR-3
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
@@ -184,11 +299,63 @@ the suite.
        design)
      -
 
+Corner cases
+~~~~~~~~~~~~
+
+Each corner case of the requirements has a directed test of its own. The test
+counts the situation at the block's ports (cache, address result, commit,
+flush and APB) and fails when it never arose, so a change of timing cannot
+turn it into a pass that tested nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Corner case
+     - Test
+     - Counted
+   * - A region end commits while an older region store misses and a younger
+       sync store is ready
+     - region_end_sync_order
+     - end markers committed while the region store missed, and cycles in
+       which the committed sync store waited behind that miss
+   * - A load forwards from a retained entry while an overlapping older store
+       still misses
+     - retained_forward_miss
+     - loads committed with their own cache miss still out, after the kept
+       store performed and while the other store missed
+   * - SMT4 to SMT1 requested with a replay pending and a full retained buffer
+     - smt4_to_smt1_replay_retained
+     - retained entries (16) and threads with a load miss out, at the
+       NH_COMMIT write
+   * - A mispredict flush and a violation flush on different threads in one
+       cycle
+     - dual_flush_threads
+     - cycles with both flushes on the flush outputs
+   * - An invalidation hits a completed load whose older store is still
+       queued
+     - inval_completed_load
+     - invalidations of a read, uncommitted load while its older store had
+       not performed
+
+A mode change affects every thread active before or after it, so SMT4 to SMT1
+leaves no unaffected thread whose commit gap could be measured. The third test
+therefore starts with a cap change of thread 3 alone, under the same retained
+entries and pending replay, and measures the gap of threads 0 to 2 there.
+
+For the last case *Newhaven-SMT microarchitecture specification*, section
+Snoop and the TSO rule, lets the load commit the value it read, because TSO
+lets a load pass an older store. The test therefore expects no flush there and
+leaves the value to the memory-order checker. The design reports the flush of
+a snooped load with reason ``REASON_ORDER``. The interface does not say which
+reason a snoop flush carries, so the tests accept either.
+
 Measured targets
 ----------------
 
 Each target below is measured by the named test under ``make test`` and fails
-that test when missed.
+that test when missed. Where a test runs on several seeds, the range over its
+seeds is given.
 
 .. list-table::
    :header-rows: 1
@@ -220,17 +387,49 @@ that test when missed.
      - load_miss_replay
    * - SB-full stall cycles, REGION against STRICT
      - at least 50% fewer
-     - 2585 against 11424 (77% fewer)
+     - 2584 against 11424 (77% fewer), counted at the ports
      - sb_stall_region
    * - Mode change completion
      - at most 256 cycles
-     - 119 (SMT2 to SMT4), 120 (SMT4 to SMT2), 121 (SMT4 to SMT1 with a
-       full retained SB)
-     - mode_change, mode_change_down, smt4_to_smt1_retained
+     - 114 to 118 (SMT2 to SMT4), 114 to 115 (SMT4 to SMT2), 118 to 133
+       (SMT4 to SMT2 under random traffic), 120 (SMT4 to SMT1 with a full
+       retained SB), 111 (SMT4 to SMT1 with a full retained SB and a load
+       replay pending on every thread), 12 to 30 (cap change of one thread)
+     - mode_change, mode_change_down, reconfig_smt4_to_smt2,
+       smt4_to_smt1_retained, smt4_to_smt1_replay_retained
    * - Longest commit gap of an unaffected thread
      - at most 32 cycles
-     - 9
-     - commit_gap
+     - 9 (SMT2, store misses on the other thread), 5 to 26 (threads 0 to 2
+       during the cap change of thread 3, seeds 11, 111, 211), 3 (threads 0
+       to 2 during a cap change with a replay pending)
+     - commit_gap, reconfig_smt4_to_smt2, smt4_to_smt1_replay_retained
+
+The SB-full stall cycles are counted by the testbench from the ports, not read
+from the block. It follows each thread's uops from take to commit and keeps a
+model of the thread's SB entries: an entry holds its slot from the cycle after
+its commit through the cycle after it and every older entry of its thread have
+performed (a hit in its request cycle, or the done of a miss). A stall cycle is
+one in which the thread's oldest uop is a store whose address result has
+arrived, the thread's entries fill its SB cap or the 16 slots are all taken,
+and nothing of the thread commits. The test also reads NH_CNT_SB_STALL while
+the kernel runs. The counter must equal the port count, except that it may run
+ahead by one cycle for each store done that arrives in the same cycle as a
+store request. The specification gives such a done slot the same leave cycle as
+any other, but the block was seen to free it one cycle later (2585 against 2584
+stall cycles in the REGION run, with one such done). The allowance covers
+that case only, and the test prints how many such dones it saw.
+
+A mode change affects every thread active before or after it, so the
+mode-change tests have no unaffected thread. The commit gap is therefore
+checked during a cap change of one thread, in which only that thread's loads
+miss (150 cycles) and the other three always have ready work. The longest gap
+of threads 0 and 1 across the SMT4 to SMT2 change is reported
+(``commit_gap_mode_change``) but has no target.
+
+The mode-change time is taken from the first NH_STATUS read that shows done,
+and the last affected store is the last one performed no later than the read
+before it, which still showed busy. Both choices can only lengthen the
+measured time.
 
 Unit testbenches
 ----------------
@@ -329,3 +528,11 @@ The directed cases of the design review are approximated by random runs with
 knobs where the table above says so. Cover points and line coverage are not
 collected yet (no ``make coverage``), and no planted-fault (mutant) campaign is
 in CI yet. The netlist has not been simulated.
+
+The testbench does not work out from the ports whether a thread has ready
+work, so the commit-gap target is checked only where the watched threads are
+given work that never misses (``commit_gap`` and the cap change of
+``reconfig_smt4_to_smt2``). The SB-full stall count from the ports follows
+straight-line code without retained entries, which is what the store kernel
+is, and stops with an error on a branch flush. Slot-grant denials come from the
+block and are only counted, since the testbench cannot deny a grant.

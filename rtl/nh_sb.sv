@@ -76,7 +76,7 @@ module nh_sb
   byte_mask_t [Slots-1:0] slot_mask_q;
   xdata_t [Slots-1:0] slot_data_q;
 
-  // Row i holds the older entries of the same thread (older_q) and the older
+  // Row i holds the valid older entries of the same thread (older_q) and the older
   // entries that must perform before slot i may be sent (block_q).
   slot_vec_t [Slots-1:0] older_q;
   slot_vec_t [Slots-1:0] block_q;
@@ -114,8 +114,14 @@ module nh_sb
     return index;
   endfunction
 
+  // One OR per bit rather than an add, to keep a ripple carry chain out of
+  // the slot picks
   function automatic slot_vec_t lowest_set(slot_vec_t vector);
-    return vector & (~vector + slot_vec_t'(1));
+    slot_vec_t lowest;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      lowest[i] = vector[i] && !(|(vector & ((slot_vec_t'(1) << i) - slot_vec_t'(1))));
+    end
+    return lowest;
   endfunction
 
   // Per-slot views
@@ -134,7 +140,7 @@ module nh_sb
 
     unperformed = slot_valid_q & ~slot_performed_q;
     for (int unsigned i = 0; i < Slots; i++) begin
-      head[i]  = slot_valid_q[i] && !(|(older_q[i] & slot_valid_q));
+      head[i]  = slot_valid_q[i] && !(|older_q[i]);
       ready[i] = unperformed[i] && !slot_miss_q[i] && !(|(block_q[i] & unperformed));
     end
     for (int unsigned i = 0; i < Slots; i++) begin
@@ -190,24 +196,34 @@ module nh_sb
 
   // Entry and eviction
   thread_t enq_thread;
-  logic enq_under_cap;
   slot_vec_t free_slots;
   slot_vec_t evictable;
-  slot_vec_t enq_own_evict;
-  slot_vec_t alloc_vec;
-  slot_vec_t evict_vec;
+  slot_vec_t plain_done;
   slot_vec_t natural_leave;
-  slot_vec_t leave_vec;
+  slot_vec_t free_pick;
+  slot_vec_t any_evict_pick;
+  slot_vec_t [Threads-1:0] target;
+  logic [Threads-1:0] target_evicts;
+  slot_vec_t [Threads-1:0] target_older;
+  logic [Threads-1:0] target_region;
+  logic [Threads-1:0] target_retain;
+  thread_t [Threads-1:0] target_owner;
+  count_t [Threads-1:0] count_kept;
+  count_t [Threads-1:0] count_up;
+  count_t [Threads-1:0] count_down;
   logic enq_take;
+  logic enq_evicts;
   logic enq_region;
   logic enq_retain;
+  slot_vec_t alloc_vec;
+  slot_vec_t evict_vec;
+  slot_vec_t leave_vec;
   slot_vec_t enq_older;
   slot_vec_t enq_block;
 
   assign enq_thread = sb_enq_i.thread;
   assign free_slots = ~slot_valid_q;
   assign evictable  = head & slot_performed_q & slot_retain_q;
-  slot_vec_t plain_done;
 
   // A performed entry that is not retained leaves together with every older
   // entry of its thread that leaves, all in one cycle. Held back even one
@@ -215,47 +231,68 @@ module nh_sb
   assign plain_done = slot_valid_q & slot_performed_q & ~slot_retain_q;
   always_comb begin
     for (int unsigned i = 0; i < Slots; i++) begin
-      natural_leave[i] = plain_done[i] && !(|(older_q[i] & slot_valid_q & ~plain_done));
+      natural_leave[i] = plain_done[i] && !(|(older_q[i] & ~plain_done));
     end
   end
+
+  // Everything a store of each thread would need on entry is prepared from
+  // the slot state alone. The store arrives late in the cycle behind the
+  // commit pick, so it only selects its thread's row here.
+  assign free_pick = lowest_set(free_slots);
+  assign any_evict_pick = lowest_set(evictable);
+
+  // Whether any slot is free or releasable, and each thread's releasable
+  // head, come from flops that hold them for this cycle (see below). The
+  // commit pick waits on can_accept_o.
+  logic any_free_q;
+  logic any_evict_q;
+  logic [Threads-1:0] own_evict_q;
+  logic [Threads-1:0] drained_q;
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       logic under_cap;
+      slot_vec_t own_evict;
       under_cap = cap_t'(count_q[t]) < live_i.cap_sb[t];
-      can_accept_o[t] = (under_cap && (|free_slots || |evictable)) || |(evictable & thread_slots[t]);
-      drained_o[t] = !(|(thread_slots[t] & ~slot_performed_q));
+      own_evict = evictable & thread_slots[t];
+      can_accept_o[t] = (under_cap && (any_free_q || any_evict_q)) || own_evict_q[t];
+      drained_o[t] = drained_q[t];
       empty_o[t] = !(|thread_slots[t]);
+
+      if (under_cap && any_free_q) begin
+        target[t] = free_pick;
+        target_evicts[t] = 1'b0;
+      end else if (own_evict_q[t]) begin
+        target[t] = own_evict;
+        target_evicts[t] = 1'b1;
+      end else begin
+        target[t] = any_evict_pick;
+        target_evicts[t] = 1'b1;
+      end
+      target_older[t] = slot_valid_q & ~natural_leave & thread_slots[t] & ~target[t];
+      target_owner[t] = own_evict_q[t] ? thread_t'(t) :
+          slot_thread_q[ssel(slot_index(any_evict_pick))];
+      count_kept[t] = count_q[t] - slot_count(natural_leave & thread_slots[t]);
+      count_up[t] = count_kept[t] + count_t'(1);
+      count_down[t] = count_kept[t] - count_t'(1);
+
+      // A store committed behind a fence or atomic of the same cycle has left
+      // the region, so we enter it as sync.
+      target_region[t] = region_flag_q[t] && !serial_now[t] && drain_is_region(drain_q[t]);
+      target_retain[t] = target_region[t] && drain_q[t] == DRAIN_REGION_RETAIN && !retain_clear[t];
     end
   end
 
   always_comb begin
-    enq_under_cap = cap_t'(count_q[tsel(enq_thread)]) < live_i.cap_sb[enq_thread];
-    enq_own_evict = evictable & thread_slots[tsel(enq_thread)];
-    enq_take = sb_enq_i.valid && can_accept_o[tsel(enq_thread)];
-    alloc_vec = '0;
-    evict_vec = '0;
-    if (enq_take) begin
-      if (enq_under_cap && |free_slots) begin
-        alloc_vec = lowest_set(free_slots);
-      end else if (|enq_own_evict) begin
-        alloc_vec = enq_own_evict;
-        evict_vec = enq_own_evict;
-      end else begin
-        alloc_vec = lowest_set(evictable);
-        evict_vec = alloc_vec;
-      end
-    end
-    leave_vec = natural_leave | evict_vec;
+    enq_take   = sb_enq_i.valid && can_accept_o[tsel(enq_thread)];
+    enq_evicts = enq_take && target_evicts[tsel(enq_thread)];
+    alloc_vec  = enq_take ? target[tsel(enq_thread)] : '0;
+    evict_vec  = enq_evicts ? target[tsel(enq_thread)] : '0;
+    leave_vec  = natural_leave | evict_vec;
 
-    // A store committed behind a fence or atomic of the same cycle has left
-    // the region, so we enter it as sync.
-    enq_region = region_flag_q[tsel(enq_thread)] && !serial_now[tsel(enq_thread)] &&
-        drain_is_region(drain_q[tsel(enq_thread)]);
-    enq_retain = enq_region && drain_q[tsel(enq_thread)] == DRAIN_REGION_RETAIN &&
-        !retain_clear[tsel(enq_thread)];
-
-    enq_older = slot_valid_q & ~leave_vec & thread_slots[tsel(enq_thread)];
+    enq_region = target_region[tsel(enq_thread)];
+    enq_retain = target_retain[tsel(enq_thread)];
+    enq_older  = target_older[tsel(enq_thread)];
     for (int unsigned j = 0; j < Slots; j++) begin
       logic overlap;
       overlap = slot_dword_q[j] == sb_enq_i.paddr[PaddrW-1:3] && |(slot_mask_q[j] & sb_enq_i.mask);
@@ -329,6 +366,49 @@ module nh_sb
     report_slot = slot_index(report_vec);
   end
 
+  // Summaries for the next cycle, from the next slot state. A slot that
+  // enters is unperformed, and one that leaves is performed, so neither can
+  // be releasable or make its thread undrained.
+  slot_vec_t valid_next;
+  slot_vec_t evict_next;
+  logic any_free_d;
+  logic any_evict_d;
+  logic [Threads-1:0] own_evict_d;
+  logic [Threads-1:0] drained_d;
+
+  always_comb begin
+    valid_next = (slot_valid_q & ~leave_vec) | alloc_vec;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      evict_next[i] = slot_valid_q[i] && !leave_vec[i] && !alloc_vec[i] &&
+          !(|(older_q[i] & ~leave_vec)) && (slot_performed_q[i] || report_vec[i]) &&
+          slot_retain_q[i];
+    end
+    any_free_d = !(&valid_next);
+
+    // The region end comes from this cycle's commit, so it is applied per
+    // thread after the slot OR.
+    for (int unsigned t = 0; t < Threads; t++) begin
+      own_evict_d[t] = |(evict_next & thread_slots[t]) && !retain_clear[t];
+      drained_d[t] = !(|(thread_slots[t] & ~slot_performed_q & ~report_vec)) &&
+          !(enq_take && enq_thread == thread_t'(t));
+    end
+    any_evict_d = |own_evict_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      any_free_q  <= 1'b1;
+      any_evict_q <= 1'b0;
+      own_evict_q <= '0;
+      drained_q   <= '1;
+    end else begin
+      any_free_q  <= any_free_d;
+      any_evict_q <= any_evict_d;
+      own_evict_q <= own_evict_d;
+      drained_q   <= drained_d;
+    end
+  end
+
   // Forwarding search, pipe cycle 3
   nh_fwd_rsp_t [NumLoadPipes-1:0] fwd_rsp_d;
 
@@ -399,12 +479,12 @@ module nh_sb
           block_q[i] <= enq_block;
         end
 
-        // A new entry is younger than every other
+        // A new entry is younger than every other, and a leaving one is no
+        // longer older than anything. Rows then name valid slots only, which
+        // keeps the valid bits off the head and can-accept paths.
         for (int unsigned j = 0; j < Slots; j++) begin
-          if (alloc_vec[j] && i != j) begin
-            older_q[i][j] <= 1'b0;
-            block_q[i][j] <= 1'b0;
-          end
+          if ((alloc_vec[j] || leave_vec[j]) && i != j) older_q[i][j] <= 1'b0;
+          if (alloc_vec[j] && i != j) block_q[i][j] <= 1'b0;
         end
       end
       slot_done_held_q <= done_held_d;
@@ -435,8 +515,13 @@ module nh_sb
       region_flag_q <= region_flag_d;
       drain_q <= drain_d;
       for (int unsigned t = 0; t < Threads; t++) begin
-        count_q[t] <= count_q[t] + count_t'(enq_take && enq_thread == thread_t'(t)) -
-            slot_count(leave_vec & thread_slots[t]);
+        logic entered;
+        logic evicted;
+        entered = enq_take && enq_thread == thread_t'(t);
+        evicted = enq_evicts && target_owner[tsel(enq_thread)] == thread_t'(t);
+        if (entered && !evicted) count_q[t] <= count_up[t];
+        else if (evicted && !entered) count_q[t] <= count_down[t];
+        else count_q[t] <= count_kept[t];
       end
       if (send_valid) rr_q <= (send_thread + thread_t'(1)) & thread_t'(Threads - 1);
 
@@ -551,12 +636,32 @@ module nh_sb
         slot_thread_q[i]
     )] && slot_region_q[i]);
 
+    a_older_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_q[i] |-> (older_q[i] & ~(slot_valid_q & thread_slots[tsel(
+        slot_thread_q[i]
+    )])) == '0);
+
     a_thread_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_valid_q[i] |-> int'(slot_thread_q[i]) < int'(Threads));
   end
 
+  a_free_summary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_free_q == |free_slots);
+
+  a_evict_summary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_evict_q == |evictable);
+
   for (genvar t = 0; t < Threads; t++) begin : gen_thread_checks
+    a_own_evict_summary :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      own_evict_q[t] == |(evictable & thread_slots[t]));
+
+    a_drained_summary :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drained_q[t] == !(|(thread_slots[t] & ~slot_performed_q)));
+
     a_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_q[t]) == $countones(
         thread_slots[t]
