@@ -9,13 +9,12 @@ from pathlib import Path
 
 # Files of each unit, for the per-unit table
 UNITS = {
-    "rename": ["nh_rename.sv", "nh_rename_map.sv"],
-    "freelist": ["nh_freelist.sv", "nh_freelist_class.sv"],
-    "rob": ["nh_rob.sv", "nh_rob_commit.sv", "nh_rob_status.sv"],
-    "sched": ["nh_sched.sv", "nh_sched_half.sv", "nh_sched_ready.sv", "nh_sched_exec.sv",
-              "nh_sched_bind.sv", "nh_age_matrix.sv"],
+    "rename": ["nh_rename*.sv"],
+    "freelist": ["nh_freelist*.sv"],
+    "rob": ["nh_rob*.sv"],
+    "sched": ["nh_sched*.sv", "nh_age_matrix.sv"],
     "replay": ["nh_replay.sv"],
-    "lq": ["nh_lq.sv", "nh_lq_ring.sv", "nh_lq_order.sv", "nh_lq_pipe.sv"],
+    "lq": ["nh_lq*.sv"],
     "sq": ["nh_sq.sv"],
     "sb": ["nh_sb.sv"],
     "recover": ["nh_recover.sv"],
@@ -27,8 +26,8 @@ UNITS = {
 
 def unit_of(path):
     name = Path(path).name
-    for unit, files in UNITS.items():
-        if name in files:
+    for unit, patterns in UNITS.items():
+        if any(fnmatch.fnmatch(name, pattern) for pattern in patterns):
             return unit
     return "other"
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw mutant lines with shuf and append them to the mutant table."""
 import argparse
+import fnmatch
 import math
 import re
 import subprocess
@@ -10,14 +11,12 @@ from pathlib import Path
 
 SKIP_FILES = {"nh_pkg.sv", "nh_smt_proof.sv"}
 
-# Catching testbench by file; the runner knows how to build and run each
+# Catching testbench by file name; the runner knows how to build and run each
 TESTS = {
-    "tb_rename": ["nh_rename.sv", "nh_rename_map.sv", "nh_freelist.sv", "nh_freelist_class.sv"],
-    "tb_rob": ["nh_rob.sv", "nh_rob_commit.sv", "nh_rob_status.sv", "nh_recover.sv",
-               "nh_ram_1r1w.sv"],
-    "tb_sched": ["nh_sched.sv", "nh_sched_half.sv", "nh_sched_ready.sv", "nh_sched_exec.sv",
-                 "nh_sched_bind.sv", "nh_age_matrix.sv", "nh_replay.sv"],
-    "nh_lsq_tb": ["nh_lq.sv", "nh_lq_ring.sv", "nh_lq_order.sv", "nh_lq_pipe.sv", "nh_sq.sv"],
+    "tb_rename": ["nh_rename*.sv", "nh_freelist*.sv"],
+    "tb_rob": ["nh_rob*.sv", "nh_recover.sv", "nh_ram_1r1w.sv"],
+    "tb_sched": ["nh_sched*.sv", "nh_age_matrix.sv", "nh_replay.sv"],
+    "nh_lsq_tb": ["nh_lq*.sv", "nh_sq.sv"],
     "tb_sb": ["nh_sb.sv"],
     "tb_reconfig": ["nh_regs.sv", "nh_reconfig.sv"],
     "top": ["nh_smt.sv"],
@@ -40,8 +39,8 @@ CONTROL_NAME = re.compile(
 
 
 def unit_test(name):
-    for test, files in TESTS.items():
-        if name in files:
+    for test, patterns in TESTS.items():
+        if any(fnmatch.fnmatch(name, pattern) for pattern in patterns):
             return test
     return None
 
