@@ -521,6 +521,316 @@ section on them. ``make -C model counterexamples`` turns off each of the three
 review fixes in the protocol model and fails unless the model then finds an
 error.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and every unit testbench
+again with Verilator line and user coverage (``--coverage-line
+--coverage-user``), runs the whole test list and the unit runs of ``make unit``
+(seeds 1 to 3, full and proof size), each into its own data file, and merges
+the files with ``verilator_coverage``. The figures count ``rtl/`` files only.
+A line is one source line inside a procedural block, and it is hit when any
+instance ran the block that holds it. A branch is one arm of an ``if``, ``else``
+or ``case`` as Verilator marks it. The target fails if either figure is under
+90%, if a cover point is never hit, or if a run other than a known issue fails.
+It prints a table per unit, writes the missed lines and branches to
+``build/coverage/missed.txt`` and annotated sources to
+``build/coverage/annotated``.
+
+Verilator puts no coverage point on a continuous assignment or on a function
+of ``nh_pkg``, so those lines are not in the figures, and ``nh_smt.sv`` (only
+instances and assignments) has none. Exclusions are listed in
+``dv/coverage/exclusions.txt``, one per line with its reason, and an exclusion
+that matches no line fails the target. The only one today is the
+assertion-only code between ```ifndef SYNTHESIS`` and ```endif``, which holds
+the concurrent assertions and their tracking logic and is not in the netlist.
+
+Verilator 5.052 never counts the taken arm of an ``if`` that returns from a
+function, which we confirmed on a small case, so the 11 one-line ``if (...)
+return`` statements in the RTL are excluded as well. The figures below were
+measured by ``make coverage`` on the RTL before ``nh_rob_ptr``,
+``nh_rob_entry``, ``nh_rob_window`` and ``nh_rob_flush`` were split out of
+``nh_rob``, and the ROB row has not been measured again since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - nh_rename
+     - 173 of 173 (100%)
+     - 97 of 98 (99.0%)
+   * - nh_freelist
+     - 185 of 185 (100%)
+     - 70 of 70 (100%)
+   * - nh_rob
+     - 340 of 340 (100%)
+     - 99 of 100 (99.0%)
+   * - nh_sched
+     - 408 of 408 (100%)
+     - 136 of 136 (100%)
+   * - nh_replay
+     - 35 of 35 (100%)
+     - 14 of 14 (100%)
+   * - nh_lq
+     - 221 of 221 (100%)
+     - 97 of 98 (99.0%)
+   * - nh_sq
+     - 60 of 60 (100%)
+     - 24 of 24 (100%)
+   * - nh_sb
+     - 127 of 127 (100%)
+     - 50 of 50 (100%)
+   * - nh_recover
+     - 79 of 79 (100%)
+     - 27 of 28 (96.4%)
+   * - nh_reconfig
+     - 97 of 97 (100%)
+     - 41 of 42 (97.6%)
+   * - nh_regs
+     - 45 of 45 (100%)
+     - 54 of 58 (93.1%)
+   * - nh_smt and nh_ram_1r1w
+     - 2 of 2 (100%)
+     - 4 of 4 (100%)
+   * - Total
+     - 1772 of 1772 (100%)
+     - 713 of 722 (98.8%)
+
+Line coverage here says little, because Verilator counts whole blocks and
+every ``always_comb`` block runs in every cycle. The branches tell more. These
+are never taken:
+
+* NH_CAP_SQ and NH_CAP_SCHED are never written or read by any test;
+* a re-send that meets an address result in the same cycle (``nh_lq``);
+* a commit whose destination is ``x0`` in the committed map (``nh_rename_map``);
+* a cap pool smaller than the minimum cap of 4 (``nh_reconfig``), a branch
+  result from a thread above the configured count (``nh_recover``) and a mode
+  shift above the partition count (``nh_rob``), which the full and proof sizes
+  cannot reach.
+
+The SB's eviction of another thread's retained entry is reached only by the SB
+unit testbench.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties in
+``dv/coverage/nh_cover_points.sv``, bound into the RTL units for the coverage
+builds only. They count in the top-level and the unit runs alike. Verilator
+gives no cover result at run time, so the hit counts are read from the merged
+data, and a point with no data or no hit fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover points
+     - Hit when
+   * - ``c_smt1``, ``c_smt2``, ``c_smt4``
+     - the live mode is SMT1, SMT2 or SMT4 and no change is in progress
+   * - ``c_smt1_to_smt2`` and the other five
+     - the live mode changes from one mode to another, for each of the six
+       pairs
+   * - ``c_enter_strict``, ``c_enter_region``, ``c_enter_region_retain``
+     - a store enters the SB while its thread's drain policy is STRICT,
+       REGION or REGION_RETAIN
+   * - ``c_policy_change_outside_region``
+     - a thread's pending drain policy differs from its current one outside a
+       region, so it is taken at once
+   * - ``c_policy_change_held_in_region``
+     - a pending policy is held back because the thread is inside a region
+   * - ``c_policy_change_at_region_end``
+     - a pending policy is taken in the cycle its thread's region ends
+   * - ``c_sb_full``
+     - every SB slot is valid
+   * - ``c_retain_eviction``
+     - an entering store takes the slot of a retained entry
+   * - ``c_store_hit``, ``c_store_miss``, ``c_store_retry``
+     - the SB sends a store and the cache answers hit, miss or retry
+   * - ``c_store_done``, ``c_store_done_held``
+     - a missed store reports done, and a done report waits behind a hit
+   * - ``c_mispredict_t0`` to ``c_reconfig_t3``
+     - a flush of each reason (mispredict, exception, order, snoop,
+       reconfiguration) goes out for each of the four threads
+   * - ``c_two_flushes``
+     - both flush outputs are valid in one cycle
+   * - ``c_load_hit``, ``c_load_miss``, ``c_load_retry``
+     - a load in pipe cycle 4 takes cache data, misses or is retried
+   * - ``c_load_forward``, ``c_load_forward_fail``
+     - a load in pipe cycle 4 forwards, or fails to forward
+   * - ``c_load_stale_drop``
+     - miss data for a stale LQ index is dropped
+   * - ``c_replay_issued``
+     - a poison sends an issued scheduler entry back to waiting
+   * - ``c_replay_chain``
+     - one load's poison resets two or more registers in a ready table, the
+       load's own result and a dependent's
+   * - ``c_issue_int0`` to ``c_issue_store``, ``c_all_ports_busy``
+     - each issue port issues, and all seven issue in one cycle
+   * - ``c_error_unmapped_read``, ``c_error_unmapped_write``
+     - an access to an unmapped address is refused
+   * - ``c_error_read_only_write``
+     - a write to NH_STATUS or a counter is refused
+   * - ``c_error_mode_value``, ``c_error_drain_value``
+     - a reserved SMT mode or drain policy value is refused
+   * - ``c_error_commit_busy``
+     - a write to NH_COMMIT while a change is in progress is refused
+
+Every cover point is hit except the snoop flush of each thread
+(``c_snoop_t0`` to ``c_snoop_t3``). The ROB sends a flush for a snooped load
+with the reason ``REASON_ORDER``, like a memory-order violation, so the
+reason ``REASON_SNOOP`` never appears, and ``make coverage`` fails until the
+RTL or the specification settles it. The read-only write error and the two
+held or deferred drain-policy changes are hit only by the unit testbenches,
+not by the top-level tests. All seven ports issued together 5 times, and every
+mode change was seen at least once.
+
+Mutants
+-------
+
+We plant one-line faults in copies of the RTL and check that the unit
+testbenches notice them. The faults are kept in ``dv/mutants/table``, one row
+each with the file, line, old and new text, operator and catching testbench,
+under a header that says they are deliberate test bugs. The table was
+committed before its first run, and later draws only add rows. A row leaves
+the table only when its mutant no longer builds or its line is gone, and this
+is done by hand.
+
+``dv/mutants/draw.py`` makes the draw. It collects the logic lines of every
+``rtl/`` file other than ``nh_pkg.sv`` and ``nh_smt_proof.sv``, and skips
+comments, blank lines, declarations, instance connections and everything
+between ```ifndef SYNTHESIS`` and ```endif``. A line is control logic when it
+holds a condition (``if``, ``case``, ``?``), sits in a reset branch or drives
+a valid, ready, state, stall, grant or similar signal, and data otherwise. Half
+of the lines are drawn with ``shuf`` from the control lines and half from the
+data lines, with at most an even share per catching testbench, and ``shuf``
+then picks the operator among those that apply to the line. No line of
+``nh_smt.sv`` qualifies, because it holds only instances and plain
+assignments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Operator
+     - Fault
+   * - ``eq_ne``
+     - the first ``==`` becomes ``!=``, or ``!=`` becomes ``==``
+   * - ``and_or``
+     - the first ``&&`` becomes ``||``, or ``||`` becomes ``&&``
+   * - ``drop_not``
+     - the first logical ``!`` is removed
+   * - ``lt_le``
+     - the first ``<`` or ``>`` comparison gains ``=``, or ``>=`` loses it
+   * - ``const_off_by_one``
+     - a decimal constant in a comparison grows by one
+   * - ``invert_cond``
+     - an ``if`` condition is negated
+   * - ``plus_minus``
+     - the first binary ``+`` becomes ``-``, or ``-`` becomes ``+``
+   * - ``const_flip``
+     - a ``1'b0`` becomes ``1'b1``, or the reverse
+   * - ``reset_value``
+     - a literal reset value is inverted
+
+``make mutants`` runs ``dv/mutants/run.py`` on the table, two mutants at a time
+(``MUT_JOBS``), and ``make mutants MUTANT=m07`` runs one. It first builds each
+catching testbench unmutated and requires every run to pass. For each row it
+copies ``rtl/`` into ``build/mutants/<id>``, applies the new text, verilates
+the unit testbench against the copy at full size, and runs it on seeds 1 to 3
+with the arguments of its ``make unit`` target. The verdicts are:
+
+* killed, when a run fails, including an RTL assertion or the testbench's own
+  cycle watchdog;
+* survived, when every run passes;
+* build error or line gone, which are reported so the table can be fixed by
+  hand, and fail the target;
+* time-out, when a run passes the wall-clock limit of 600 seconds, which is no
+  kill and fails the target.
+
+The builds reuse the unmutated object files, so only the C++ files that the
+mutant changes are compiled again, at ``-O1`` (``-O0`` for the rename
+testbench, whose long test task takes gcc many minutes to optimize). A row may
+also name a top-level test as ``top:<test>:<seed>``, which builds the
+top-level testbench the same way. A survivor needs a stronger test or a proof
+of equivalence, and at most two may be waived in ``dv/mutants/waivers`` with a
+reason. ``dv/mutants/equiv.sh <id>`` runs eqy on the mutated module against
+the original at full size.
+
+The table holds 30 rows, 15 control and 15 data, drawn from 1002 candidate
+lines. ``make mutants`` killed 25 of them and fails on the five survivors
+below. It took 22.6 minutes of CPU time (9 of them for the six unmutated
+builds) and 15 minutes of wall-clock time with three jobs on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 15 15
+
+   * - Testbench
+     - Rows
+     - Killed
+     - Survived
+   * - tb_rename
+     - 6
+     - 5
+     - 1
+   * - tb_rob
+     - 4
+     - 3
+     - 1
+   * - tb_sched
+     - 5
+     - 5
+     - 0
+   * - nh_lsq_tb
+     - 6
+     - 5
+     - 1
+   * - tb_sb
+     - 5
+     - 3
+     - 2
+   * - tb_reconfig
+     - 4
+     - 4
+     - 0
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Mutant
+     - Fault
+     - Why it survives, and what would catch it
+   * - m14
+     - ``nh_sb`` moves its round-robin pointer only when nothing is sent
+     - Order and data stay correct, and only fairness between threads suffers.
+       A check in tb_sb that every thread with a ready store is sent within a
+       few sends would catch it.
+   * - m15
+     - ``nh_rob_entry`` resets every mispredict flag to 1
+     - Allocation clears the flag before the entry can be read, so the reset
+       value is never seen. It is a candidate for a waiver.
+   * - m20
+     - ``nh_lq_pipe`` counts a store performed by any thread as its own
+     - A load that failed to forward is sent again instead of waiting, which
+       costs only cycles. A count of re-sends after failed forwards in
+       nh_lsq_tb would catch it.
+   * - m21
+     - ``nh_rename`` compares rotated thread numbers with ``<=`` instead of
+       ``<``
+     - Two different threads never have equal rotated numbers, so the two
+       compares agree. An eqy proof of the mutated module was still running
+       when this was written.
+   * - m29
+     - ``nh_sb`` treats no drain policy as a region policy
+     - Every store then enters as sync, which is slower but in order. The
+       top-level test sb_stall_region, which needs REGION to stall far less
+       than STRICT, should catch it.
+
 What is not covered
 -------------------
 
