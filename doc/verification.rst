@@ -911,9 +911,12 @@ of equivalence, and at most two may be waived in ``dv/mutants/waivers`` with a
 reason. ``dv/mutants/equiv.sh <id>`` runs eqy on the mutated module against
 the original at full size.
 
-The table holds 30 rows, 15 control and 15 data, drawn from 1002 candidate
+The table was drawn with 30 rows, 15 control and 15 data, from 1002 candidate
 lines. ``make mutants`` killed 25 of them and fails on the five survivors
-below. It took 22.6 minutes of CPU time (9 of them for the six unmutated
+below. Two killed rows (m06 in ``nh_sched_half`` and m22 in ``nh_rename``) have
+since left the table, because the scheduler and rename timing rework removed
+their lines, so the table now holds 28 rows and a further draw of two is due.
+The figures below are those of the run on the 30 rows. It took 22.6 minutes of CPU time (9 of them for the six unmutated
 builds) and 15 minutes of wall-clock time with three jobs on a shared machine.
 
 .. list-table::
@@ -986,9 +989,10 @@ What is not covered
 -------------------
 
 The directed cases of the design review are approximated by random runs with
-knobs where the table above says so. Cover points and line coverage are not
-collected yet (no ``make coverage``), and no planted-fault (mutant) campaign is
-in CI yet. The netlist has not been simulated.
+knobs where the table above says so. ``make coverage`` and ``make mutants``
+exist but are not part of ``make ci``, because each fails today: four snoop
+cover points are never hit, and five mutants survive. The netlist has not been
+simulated.
 
 The testbench does not work out from the ports whether a thread has ready
 work, so the commit-gap target is checked only where the watched threads are
