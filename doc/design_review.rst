@@ -8,7 +8,9 @@ specification describes the fixed design. A second review of the fixed plan
 found six more cases (R2-1 to R2-6), which the design also adopts. The later
 change that drives ``commit_o`` and ``commit_tag_o`` from a register, a cycle
 after the internal commit, had the same review and found two cases (CP-1 and
-CP-2).
+CP-2). So did the lap bit added to the store-queue position carried by loads
+(LAP-1 to LAP-3). Each LAP case was worked through the RTL as built, which had
+taken another route for the violation check, and none of them fails there.
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -231,3 +233,34 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The specification gives the rule in port terms as well: 15 cycles after
        the last store's commit report.
      - no testbench check measures this wait at the ports
+   * - LAP-1
+     - SMT2 at the proof size. Four stores fill thread 0's SQ partition and a
+       load behind them gets the position of the full partition. If the
+       violation check still read an equal position and head as no older
+       stores, the last store's late address would never mark the load, which
+       commits stale data.
+     - data corruption
+     - None needed. The violation check orders the store and every load by ROB
+       index against the thread's ROB head, never by SQ position, and the ROB
+       tells a full partition from an empty one by its count.
+     - unit-lsq full_late (full size; the proof-size ROB cannot hold a load
+       behind a full SQ partition), full_partitions
+   * - LAP-2
+     - A store in a partition's last entry and a load in the same group, or a
+       store, a branch and a store across the wrap. If every lane took the
+       tail's lap, the load would search an empty window and the checkpoint
+       would restore the wrong lap.
+     - data corruption
+     - None needed. Each lane gets the tail plus the stores in the lanes before
+       it, wrapped with the lap flipped, and the checkpoint takes the tail the
+       same way after the branch's lane. Assertions check that every position
+       lies within one partition of the head at allocation and at every search.
+     - unit-lsq wrap_load and wrap_branch
+   * - LAP-3
+     - ``commit_o[*].sq_idx`` grows with the type, but what it holds for a load
+       was not stated, so a reference model could not predict it.
+     - minor
+     - The interface states what ``sq_idx`` holds for loads and stores on
+       ``issue_o``, ``addr_result_i`` and ``commit_o``, and that bit 6 of a
+       store's returned index must be 0.
+     - interface document; assertion a_store_in_partition in every test

@@ -72,11 +72,25 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the full-size and the
 proof-size build), `make elab` (Yosys reads the whole design at both sizes
 and rejects latches, loops, undriven and multiply driven nets), `make test`
-(the top-level suite on fixed seeds), `make unit` (the unit testbenches) and
-`make refcheck` (the reference model against Spike on the RV64 programs, and
-the memory-order checker on its own cases). One test runs with
-`make test TEST=name SEED=n`. `make formal`, `make model` and `make synth`
-run outside CI.
+(the top-level suite on fixed seeds, the random and mode-change tests on three
+seeds each), `make unit` (the unit testbenches), `make refcheck` (the
+reference model and the design against Spike on the RV64 programs, and the
+memory-order checker on its own cases) and `make formal` (the SymbiYosys
+proofs and their SVA twins in Verilator). One test runs with
+`make test TEST=name SEED=n`, and one proof with `make formal PROP=name`.
+`make coverage`, `make mutants`, `make model` and `make synth` run outside
+CI. Coverage and mutants fail today (see Known issues), which is why they are
+not yet part of `make ci`.
+
+`make synth` synthesizes the whole block in the OpenROAD flow with the unit
+hierarchy kept, and `make synth UNIT=nh_sq` one unit alone from the same
+`syn/config.mk` and `syn/constraint.sdc`. `make synth-units` runs every unit
+and prints the table below. Each run reports cells, area, flops, RAM macros,
+and the worst and total negative setup slack at the slow corner, timing data
+pins only because the reset is not yet buffered. A unit run puts the block's
+port delays (1000 ps in and out) on the unit's own ports, so a path from one
+unit port to another is pessimistic there. The reg-to-reg column and the
+whole-block run are the binding figures.
 
 CI installs Verilator, slang and Yosys from the machine image, and from
 Debian gcc-riscv64-unknown-elf, binutils-riscv64-unknown-elf and
@@ -92,27 +106,56 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Aggregate commits per cycle, SMT4 | at least 3.6 | 4.000 | `make test TEST=throughput_smt4` |
 | Load-to-use on a hit | 4 cycles | 4 | `make test TEST=load_to_use` |
 | Replayed dependent after its load's data | at most 3 cycles | 3 | `make test TEST=load_miss_replay` |
-| SB-full stall cycles, REGION against STRICT (SMT1, one store in five missing for 150 cycles) | at least 50% fewer | 2585 against 11424, 77% fewer | `make test TEST=sb_stall_region` |
-| Mode change after the last affected store | at most 256 cycles | 108 to 125 over five tests (119 SMT2 to SMT4, 120 SMT4 to SMT2, 121 SMT4 to SMT1 with a full retained SB, 125 with a wrong-path store, 108 with a restart inside a region) | `make test TEST=mode_change`, `mode_change_down`, `smt4_to_smt1_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
-| Longest commit gap of an unaffected thread | at most 32 cycles | 9 | `make test TEST=commit_gap` |
+| SB-full stall cycles, REGION against STRICT (SMT1, one store in five missing for 150 cycles), counted by the testbench at the ports | at least 50% fewer | 2584 against 11424, 77% fewer | `make test TEST=sb_stall_region` |
+| Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 108 to 133 over the mode-change tests, 12 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
+| Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 5 to 26 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
+| RTL line and branch coverage | at least 90% each | 100% lines, 98.8% branches, before the ROB split | `make coverage` |
+| Cover points | every point hit | 61 of 65 | `make coverage` |
+| Planted faults killed | every one, at most two waived | 25 of 30 | `make mutants` |
 
 The RV64 programs run on the design alone in SMT1 and in sets of two and four
 in SMT2 and SMT4, and every commit log matches Spike's (`make rv64-run`,
-16 runs). The five formal properties hold to bounded depths only
-(`make formal`). The Formal section of the Verification document gives the depths
-and what each harness leaves out.
+16 runs). Of the five formal properties, `store_conservation`, `sb_order` and
+`reconfig_bound` (a mode change committed at any cycle, with stores queued and
+misses pending) are proved unbounded, and `commit_order` (depth 9) and
+`reg_state` (depth 16) hold to bounded depths only (`make formal`). The Formal
+section of the Verification document gives the engines, depths and what each
+harness leaves out.
 
-Timing at 360 MHz in ASAP7 has not been measured, because `make synth` on the
-full-size design had not finished when these results were taken.
+### Synthesis at 360 MHz, slow corner
+
+Figures from `make synth UNIT=<unit>`, each on that unit's final RTL unless
+the note says otherwise. Slack is in picoseconds against the 2778 ps period.
+
+| Unit | Cells | Area (um2) | Flops | RAM macros | WNS | Reg-to-reg WNS | Worst path | Note |
+|---|---|---|---|---|---|---|---|---|
+| nh_rename | 148379 | 18725 | 15631 | 0 | -407 | +979 | `fe_uop_i` to `fe_take_count_o` | port to port |
+| nh_freelist | 112645 | 12687 | 6570 | 0 | +91 | +1272 | `pop_fp_i` to `avail_fp_o` | |
+| nh_rob | 176190 | 21388 | 18764 | 0 | -576 | +678 | `lq_redo_i` to `commit_o` | port to port, before the commit port of `nh_smt` was registered |
+| nh_recover | 5184 | 722 | 740 | 0 | +998 | +1897 | `exec_result_i` to `pend_q` | |
+| nh_sched | 383173 | 45755 | 22233 | 0 | -711 | +380 | `alloc_i` to `sched_avail_b_o` | an intermediate version; the run of the final RTL did not finish |
+| nh_replay | 773 | 126 | 191 | 0 | +464 | +2290 | `ld_outcome_i` to `spec_wakeup_o` | |
+| nh_lq | 99701 | 11666 | 6090 | 0 | -447 | +1015 | `flush_i` to `load_result_o` | port to port |
+| nh_sq | 81680 | 9378 | 5901 | 0 | +58 | +1624 | `alloc_i` to `sq_avail_o` | |
+| nh_sb | 21763 | 2900 | 2603 | 0 | +330 | +1297 | `slot_performed_q` to `st_req_o` | |
+| nh_reconfig | 2825 | 387 | 407 | 0 | +1013 | +1988 | `shadow_i` to `live_o` | |
+| nh_regs | 2335 | 354 | 430 | 0 | +246 | +2021 | `paddr_i` to `prdata_o` | |
+
+Every unit closes from register to register. The failing unit figures are
+paths from one unit port to another, where the unit run charges 1000 ps at
+each end. The whole-block run (`make synth`) has not finished on this
+machine, so no whole-block slack exists yet.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Timing not measured, likely not closed | `make synth` on the full design had not finished. Gate-depth estimates from Yosys put the SQ forwarding search (about 52 levels), the ROB partition arithmetic (about 82) and the commit select (about 35) above the 20 to 25 levels a 2.78 ns cycle allows. These need pipelining in the RTL. |
-| One SQ entry per partition held back | A load's store-queue position carries no lap bit, so a full partition would be ambiguous. At full size SMT4 keeps 11 of 12 entries. At the proof size in SMT2 a group of four stores can never be taken. The fix is a lap bit in the SQ index of the package. |
-| Proofs are bounded | No property has an unbounded proof. The reconfiguration bound is proved only for a change committed just after the reset build. |
-| Weak directed tests | `stale_forward_miss` does not count an LQ index reused with a miss outstanding, and `atomic_snoop` does not confirm that its race was hit. `snoop_windows` produces no data race. |
-| Stale occupancy after SMT2 to SMT4 | For about a cycle an empty thread's head can sit outside its new, smaller ROB partition, and its occupancy then reads non-zero. This can raise its store-pending status spuriously, which only delays a quiesce. |
-| `nh_rob.sv` over the split guideline | About 700 lines of logic against the 600-line guideline. |
-| No coverage, mutant or netlist runs | `make coverage`, the mutant table and the post-synthesis simulation from X are not built yet. `make pnr` is not set up. |
+| Whole-block timing not measured | `make synth` of the whole block, with the unit hierarchy kept, was still in technology mapping after three hours on a heavily shared machine, so neither its slack nor its run time on an idle machine is known. The paths most likely to fail across units are rename's thread select to `fe_take_*` and to the scheduler room (`nh_rename`, `nh_sched`), and the flush kill on the load results (`nh_lq`). |
+| Unit-level setup misses | `nh_rename` (-407 ps), `nh_lq` (-447 ps) and an intermediate `nh_sched` (-711 ps) fail on unit port-to-port paths, and the final `nh_sched` has no figure. Each must be confirmed or cleared in the whole-block run. |
+| Coverage target fails on cover points | `make coverage` reaches 100% of lines and 98.8% of branches, but the four snoop-flush cover points are never hit. The ROB reports a snoop flush with the memory-order reason, while the specification lists snoop as a cause of its own. The line and branch figures were taken before the ROB was split into five modules. |
+| Five mutants survive | m14 (SB round-robin pointer), m15 (ROB mispredict reset value, a waiver candidate), m20 (LQ store count of another thread), m21 (rename compare that is likely equivalent, not yet proved) and m29 (drain policy read as a region policy). The table holds 28 rows after two lines were removed by the timing rework, and two more rows are due. |
+| Proofs partly bounded | `commit_order` holds to depth 9 and `reg_state` to depth 16. A reused ROB entry first commits at cycle 13, so depth 9 does not reach one, and about 7 cycles of `reg_state` lie after the reset build. |
+| Layout not run | `make pnr` is not set up, and the netlist has not been simulated. |
+| LQ re-send and wakeup picks go by index | The re-send and wakeup picks take the lowest index on pipe 0 and the highest on pipe 1, not the oldest, so a load in the middle has no stated bound on its wait. Found by reasoning and not seen in any test. |
+| SB slot freed a cycle late | A store done that arrives in the same cycle as a store request frees its slot one cycle later than the specification gives. `sb_stall_region` sees the block's stall counter one above its own count (2585 against 2584) and allows that one cycle per such done. |
+| Reconfiguration proof trusts the stop set | The `reconfig_bound` harness takes the stopped threads from the controller, so it does not check that a change stops the right threads. |
