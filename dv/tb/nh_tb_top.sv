@@ -761,6 +761,8 @@ module nh_tb_top;
   // cycle is one in which the oldest uop is a completed store, the thread's SB entries
   // fill its cap or the pool is full, and nothing of the thread commits. Straight-line
   // code without retained entries only: a branch flush stops the count.
+  // Commits are reported a cycle after the block makes them, so every other port event
+  // is taken here a cycle late too, and the count runs one cycle behind the block.
   typedef struct {
     logic [63:0] pc;
     bit is_store;
@@ -786,6 +788,20 @@ module nh_tb_top;
   longint unsigned done_with_request;
   bit sb_stall_last[Threads];
   logic [63:0] st_issue_pc[Threads][256];
+
+  // Port events of the previous cycle
+  nh_st_req_t stall_st_req;
+  nh_st_rsp_t stall_st_rsp;
+  nh_st_done_t stall_st_done;
+  nh_issue_t stall_st_issue;
+  logic [63:0] stall_st_issue_pc;
+  nh_addr_result_t stall_st_addr;
+  logic stall_take_valid;
+  thread_t stall_take_thread;
+  logic [GroupCntW-1:0] stall_take_count;
+  logic [63:0] stall_take_pc[GroupWidth];
+  bit stall_take_store[GroupWidth];
+  nh_flush_t [NumFlushes-1:0] stall_flush;
 
   function automatic void stall_track_start(int cap);
     stall_track_on = 1;
@@ -860,40 +876,42 @@ module nh_tb_top;
       end
 
       // Store port and dones
-      if (st_req.valid && st_rsp.status != CACHE_RETRY) begin
+      if (stall_st_req.valid && stall_st_rsp.status != CACHE_RETRY) begin
         int t;
         bit found;
-        t = int'(st_req.thread);
+        t = int'(stall_st_req.thread);
         found = 0;
         foreach (sb_model[t][k]) begin
           if (!sb_model[t][k].sent && sb_model[t][k].event_cycle < 0 &&
-              sb_model[t][k].addr == (64'(st_req.paddr) & ~64'd7) &&
-              sb_model[t][k].mask == st_req.mask &&
+              sb_model[t][k].addr == (64'(stall_st_req.paddr) & ~64'd7) &&
+              sb_model[t][k].mask == stall_st_req.mask &&
               sb_model[t][k].lanes == lanes_of(
-                  st_req.mask, st_req.data
+                  stall_st_req.mask, stall_st_req.data
               )) begin
-            if (st_rsp.status == CACHE_HIT) sb_model[t][k].event_cycle = longint'(cycle);
+            if (stall_st_rsp.status == CACHE_HIT) sb_model[t][k].event_cycle = longint'(cycle);
             else begin
               sb_model[t][k].sent = 1;
-              sb_model[t][k].slot = st_req.slot;
+              sb_model[t][k].slot = stall_st_req.slot;
             end
             found = 1;
             break;
           end
         end
         if (!found && !stall_track_lost[t]) begin
-          nh_tb_log::error(
-              $sformatf(
-              "stall count: store to %h from thread %0d is not in the SB model", st_req.paddr, t));
+          nh_tb_log::error($sformatf(
+                           "stall count: store to %h from thread %0d is not in the SB model",
+                           stall_st_req.paddr,
+                           t
+                           ));
           stall_track_lost[t] = 1;
         end
       end
-      if (st_done.valid && st_req.valid) done_with_request++;
-      if (st_done.valid) begin
+      if (stall_st_done.valid && stall_st_req.valid) done_with_request++;
+      if (stall_st_done.valid) begin
         for (int t = 0; t < Threads; t++) begin
           foreach (sb_model[t][k]) begin
             if (sb_model[t][k].sent && sb_model[t][k].event_cycle < 0 &&
-                sb_model[t][k].slot == st_done.slot)
+                sb_model[t][k].slot == stall_st_done.slot)
               sb_model[t][k].event_cycle = longint'(cycle);
           end
         end
@@ -911,13 +929,13 @@ module nh_tb_top;
       end
 
       // Store completion by address result
-      if (issue[ISSUE_ST].valid)
-        st_issue_pc[issue[ISSUE_ST].thread][issue[ISSUE_ST].rob_idx] = issue_payload[ISSUE_ST].pc;
-      if (addr_result[NumAddrPorts-1].valid) begin
+      if (stall_st_issue.valid)
+        st_issue_pc[stall_st_issue.thread][stall_st_issue.rob_idx] = stall_st_issue_pc;
+      if (stall_st_addr.valid) begin
         int t;
         logic [63:0] pc;
-        t  = int'(addr_result[NumAddrPorts-1].thread);
-        pc = st_issue_pc[t][addr_result[NumAddrPorts-1].rob_idx];
+        t  = int'(stall_st_addr.thread);
+        pc = st_issue_pc[t][stall_st_addr.rob_idx];
         foreach (stall_uops[t][k]) begin
           if (stall_uops[t][k].is_store && stall_uops[t][k].done_cycle < 0 &&
               stall_uops[t][k].pc == pc) begin
@@ -928,22 +946,37 @@ module nh_tb_top;
       end
 
       // Groups taken, and flushes
-      if (fe_take_valid) begin
-        for (int i = 0; i < int'(fe_take_count); i++) begin
+      if (stall_take_valid) begin
+        for (int i = 0; i < int'(stall_take_count); i++) begin
           stall_uop_t uop;
-          uop.pc = fe_tag[fe_take_thread][i];
-          uop.is_store = fe_uop[fe_take_thread][i].op == OP_STORE;
+          uop.pc = stall_take_pc[i];
+          uop.is_store = stall_take_store[i];
           uop.done_cycle = -1;
-          stall_uops[fe_take_thread].push_back(uop);
+          stall_uops[stall_take_thread].push_back(uop);
         end
       end
       for (int f = 0; f < NumFlushes; f++) begin
-        if (flush[f].valid) begin
-          stall_uops[flush[f].thread].delete();
-          if (flush[f].kind == FLUSH_BRANCH) stall_track_lost[flush[f].thread] = 1;
+        if (stall_flush[f].valid) begin
+          stall_uops[stall_flush[f].thread].delete();
+          if (stall_flush[f].kind == FLUSH_BRANCH) stall_track_lost[stall_flush[f].thread] = 1;
         end
       end
     end
+
+    stall_st_req = st_req;
+    stall_st_rsp = st_rsp;
+    stall_st_done = st_done;
+    stall_st_issue = issue[ISSUE_ST];
+    stall_st_issue_pc = issue_payload[ISSUE_ST].pc;
+    stall_st_addr = addr_result[NumAddrPorts-1];
+    stall_take_valid = fe_take_valid;
+    stall_take_thread = fe_take_thread;
+    stall_take_count = fe_take_count;
+    for (int i = 0; i < GroupWidth; i++) begin
+      stall_take_pc[i] = fe_tag[fe_take_thread][i];
+      stall_take_store[i] = fe_uop[fe_take_thread][i].op == OP_STORE;
+    end
+    stall_flush = flush;
   end
 
   // SB performs by cycle and thread, for the reconfiguration bound
