@@ -82,15 +82,20 @@ proofs and their SVA twins in Verilator). One test runs with
 CI. Coverage and mutants fail today (see Known issues), which is why they are
 not yet part of `make ci`.
 
-`make synth` synthesizes the whole block in the OpenROAD flow with the unit
-hierarchy kept, and `make synth UNIT=nh_sq` one unit alone from the same
-`syn/config.mk` and `syn/constraint.sdc`. `make synth-units` runs every unit
-and prints the table below. Each run reports cells, area, flops, RAM macros,
-and the worst and total negative setup slack at the slow corner, timing data
-pins only because the reset is not yet buffered. A unit run puts the block's
-port delays (1000 ps in and out) on the unit's own ports, so a path from one
-unit port to another is pessimistic there. The reg-to-reg column and the
-whole-block run are the binding figures.
+`make synth` synthesizes the whole block in the OpenROAD flow bottom-up. Each
+unit is synthesized on its own, up to `SYN_JOBS` at a time, the top is
+synthesized with the units as black boxes, and the netlists are joined and
+timed as one design. ABC maps one module at a time, so a single run of the
+whole block takes the sum of the units' mapping times, while this way the
+slowest unit sets the run time. `make synth UNIT=nh_sq` runs one unit alone
+from the same `syn/config.mk` and `syn/constraint.sdc`, and `make synth-units`
+runs every unit. A unit run reads only the shared sources and its own, so a
+later `make synth` redoes only the units that changed. Each run reports cells,
+area, flops, RAM macros, and the worst and total negative setup slack at the
+slow corner, timing data pins only because the reset is not yet buffered. A
+unit run puts the block's port delays (1000 ps in and out) on the unit's own
+ports, so a path from one unit port to another is pessimistic there. The
+reg-to-reg column and the whole-block run are the binding figures.
 
 CI installs Verilator, slang and Yosys from the machine image, and from
 Debian gcc-riscv64-unknown-elf, binutils-riscv64-unknown-elf and
