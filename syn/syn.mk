@@ -9,6 +9,7 @@ ORFS = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NH_ROOT=$(CURDIR) \
 	NUM_CORES=$(shell nproc)
 SYN_NETLIST = $(SYN_WORK)/results/asap7/$(1)/$(2)/1_2_yosys.v
+SYN_JOIN = $(foreach u,$(SYN_UNITS),$(call SYN_NETLIST,$(u),base)) $(call SYN_NETLIST,nh_smt,glue)
 SYN_TIMING = $(ORFS) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) \
 	RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=nh_timing run >/dev/null
 
@@ -22,9 +23,7 @@ ifeq ($(UNIT),nh_smt)
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME not found"; exit 1; }
 	$(MAKE) --no-print-directory -k -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS)) synth-glue
-	$(ORFS) DESIGN_NAME=nh_smt DESIGN_NICKNAME=nh_smt \
-		SYNTH_NETLIST_FILES="$(foreach u,$(SYN_UNITS),$(call SYN_NETLIST,$(u),base)) \
-		$(call SYN_NETLIST,nh_smt,glue)" synth
+	$(ORFS) DESIGN_NAME=nh_smt DESIGN_NICKNAME=nh_smt SYNTH_NETLIST_FILES="$(SYN_JOIN)" synth
 	$(call SYN_TIMING,nh_smt)
 	python3 syn/report.py $(SYN_WORK) nh_smt $(SYN_UNITS)
 else
