@@ -512,6 +512,63 @@ will still come back. Any later cache request at that index, a resend included,
 is held until the stale return has arrived and been dropped. The stale bits are
 not cleared by a flush or a rebuild.
 
+Re-send and wakeup picks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load waits for a re-send after a retry, or after a failed forward once a
+store of its thread has performed. Each cycle the LQ picks up to two such
+loads, one for each load pipe, and reserves that pipe's cache request slot
+three cycles later. A load whose index is stale is not ready and is not
+picked. The picks rotate. A pointer names an entry, pipe 0 takes the first
+ready load at or after it (wrapping from the last entry to entry 0), pipe 1
+takes the next ready load after that one, and the pointer then moves to the
+entry after the later pick. In every cycle that a ready load is passed over,
+both picks lie between the pointer and that load, so the pointer comes at
+least two entries closer to it. A ready load therefore waits at most
+Entries/2 - 1 cycles for its pick, which is 31 cycles at full size and 3 at
+the proof size. Counted from the port, a load answered retry sends its next
+request at most 5 + 31 cycles after the retried request at full size.
+
+For example, with the pointer at entry 10 and loads ready at entries 3, 12
+and 40, pipe 0 takes 12, pipe 1 takes 40 and the pointer moves to 41. In the
+next cycle entry 3 is taken by pipe 0 unless a load from 41 up, or at 0 to 2,
+has become ready in between.
+
+A load that hits on a re-send writes its result from the pipe in cycle 4, and
+its non-speculative wakeup and completion go out later on the miss-return port.
+Miss data has priority there, so no wakeup is picked in a cycle in which the
+miss-return register holds data. Otherwise one waiting load is picked by a
+second rotating pointer, and it waits at most Entries - 1 such free cycles (63
+at full size). How long miss data keeps the port busy depends on the cache,
+so the LQ gives no bound in cycles for the wakeup.
+
+Assertions in ``nh_lq`` check both bounds in every simulation, the unit
+testbench and the top-level tests alike.
+
+Flush kill on the load results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flush comes from the register of nh_recover, and in the same cycle it must
+stop the load results, completions and wakeups of the loads it kills. Decoding
+the flush window over every entry and then selecting the entry of each result
+takes too long for that. Instead, the cycle-4 and cycle-5 registers of each
+pipe and the miss-return register carry one kill bit per checkpoint, worked out
+a cycle ahead from registered state. Bit c is set when the load does not lie
+between its thread's head and checkpoint c's saved LQ tail. In the flush cycle
+a branch flush selects the bit of its checkpoint, and a thread flush takes
+every load of its thread. The wakeup pick works out the same bits for its
+entry in the flush cycle, from registered state only, so the flush again only
+selects one bit.
+
+A bit stays correct while its load and its checkpoint live, because the head
+never passes a live checkpoint's saved tail. A checkpoint taken in the cycle
+in which the bits are registered has a saved tail younger than every load in
+the pipe, so its bit is cleared then. The LQ keeps its own copy of the saved
+tails, taken at allocation as the LQ position of the branch's lane, which
+takes no LQ entry. Assertions check that every one of these kill terms equals
+the decoded window for its entry whenever it is used. The entry states still
+take their kill from the decoded window, since those paths end in flops.
+
 Store buffer
 ------------
 

@@ -72,8 +72,10 @@ module nh_lq
 
   localparam int unsigned Entries = Cfg.lq_entries;
   localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned Ckpts = Cfg.ckpts;
   localparam int unsigned ThreadSelW = Threads > 1 ? $clog2(Threads) : 1;
   localparam int unsigned EntrySelW = $clog2(Entries);
+  localparam int unsigned CkptSelW = Ckpts > 1 ? $clog2(Ckpts) : 1;
   localparam int unsigned MissPort = NumLoadResults - 1;
 
   typedef logic [Entries-1:0] entry_vec_t;
@@ -94,9 +96,13 @@ module nh_lq
     lq_idx_t idx;
   } resend_slot_t;
 
+  typedef logic [LqIdxW:0] lq_pos_t;
+
   typedef struct packed {
     logic valid;
     lq_idx_t idx;
+    thread_t thread;
+    br_mask_t kills;
     xdata_t data;
   } fill_slot_t;
 
@@ -108,6 +114,10 @@ module nh_lq
 
   function automatic logic [EntrySelW-1:0] esel(lq_idx_t index);
     return index[EntrySelW-1:0];
+  endfunction
+
+  function automatic logic [CkptSelW-1:0] csel(ckpt_t ckpt);
+    return ckpt[CkptSelW-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -128,10 +138,22 @@ module nh_lq
     return vector & ~below;
   endfunction
 
-  function automatic entry_vec_t reversed(entry_vec_t vector);
+  // Entries above a one-hot entry
+  function automatic entry_vec_t above(entry_vec_t onehot);
     entry_vec_t result;
-    for (int unsigned i = 0; i < Entries; i++) result[i] = vector[Entries-1-i];
+    result = onehot << 1;
+    for (int unsigned shift = 1; shift < Entries; shift = shift << 1) begin
+      result = result | (result << shift);
+    end
     return result;
+  endfunction
+
+  // Rotating priority: the first set entry at or above the pointer, given as
+  // the mask of entries from the pointer up, and else the lowest
+  function automatic entry_vec_t first_from(entry_vec_t vector, entry_vec_t upper);
+    entry_vec_t ahead;
+    ahead = vector & upper;
+    return |ahead ? lowest_set(ahead) : lowest_set(vector);
   endfunction
 
   function automatic lq_idx_t index_of(entry_vec_t onehot);
@@ -169,12 +191,10 @@ module nh_lq
   logic [Threads-1:0][GroupCntW-1:0] release_count;
   entry_vec_t commit_free;
 
-  // The LQ lap bits are not used. Loads carry no LQ lap, and every LQ compare
-  // is of an entry against the ring's own pointers, which keep theirs.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [GroupWidth-1:0][LqIdxW:0] alloc_pos;
-  logic [Threads-1:0][LqIdxW:0] ring_head_pos;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Loads carry no LQ lap. Every LQ compare is of an entry against a head or
+  // a saved tail, which keep theirs.
+  lq_pos_t [GroupWidth-1:0] alloc_pos;
+  lq_pos_t [Threads-1:0] ring_head_pos;
   lq_idx_t [Threads-1:0] ring_head;
   lq_idx_t [Threads-1:0] ring_base;
   logic [LqIdxW:0] ring_part;
@@ -225,6 +245,43 @@ module nh_lq
     end
   end
 
+  // Checkpoints whose branch flush would remove an entry of the thread with
+  // this head. An entry survives exactly when it lies between the head and the
+  // checkpoint's saved tail. This stays true while the entry and the
+  // checkpoint live, so the bits can be registered with the entry, except for
+  // a checkpoint taken again, which every live entry is older than.
+  function automatic br_mask_t ckpt_kills(lq_idx_t index, lq_pos_t head, lq_pos_t [Ckpts-1:0] snap);
+    br_mask_t kills;
+    kills = '0;
+    for (int unsigned c = 0; c < Ckpts; c++) begin
+      logic from_head;
+      logic below_snap;
+      from_head  = index >= head[LqIdxW-1:0];
+      below_snap = index < snap[c][LqIdxW-1:0];
+      if (head[LqIdxW] == snap[c][LqIdxW]) kills[c] = !(from_head && below_snap);
+      else kills[c] = !(from_head || below_snap);
+    end
+    return kills;
+  endfunction
+
+  // Saved tails, as the ring keeps them. The branch lane takes no LQ entry,
+  // so its own position is the tail after it.
+  lq_pos_t [Ckpts-1:0] snap_q;
+  br_mask_t ckpt_taken;
+
+  always_comb begin
+    ckpt_taken = '0;
+    if (alloc_i.valid && alloc_i.ckpt_valid) ckpt_taken[alloc_i.ckpt] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_q <= '0;
+    end else if (alloc_i.valid && alloc_i.ckpt_valid) begin
+      snap_q[csel(alloc_i.ckpt)] <= alloc_pos[alloc_i.ckpt_slot];
+    end
+  end
+
   // Flush kills, by position behind the restored tail
   entry_vec_t kill;
   logic [GroupWidth-1:0] disp_write;
@@ -239,18 +296,30 @@ module nh_lq
 
   // Re-send slots. A pick in cycle S reserves the pipe's cache request slot
   // of cycle S+3, which the entry then enters through cycle 2 of the pipe.
+  // Pipe 0 takes the first ready entry from the rotating pointer and pipe 1
+  // the next one, and the pointer moves past the later pick.
   entry_vec_t resend_ready;
   entry_vec_t [NumLoadPipes-1:0] resend_pick;
+  entry_vec_t resend_picked;
+  entry_vec_t resend_last;
+  entry_vec_t resend_upper_q;
   resend_slot_t [NumLoadPipes-1:0] resend1_q;
   resend_slot_t [NumLoadPipes-1:0] resend2_q;
 
   always_comb begin
+    entry_vec_t left;
     for (int unsigned e = 0; e < Entries; e++) begin
       resend_ready[e] = state_q[e] == LD_RESEND && !stale_q[e];
     end
-    resend_pick[0] = lowest_set(resend_ready);
-    resend_pick[1] = reversed(lowest_set(reversed(resend_ready))) & ~resend_pick[0];
-    for (int unsigned p = 0; p < NumLoadPipes; p++) ld_reserve_o[p] = |resend_pick[p];
+    left = resend_ready;
+    resend_last = '0;
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      resend_pick[p] = first_from(left, resend_upper_q);
+      left = left & ~resend_pick[p];
+      ld_reserve_o[p] = |resend_pick[p];
+      if (|resend_pick[p]) resend_last = resend_pick[p];
+    end
+    resend_picked = resend_ready & ~left;
   end
 
   // Load pipes
@@ -268,6 +337,15 @@ module nh_lq
   logic [NumLoadPipes-1:0] s4_read;
   logic [NumLoadPipes-1:0] stale_set;
   logic [NumLoadPipes-1:0] resend_bounce;
+
+  // The thread of a pipe's cycle-3 load is that of its store search
+  br_mask_t [NumLoadPipes-1:0] s3_kills;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      s3_kills[p] = ckpt_kills(s3_idx[p], ring_head_pos[tsel(fwd_req_o[p].thread)], snap_q);
+    end
+  end
 
   for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_pipe
     assign stage2_idx[p] = addr_result_i[p].valid ? addr_result_i[p].lq_idx : resend2_q[p].idx;
@@ -294,6 +372,9 @@ module nh_lq
         .entry_paddr_i   (paddr_q[esel(stage2_idx[p])]),
         .kill_i          (kill),
         .stale_i         (stale_q),
+        .flush_i         (flush_i),
+        .s3_kills_i      (s3_kills[p]),
+        .ckpt_taken_i    (ckpt_taken),
         .sb_perform_i    (sb_perform_i),
         .ld_req_o        (ld_req_o[p]),
         .fwd_req_o       (fwd_req_o[p]),
@@ -335,19 +416,32 @@ module nh_lq
       ld_fill_i.lq_idx
   )];
   assign fill_idx = fill_q.idx;
-  assign fill_out = fill_q.valid && !kill[esel(fill_idx)];
 
-  // Non-speculative wakeup: miss data first, then re-sent loads that hit
+  // Like the pipes, the miss-return register and the wakeup pick take their
+  // flush kill from checkpoint bits
+  logic fill_kill;
+  logic wake_kill;
+
+  assign fill_kill = nh_flush_kills(fill_q.thread, fill_q.kills, flush_i);
+  assign fill_out  = fill_q.valid && !fill_kill;
+
+  // Non-speculative wakeup: miss data first, then re-sent loads that hit, by
+  // a rotating pointer
   entry_vec_t wake_ready;
   entry_vec_t wake_pick;
+  entry_vec_t wake_upper_q;
   lq_idx_t wake_idx;
+  thread_t wake_thread;
   logic wake_out;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) wake_ready[e] = state_q[e] == LD_WAKE;
-    wake_pick = fill_q.valid ? '0 : lowest_set(wake_ready);
-    wake_idx  = index_of(wake_pick);
-    wake_out  = |wake_pick;
+    wake_pick = fill_q.valid ? '0 : first_from(wake_ready, wake_upper_q);
+    wake_idx = index_of(wake_pick);
+    wake_out = |wake_pick;
+    wake_thread = thread_q[esel(wake_idx)];
+    wake_kill = nh_flush_kills(
+        wake_thread, ckpt_kills(wake_idx, ring_head_pos[tsel(wake_thread)], snap_q), flush_i);
   end
 
   always_comb begin
@@ -363,13 +457,13 @@ module nh_lq
       ld_wakeup_o.valid = fill_out && dst_q[esel(fill_idx)].valid;
       ld_wakeup_o.dst = dst_q[esel(fill_idx)];
       complete_o[MissPort].valid = fill_out;
-      complete_o[MissPort].thread = thread_q[esel(fill_idx)];
+      complete_o[MissPort].thread = fill_q.thread;
       complete_o[MissPort].rob_idx = rob_idx_q[esel(fill_idx)];
     end else begin
-      ld_wakeup_o.valid = wake_out && !kill[esel(wake_idx)] && dst_q[esel(wake_idx)].valid;
+      ld_wakeup_o.valid = wake_out && !wake_kill && dst_q[esel(wake_idx)].valid;
       ld_wakeup_o.dst = dst_q[esel(wake_idx)];
-      complete_o[MissPort].valid = wake_out && !kill[esel(wake_idx)];
-      complete_o[MissPort].thread = thread_q[esel(wake_idx)];
+      complete_o[MissPort].valid = wake_out && !wake_kill;
+      complete_o[MissPort].thread = wake_thread;
       complete_o[MissPort].rob_idx = rob_idx_q[esel(wake_idx)];
     end
   end
@@ -431,6 +525,8 @@ module nh_lq
       stale_q <= '0;
       resend1_q <= '0;
       resend2_q <= '0;
+      resend_upper_q <= '1;
+      wake_upper_q <= '1;
       fill_q <= '0;
     end else begin
       // Pipe events
@@ -452,7 +548,7 @@ module nh_lq
 
       // Re-send picks and the waits that end
       for (int unsigned e = 0; e < Entries; e++) begin
-        if (resend_pick[0][e] || resend_pick[1][e]) state_q[e] <= LD_PIPE;
+        if (resend_picked[e]) state_q[e] <= LD_PIPE;
         if (state_q[e] == LD_WAIT_STORE && sb_perform_i.valid &&
             sb_perform_i.thread == thread_q[e]) begin
           state_q[e] <= LD_RESEND;
@@ -468,8 +564,15 @@ module nh_lq
         read_q[esel(ld_fill_i.lq_idx)]  <= 1'b1;
       end
       fill_q.valid <= fill_take;
-      fill_q.idx   <= ld_fill_i.lq_idx;
-      fill_q.data  <= ld_fill_i.data;
+      fill_q.idx <= ld_fill_i.lq_idx;
+      fill_q.thread <= thread_q[esel(ld_fill_i.lq_idx)];
+      fill_q.kills <= ckpt_kills(
+          ld_fill_i.lq_idx, ring_head_pos[tsel(thread_q[esel(ld_fill_i.lq_idx)])], snap_q
+      ) & ~ckpt_taken;
+      fill_q.data <= ld_fill_i.data;
+
+      if (|resend_last) resend_upper_q <= above(resend_last);
+      if (wake_out) wake_upper_q <= above(wake_pick);
 
       for (int unsigned p = 0; p < NumLoadPipes; p++) begin
         resend1_q[p].valid <= ld_reserve_o[p] && !kill[esel(index_of(resend_pick[p]))];
@@ -591,6 +694,56 @@ module nh_lq
 
   a_wake_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wake_pick));
+
+  a_branch_lane_not_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i.valid && alloc_i.ckpt_valid |-> !alloc_take[alloc_i.ckpt_slot]);
+
+  a_fill_kill_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q.valid |-> fill_kill == kill[esel(
+      fill_idx
+  )]);
+
+  a_wake_kill_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wake_out |-> wake_kill == kill[esel(
+      wake_idx
+  )]);
+
+  // Pick bounds. Each cycle that a ready entry is passed over, the pointer
+  // moves at least one pick closer to it, so a load ready for a re-send waits
+  // at most Entries/2 - 1 cycles, and one ready for its wakeup at most
+  // Entries - 1 cycles in which the miss-return register is empty.
+  localparam int unsigned ResendWaitMax = Entries / NumLoadPipes - 1;
+  localparam int unsigned WakeWaitMax = Entries - 1;
+
+  int unsigned resend_wait[Entries];
+  int unsigned wake_wait  [Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        resend_wait[e] <= 0;
+        wake_wait[e]   <= 0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (!resend_ready[e] || resend_picked[e]) resend_wait[e] <= 0;
+        else resend_wait[e] <= resend_wait[e] + 1;
+        if (!wake_ready[e] || wake_pick[e]) wake_wait[e] <= 0;
+        else if (!fill_q.valid) wake_wait[e] <= wake_wait[e] + 1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_pick_checks
+    a_resend_within_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resend_ready[e] && !resend_picked[e] |-> resend_wait[e] < ResendWaitMax);
+
+    a_wake_within_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wake_ready[e] && !fill_q.valid && !wake_pick[e] |-> wake_wait[e] < WakeWaitMax);
+  end
 `endif
 
 endmodule

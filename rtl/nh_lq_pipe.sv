@@ -35,6 +35,13 @@ module nh_lq_pipe
 
     input logic           [Cfg.lq_entries-1:0] kill_i,
     input logic           [Cfg.lq_entries-1:0] stale_i,
+    // Flush kills on the result ports, by checkpoint
+    // Only the thread, kind and checkpoint of a flush are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nh_flush_t      [    NumFlushes-1:0] flush_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input br_mask_t                            s3_kills_i,
+    input br_mask_t                            ckpt_taken_i,
     // Only the thread of a perform report matters to a waiting load
     /* verilator lint_off UNUSEDSIGNAL */
     input nh_sb_perform_t                      sb_perform_i,
@@ -110,6 +117,7 @@ module nh_lq_pipe
     cause_t cause;
     logic sent;
     logic perform_seen;
+    br_mask_t kills;
   } stage4_t;
 
   typedef struct packed {
@@ -121,6 +129,7 @@ module nh_lq_pipe
     rob_idx_t rob_idx;
     logic exc;
     cause_t cause;
+    br_mask_t kills;
   } stage5_t;
 
   stage3_t s3_q;
@@ -192,6 +201,7 @@ module nh_lq_pipe
 
   // Cycle 4: merge. The SQ holds younger stores than the SB, so its answer
   // wins whenever it found any overlap.
+  logic   s4_kill;
   logic   s4_alive;
   logic   cache_hit;
   logic   cache_miss;
@@ -201,7 +211,11 @@ module nh_lq_pipe
   xdata_t merged;
   logic   perform_own4;
 
-  assign s4_alive = s4_q.valid && s4_q.live && !kill_i[esel(s4_q.idx)];
+  // The flush kill of cycles 4 and 5 is a select of the registered checkpoint
+  // bits by the flush, not a look-up in the decoded kill vector, because a
+  // flush arrives late and both result ports leave the block in that cycle.
+  assign s4_kill = nh_flush_kills(s4_q.thread, s4_q.kills, flush_i);
+  assign s4_alive = s4_q.valid && s4_q.live && !s4_kill;
   assign cache_hit = s4_q.sent && ld_rsp_i.valid && ld_rsp_i.status == CACHE_HIT;
   assign cache_miss = s4_q.sent && ld_rsp_i.valid && ld_rsp_i.status == CACHE_MISS;
   assign perform_own4 = sb_perform_i.valid && sb_perform_i.thread == s4_q.thread;
@@ -255,8 +269,12 @@ module nh_lq_pipe
   assign outcome_o.valid = s5_q.valid;
   assign outcome_o.ok = s5_q.ok;
 
+  logic s5_kill;
+
+  assign s5_kill = nh_flush_kills(s5_q.thread, s5_q.kills, flush_i);
+
   always_comb begin
-    complete_o.valid = s5_q.complete && !kill_i[esel(s5_q.idx)];
+    complete_o.valid = s5_q.complete && !s5_kill;
     complete_o.thread = s5_q.thread;
     complete_o.rob_idx = s5_q.rob_idx;
     complete_o.exc = s5_q.exc;
@@ -285,6 +303,7 @@ module nh_lq_pipe
       s4_q.cause <= s3_q.cause;
       s4_q.sent <= s3_send;
       s4_q.perform_seen <= perform_own3;
+      s4_q.kills <= s3_kills_i & ~ckpt_taken_i;
 
       // A killed load reports ok so that its shadow is simply confirmed
       s5_q.valid <= s4_q.valid && s4_q.first;
@@ -295,6 +314,7 @@ module nh_lq_pipe
       s5_q.rob_idx <= s4_q.rob_idx;
       s5_q.exc <= s4_q.exc;
       s5_q.cause <= s4_q.cause;
+      s5_q.kills <= s4_q.kills & ~ckpt_taken_i;
     end
   end
 
@@ -315,6 +335,17 @@ module nh_lq_pipe
 
   a_no_request_with_exception :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_q.valid && s3_q.exc |-> !ld_req_o.valid);
+
+  a_s4_kill_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s4_q.valid && s4_q.live |-> s4_kill == kill_i[esel(
+      s4_q.idx
+  )]);
+
+  a_s5_kill_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s5_q.complete |-> s5_kill == kill_i[esel(
+      s5_q.idx
+  )]);
 
   a_one_next_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s4_event_o |-> $onehot(

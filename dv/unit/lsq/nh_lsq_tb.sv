@@ -20,6 +20,12 @@
 // address follows in the group. In wrap_branch a branch in such a group takes
 // a checkpoint past the wrap and then mispredicts. Every allocated SQ position
 // is checked against our own count of the thread's stores.
+//
+// In retry_storm the cache answers every request with retry for the first
+// StormCycles cycles and hit after that. Doubleword loads pile up behind a
+// byte store that performs late, and its perform makes them all ready for a
+// re-send at once, far more than the two picks a cycle can serve. Every load
+// must be sent again within the re-send bound of the specification.
 module nh_lsq_tb
   import nh_pkg::*;
 #(
@@ -30,6 +36,13 @@ module nh_lsq_tb
   localparam int Threads = Cfg.threads;
   localparam int Window = 256;
   localparam int MaxCycles = 400000;
+
+  // Re-send bound: a load is ready in the cycle after its pipe outcome, waits
+  // at most Entries/2 - 1 cycles for its pick and sends three cycles later
+  localparam int StormCycles = 2000;
+  localparam int StormPerformDelay = 150;
+  localparam int ResendWaitMax = Cfg.lq_entries / NumLoadPipes - 1;
+  localparam int ResendGapMax = 4 + ResendWaitMax;
 
   // Uop kinds of the test programs
   localparam int KindAlu = 0;
@@ -146,12 +159,18 @@ module nh_lsq_tb
   logic [NumLoadPipes-1:0] probe_event;
   logic [NumLoadPipes-1:0] probe_full;
   logic [NumLoadPipes-1:0] probe_fail;
+  logic [NumLoadPipes-1:0] probe_resend;
+  logic [NumLoadPipes-1:0] probe_wait;
+  lq_idx_t [NumLoadPipes-1:0] probe_s4_idx;
 
   for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_probe
-    assign probe_first[p] = u_lq.gen_pipe[p].u_pipe.s3_q.first;
-    assign probe_event[p] = u_lq.gen_pipe[p].u_pipe.s4_event_o;
-    assign probe_full[p]  = u_lq.gen_pipe[p].u_pipe.forward_full;
-    assign probe_fail[p]  = u_lq.gen_pipe[p].u_pipe.forward_fail;
+    assign probe_first[p]  = u_lq.gen_pipe[p].u_pipe.s3_q.first;
+    assign probe_event[p]  = u_lq.gen_pipe[p].u_pipe.s4_event_o;
+    assign probe_full[p]   = u_lq.gen_pipe[p].u_pipe.forward_full;
+    assign probe_fail[p]   = u_lq.gen_pipe[p].u_pipe.forward_fail;
+    assign probe_resend[p] = u_lq.gen_pipe[p].u_pipe.s4_resend_o;
+    assign probe_wait[p]   = u_lq.gen_pipe[p].u_pipe.s4_wait_store_o;
+    assign probe_s4_idx[p] = u_lq.gen_pipe[p].u_pipe.s4_idx_o;
   end
 
   // Programs
@@ -301,6 +320,13 @@ module nh_lsq_tb
   int n_case_full_late_marked;
   int n_case_wrap_load;
   int n_case_wrap_branch;
+
+  // Retry storm: the cycle of each index's last re-send outcome, and the gaps
+  // from there to the next request
+  int retry_request[Cfg.lq_entries];
+  bit store_wait[Cfg.lq_entries];
+  int n_storm_gaps;
+  int storm_gap_max;
 
   // Event counts, checked for a minimum at the end
   int n_commit_load;
@@ -461,6 +487,21 @@ module nh_lsq_tb
           ops.push_back(directed_access(thread, KindLoad, 0));
           push_group(thread, ops);
         end
+      end
+    end
+  endfunction
+
+  // Retry-storm program: a byte store and then 63 doubleword loads of the
+  // same doubleword, over and over
+  function automatic void make_storm_program(int thread);
+    while (prog[thread].size() < prog_len) begin
+      for (int i = 0; i < 64; i++) begin
+        prog_t op;
+        op = directed_access(thread, i == 0 ? KindStore : KindLoad, 0);
+        op.size = i == 0 ? SIZE_B : SIZE_D;
+        op.paddr = thread_base(thread);
+        if (i == 0) op.paddr[2:0] = 3'($urandom_range(7));
+        prog[thread].push_back(op);
       end
     end
   endfunction
@@ -1129,6 +1170,7 @@ module nh_lsq_tb
         int t;
         t = int'(ld_req[p].thread);
         roll = $urandom_range(99);
+        if (mode == "retry_storm") roll = cycle < StormCycles ? 99 : 0;
         rsp_next[p].valid = 1'b1;
         if (roll < 70) begin
           rsp_next[p].status = CACHE_HIT;
@@ -1149,6 +1191,29 @@ module nh_lsq_tb
     // SQ answers to last cycle's first searches
     for (int p = 0; p < NumLoadPipes; p++) begin
       if (sq_expect_now[p].valid) check_search(p, sq_expect_now[p]);
+    end
+
+    // Re-send waits of the retry storm. A load becomes ready in the cycle after
+    // a re-send outcome, or after a store of its thread performs while it
+    // waits for one.
+    if (mode == "retry_storm") begin
+      if (sb_perform.valid) begin
+        for (int e = 0; e < Cfg.lq_entries; e++) begin
+          if (store_wait[e] && e / (Cfg.lq_entries / threads_used) == int'(sb_perform.thread)) begin
+            store_wait[e] = 1'b0;
+            retry_request[e] = cycle;
+          end
+        end
+      end
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        if (ld_req[p].valid && probe_first[p]) begin
+          retry_request[ld_req[p].lq_idx] = -1;
+          store_wait[ld_req[p].lq_idx] = 1'b0;
+        end
+        if (ld_req[p].valid && !probe_first[p]) check_resend_gap(int'(ld_req[p].lq_idx));
+        if (probe_event[p] && probe_resend[p]) retry_request[probe_s4_idx[p]] = cycle;
+        if (probe_event[p] && probe_wait[p]) store_wait[probe_s4_idx[p]] = 1'b1;
+      end
     end
 
     // Forwarding answers seen this cycle
@@ -1244,6 +1309,7 @@ module nh_lsq_tb
       sb_q[t].push_back('{paddr: op.paddr, mask: mask, data: placed,
                         perform_at: cycle + 1 + ($urandom_range(3) == 0 ? $urandom_range(40) : 0),
                         leave_at: 0, performed: 1'b0});
+      if (mode == "retry_storm") sb_q[t][$].perform_at = cycle + StormPerformDelay;
     end else if (sb_enq.valid) begin
       error("SB entry without a committed store");
     end
@@ -1313,6 +1379,23 @@ module nh_lsq_tb
     end
   endtask
 
+  function automatic void check_resend_gap(int index);
+    int gap;
+    if (retry_request[index] < 0) return;
+    gap = cycle - retry_request[index];
+    retry_request[index] = -1;
+    n_storm_gaps++;
+    if (gap > storm_gap_max) storm_gap_max = gap;
+    if (gap > ResendGapMax) begin
+      error($sformatf(
+            "LQ entry %0d sent again %0d cycles after its re-send outcome, bound %0d",
+            index,
+            gap,
+            ResendGapMax
+            ));
+    end
+  endfunction
+
   function automatic bit sb_pending();
     for (int t = 0; t < threads_used; t++) if (sb_q[t].size() > 0) return 1'b1;
     return 1'b0;
@@ -1375,9 +1458,14 @@ module nh_lsq_tb
       end
     end
     for (int c = 0; c < Cfg.ckpts; c++) ckpt_busy[c] = 1'b0;
+    for (int e = 0; e < Cfg.lq_entries; e++) begin
+      retry_request[e] = -1;
+      store_wait[e] = 1'b0;
+    end
     for (int t = 0; t < threads_used; t++) begin
       sq_committed[t] = 0;
       if (fill_mode) make_fill_program(t);
+      else if (mode == "retry_storm") make_storm_program(t);
       else if (whole_groups) make_directed_program(t);
       else make_program(t);
     end
@@ -1512,8 +1600,13 @@ module nh_lsq_tb
     if (mode == "wrap_branch" && n_case_wrap_branch == 0)
       error("no checkpoint past an in-group SQ wrap was restored");
     if (mode != "random" && mode != "fill" && mode != "full_late" && mode != "wrap_load" &&
-        mode != "wrap_branch")
+        mode != "wrap_branch" && mode != "retry_storm")
       error($sformatf("unknown mode %s", mode));
+    if (mode == "retry_storm") begin
+      $display("retry storm: %0d re-sends, longest gap %0d cycles, bound %0d", n_storm_gaps,
+               storm_gap_max, ResendGapMax);
+      if (storm_gap_max <= 2 * ResendGapMax / 3) error("the re-sends never queued up");
+    end
     if (mode == "random" && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
                        n_resend == 0 || n_stale_drop == 0 || n_redo_flush == 0 ||
                        n_branch_flush == 0 || n_snoop_mark == 0)) begin
