@@ -526,8 +526,9 @@ entry after the later pick. In every cycle that a ready load is passed over,
 both picks lie between the pointer and that load, so the pointer comes at
 least two entries closer to it. A ready load therefore waits at most
 Entries/2 - 1 cycles for its pick, which is 31 cycles at full size and 3 at
-the proof size. Counted from the port, a load answered retry sends its next
-request at most 5 + 31 cycles after the retried request at full size.
+the proof size. Seen at the ports, a load answered retry sends its next
+request no more than 36 cycles (5 + 31) after the retried request at full
+size.
 
 For example, with the pointer at entry 10 and loads ready at entries 3, 12
 and 40, pipe 0 takes 12, pipe 1 takes 40 and the pointer moves to 41. In the
