@@ -465,7 +465,12 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        testbench's queue model. Directed modes hold an SQ partition exactly
        full while a load searches ahead of its youngest store's address
        (full size only), and wrap a partition inside a rename group ahead of
-       a load or of a mispredicted branch, each required to occur
+       a load or of a mispredicted branch, each required to occur. A retry
+       storm mode piles up to 63 loads behind a late byte store, makes them
+       ready at once while the cache answers retry for 2000 cycles, and checks
+       every re-send gap against the specification's bound, which the LQ's
+       own assertions (``a_resend_within_bound``, ``a_wake_within_bound``)
+       also check in every simulation
    * - unit-sb
      - nh_sb against a program-order model (sync and overlap order, nothing
        lost or duplicated, forwarding answers), and nh_regs with nh_reconfig

@@ -9,9 +9,11 @@ SEEDS ?= 1 2 3
 # than its SQ partitions, so full_late runs at full size only.
 CONFIGS ?= 1:32:20:random 2:32:20:random 4:32:20:random 1:4:20:random 4:4:20:random \
 	1:16:250:random 1:4:0:fill 2:4:0:fill 4:4:0:fill \
-	1:4:0:full_late 2:4:0:full_late 4:4:0:full_late 4:4:0:wrap_load 4:4:0:wrap_branch
+	1:4:0:full_late 2:4:0:full_late 4:4:0:full_late 4:4:0:wrap_load 4:4:0:wrap_branch \
+	1:32:0:retry_storm 2:32:0:retry_storm 4:32:0:retry_storm
 PROOF_CONFIGS ?= 1:8:20:random 2:4:20:random 2:4:0:fill \
-	1:4:0:wrap_load 2:4:0:wrap_load 1:4:0:wrap_branch 2:4:0:wrap_branch
+	1:4:0:wrap_load 2:4:0:wrap_load 1:4:0:wrap_branch 2:4:0:wrap_branch \
+	1:4:0:retry_storm 2:4:0:retry_storm
 VERILATOR ?= verilator
 RTL := $(addprefix $(ROOT)/rtl/,nh_pkg.sv nh_lq_ring.sv nh_lq_order.sv nh_lq_pipe.sv nh_lq.sv nh_sq.sv)
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
