@@ -200,8 +200,9 @@ A flush in the R2 cycle of its thread kills the group there. Only the valid
 and per-uop valid bits of the allocation carry that kill. Its kind bits (load,
 store, scheduled, half-A only) come from the R2 registers alone, and every
 unit that allocates gates them with the per-uop valid. The scheduler's room
-counts the R2 group from the kind bits, so the flush stays off the path back to
-R1, and the flushed thread takes nothing in that cycle anyway.
+and the LQ and SQ rooms (``lq_avail``, ``sq_avail``) count the R2 group from
+the kind bits, so the flush stays off the path back to R1, and the flushed
+thread takes nothing in that cycle anyway.
 
 Thread select is round robin over threads with a group and room
 (ROUND_ROBIN), or picks the thread with the fewest uops in its ROB partition

@@ -215,6 +215,7 @@ module nh_lq
       .alloc_valid_i     (alloc_i.valid),
       .alloc_thread_i    (alloc_i.thread),
       .alloc_take_i      (alloc_take),
+      .alloc_kind_i      (alloc_i.is_load),
       .alloc_ckpt_valid_i(alloc_i.ckpt_valid),
       .alloc_ckpt_i      (alloc_i.ckpt),
       .alloc_ckpt_slot_i (alloc_i.ckpt_slot),

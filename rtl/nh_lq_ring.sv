@@ -30,6 +30,7 @@ module nh_lq_ring
     input logic                                       alloc_valid_i,
     input thread_t                                    alloc_thread_i,
     input logic      [ GroupWidth-1:0]                alloc_take_i,
+    input logic      [ GroupWidth-1:0]                alloc_kind_i,
     input logic                                       alloc_ckpt_valid_i,
     input ckpt_t                                      alloc_ckpt_i,
     input logic      [            1:0]                alloc_ckpt_slot_i,
@@ -154,20 +155,22 @@ module nh_lq_ring
   end
 
   // Room per thread, net of this cycle's allocation. The room before the
-  // allocation comes from flops only, so the allocation, which arrives late
-  // from rename, passes through a short subtract.
+  // allocation comes from flops only, and the R2 group is taken off by its
+  // kind bits, which come from rename's R2 flops. A flush that kills the group
+  // is left out on purpose, so it stays off the path back to rename's R1; the
+  // flushed thread takes nothing in that cycle anyway.
   count_t [Threads-1:0] limit;
 
   always_comb begin
     count_t taken;
-    taken = count_t'(nh_group_count(alloc_take_i));
+    taken = count_t'(nh_group_count(alloc_kind_i));
     for (int unsigned t = 0; t < Threads; t++) begin
       count_t room;
       count_t now;
       limit[t] = part;
       if (count_t'(cap_i[t]) < limit[t]) limit[t] = count_t'(cap_i[t]);
       room = count[t] >= limit[t] ? '0 : limit[t] - count[t];
-      now = alloc_valid_i && alloc_thread_i == thread_t'(t) ? taken : '0;
+      now = alloc_thread_i == thread_t'(t) ? taken : '0;
       avail_o[t] = now >= room ? '0 : cap_t'(room - now);
       empty_o[t] = count[t] == '0;
     end

@@ -107,6 +107,7 @@ module nh_sq
       .alloc_valid_i     (alloc_i.valid),
       .alloc_thread_i    (alloc_i.thread),
       .alloc_take_i      (alloc_take),
+      .alloc_kind_i      (alloc_i.is_store),
       .alloc_ckpt_valid_i(alloc_i.ckpt_valid),
       .alloc_ckpt_i      (alloc_i.ckpt),
       .alloc_ckpt_slot_i (alloc_i.ckpt_slot),
