@@ -52,11 +52,13 @@ module nh_sched
   localparam int unsigned CountW = $clog2(Entries + 1);
   localparam int unsigned PortsA = 4;
   localparam int unsigned PortsB = 3;
+  localparam int unsigned ExecPortsA = 2;
+  localparam int unsigned ExecPortsB = 2;
   localparam int unsigned Wakeups = NumExecPorts + NumLoadPipes + 1;
   localparam int unsigned Reads = 2 * GroupWidth;
   localparam int unsigned LoadStages = 3;
 
-  // Local port numbers inside each half
+  // Local port numbers inside each half, execution ports first
   localparam int unsigned LocalInt0 = 0;
   localparam int unsigned LocalInt1 = 1;
   localparam int unsigned LocalLoad0 = 2;
@@ -284,14 +286,14 @@ module nh_sched
 
   logic [NumExecPorts-1:0][3:0] lat_ok;
   logic [NumExecPorts-1:0] lat1_block;
-  logic [PortsA-1:0][3:0] lat_ok_a;
-  logic [PortsB-1:0][3:0] lat_ok_b;
-  logic [PortsA-1:0] lat1_block_a;
-  logic [PortsB-1:0] lat1_block_b;
+  logic [ExecPortsA-1:0][3:0] lat_ok_a;
+  logic [ExecPortsB-1:0][3:0] lat_ok_b;
+  logic [ExecPortsA-1:0] lat1_block_a;
+  logic [ExecPortsB-1:0] lat1_block_b;
   logic [PortsA-1:0] block_a;
   logic [PortsB-1:0] block_b;
-  nh_wakeup_t [PortsA-1:0] select_wakeup_a;
-  nh_wakeup_t [PortsB-1:0] select_wakeup_b;
+  nh_wakeup_t [ExecPortsA-1:0] select_wakeup_a;
+  nh_wakeup_t [ExecPortsB-1:0] select_wakeup_b;
   nh_wakeup_t [NumExecPorts-1:0] select_wakeup;
   nh_wakeup_t [NumExecPorts-1:0] exec_wakeup;
   nh_wakeup_t [NumExecPorts-1:0] port_wakeup;
@@ -311,14 +313,10 @@ module nh_sched
   payload_t select_payload[NumIssuePorts];
 
   always_comb begin
-    lat_ok_a = '1;
-    lat_ok_b = '1;
     lat_ok_a[LocalInt0] = lat_ok[ISSUE_INT0];
     lat_ok_a[LocalInt1] = lat_ok[ISSUE_INT1];
     lat_ok_b[LocalInt2] = lat_ok[ISSUE_INT2];
     lat_ok_b[LocalFp] = lat_ok[ISSUE_FP];
-    lat1_block_a = '0;
-    lat1_block_b = '0;
     lat1_block_a[LocalInt0] = lat1_block[2'(ISSUE_INT0)];
     lat1_block_a[LocalInt1] = lat1_block[2'(ISSUE_INT1)];
     lat1_block_b[LocalInt2] = lat1_block[2'(ISSUE_INT2)];
@@ -333,6 +331,7 @@ module nh_sched
       .Cfg      (Cfg),
       .payload_t(payload_t),
       .Ports    (PortsA),
+      .ExecPorts(ExecPortsA),
       .Wakeups  (Wakeups)
   ) u_half_a (
       .clk_i          (clk_i),
@@ -371,6 +370,7 @@ module nh_sched
       .Cfg      (Cfg),
       .payload_t(payload_t),
       .Ports    (PortsB),
+      .ExecPorts(ExecPortsB),
       .Wakeups  (Wakeups)
   ) u_half_b (
       .clk_i          (clk_i),

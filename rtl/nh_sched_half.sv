@@ -5,13 +5,15 @@
 // port's booking. A selected entry stays, marked issued, until every shadow
 // it depends on is confirmed, and a poison sends it back to waiting. The
 // select-to-wakeup loop is kept to the age pick, the destination mux and the
-// tag compare; everything else is settled from registered state.
+// tag compare; everything else is settled from registered state. Only the
+// lowest ExecPorts local ports book results and wake dependents on select.
 module nh_sched_half
   import nh_pkg::*;
 #(
     parameter nh_cfg_t Cfg = NhCfgFull,
     parameter type payload_t = logic [63:0],
     parameter int unsigned Ports = 4,
+    parameter int unsigned ExecPorts = 2,
     parameter int unsigned Wakeups = 7,
     localparam int unsigned Entries = Cfg.sched_half_entries,
     localparam int unsigned PortW = $clog2(Ports)
@@ -33,9 +35,9 @@ module nh_sched_half
 
     // Select conditions per local port. Latency fits come from registered
     // booking state, the two blocks arrive late and act after the pick.
-    input logic [Ports-1:0][3:0] lat_ok_i,
-    input logic [Ports-1:0]      lat1_block_i,
-    input logic [Ports-1:0]      port_block_i,
+    input logic [ExecPorts-1:0][3:0] lat_ok_i,
+    input logic [ExecPorts-1:0]      lat1_block_i,
+    input logic [    Ports-1:0]      port_block_i,
 
     input rob_idx_t [Cfg.threads-1:0] rob_head_i,
     input logic     [Cfg.threads-1:0] sb_drained_i,
@@ -52,8 +54,8 @@ module nh_sched_half
     output shadow_t   [Ports-1:0] grant_shadow_o,
     output payload_t              grant_payload_o[Ports],
 
-    // Latency-1 wakeup of the selected uop per local port
-    output nh_wakeup_t [Ports-1:0] select_wakeup_o,
+    // Latency-1 wakeup of the selected uop per execution port
+    output nh_wakeup_t [ExecPorts-1:0] select_wakeup_o,
 
     // Occupancy
     output logic [Entries-1:0] valid_o,
@@ -86,8 +88,8 @@ module nh_sched_half
   logic [Entries-1:0] poisoned_now;
   logic [Entries-1:0] wake_mask;
   logic [Ports-1:0][Entries-1:0] request;
-  logic [2*Ports-1:0][Entries-1:0] pick_request;
-  logic [2*Ports-1:0][Entries-1:0] pick;
+  logic [Ports+ExecPorts-1:0][Entries-1:0] pick_request;
+  logic [Ports+ExecPorts-1:0][Entries-1:0] pick;
   logic [Ports-1:0][Entries-1:0] grant;
   logic [Entries-1:0] granted;
   logic [GroupWidth-1:0][Entries-1:0] write_enable;
@@ -114,13 +116,21 @@ module nh_sched_half
     end
     for (int unsigned p = 0; p < Ports; p++) begin
       for (int unsigned i = 0; i < Entries; i++) begin
-        request[p][i]   = eligible[i] && port_onehot_q[i][p] && lat_ok_i[p][uop_q[i].lat];
+        request[p][i]   = eligible[i] && port_onehot_q[i][p];
         waiting_o[p][i] = valid_q[i] && !issued_q[i] && port_onehot_q[i][p];
       end
-      // The second pick of a port leaves latency-1 uops out, for the cycle
-      // in which a slot grant takes the next result cycle. The grant arrives
-      // late, so both picks are made and the grant chooses between them.
-      pick_request[p] = request[p];
+    end
+    for (int unsigned p = 0; p < ExecPorts; p++) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        request[p][i] = request[p][i] && lat_ok_i[p][uop_q[i].lat];
+      end
+    end
+
+    // The second pick of an execution port leaves latency-1 uops out, for
+    // the cycle in which a slot grant takes the next result cycle. The grant
+    // arrives late, so both picks are made and the grant chooses.
+    for (int unsigned p = 0; p < Ports; p++) pick_request[p] = request[p];
+    for (int unsigned p = 0; p < ExecPorts; p++) begin
       pick_request[Ports+p] = request[p] & ~lat1_q;
     end
   end
@@ -128,7 +138,7 @@ module nh_sched_half
   nh_age_matrix #(
       .Entries(Entries),
       .Writes (GroupWidth),
-      .Ports  (2 * Ports)
+      .Ports  (Ports + ExecPorts)
   ) u_age (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -140,16 +150,17 @@ module nh_sched_half
 
   always_comb begin
     for (int unsigned p = 0; p < Ports; p++) begin
-      if (port_block_i[p]) grant[p] = '0;
-      else if (lat1_block_i[p]) grant[p] = pick[Ports+p];
-      else grant[p] = pick[p];
+      grant[p] = port_block_i[p] ? '0 : pick[p];
+    end
+    for (int unsigned p = 0; p < ExecPorts; p++) begin
+      if (!port_block_i[p] && lat1_block_i[p]) grant[p] = pick[Ports+p];
     end
   end
 
   // Latency-1 wakeup. It is taken from the first pick, where a latency-1
   // uop can win, and only the valid waits for the late blocks.
   always_comb begin
-    for (int unsigned p = 0; p < Ports; p++) begin
+    for (int unsigned p = 0; p < ExecPorts; p++) begin
       logic [Entries-1:0] waking;
       waking = pick[p] & wake_mask;
       select_wakeup_o[p] = '0;
@@ -323,10 +334,12 @@ module nh_sched_half
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wakeup_i[w].valid |-> !(|(wakeup_i[w].shadow & poison_i)));
   end
-  for (genvar p = 0; p < Ports; p++) begin : gen_port_check
+  for (genvar p = 0; p < ExecPorts; p++) begin : gen_wake_port_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         select_wakeup_o[p].valid |-> (grant_valid_o[p] && grant_uop_o[p].lat == LAT_1 &&
         grant_uop_o[p].dst == select_wakeup_o[p].dst));
+  end
+  for (genvar p = 0; p < Ports; p++) begin : gen_port_check
     // One issue per port, never an entry that is not ready
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant[p]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
