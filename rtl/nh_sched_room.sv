@@ -49,6 +49,13 @@ module nh_sched_room
 
   typedef logic [RoomW-1:0] room_t;
 
+  typedef struct packed {
+    room_t avail_a;
+    room_t avail_b;
+  } answer_t;
+
+  localparam int unsigned AnswerW = $bits(answer_t);
+
   // What is left of total after used, saturated
   function automatic room_t room_left(int unsigned total, int unsigned used);
     int unsigned left;
@@ -176,33 +183,47 @@ module nh_sched_room
 
   // Room for the next group, net of the R2 group. A group that may hold a
   // B-only uop is let in only when it fits in B as a whole.
+  function automatic answer_t room_answer(room_t room_a_held, room_t room_b_held,
+                                          room_t room_thread_held, int unsigned take_a,
+                                          int unsigned take_any);
+    room_t   room_a;
+    room_t   room_b;
+    room_t   room_thread;
+    room_t   limit;
+    answer_t answer;
+    room_a = room_left(32'(room_a_held), take_a + take_any);
+    room_b = room_left(32'(room_b_held), take_any);
+    room_thread = room_left(32'(room_thread_held), take_a + take_any);
+    if (32'(room_b) >= GroupWidth)
+      limit = room_min(room_thread, room_left(32'(room_a) + 32'(room_b), 0));
+    else limit = room_min(room_thread, room_b);
+    answer.avail_a = room_min(room_a, limit);
+    answer.avail_b = limit - answer.avail_a;
+    return answer;
+  endfunction
+
+  // Every split the R2 group can take is answered from the registered rooms,
+  // so alloc_i only selects one answer on its way to the outputs. The splits
+  // are exclusive and are merged with an OR rather than a priority chain.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      room_t room_a;
-      room_t room_b;
-      room_t room_thread;
-      room_t limit;
-      room_t avail_a;
-      room_t avail_b;
-      logic [GroupCntW-1:0] take_a;
-      logic [GroupCntW-1:0] take_any;
-      take_a   = '0;
-      take_any = '0;
-      if (alloc_i.thread == thread_t'(t)) begin
-        take_a   = now_a_count;
-        take_any = now_any_count;
+      answer_t answer;
+      logic mine;
+      mine   = alloc_i.thread == thread_t'(t);
+      answer = '0;
+      for (int unsigned take_a = 0; take_a <= GroupWidth; take_a++) begin
+        for (int unsigned take_any = 0; take_a + take_any <= GroupWidth; take_any++) begin
+          logic chosen;
+          chosen = mine ? (32'(now_a_count) == take_a && 32'(now_any_count) == take_any) :
+              (take_a == 0 && take_any == 0);
+          answer |= {AnswerW{chosen}} & room_answer(
+              room_a_q[t], room_b_q[t], room_thread_q[t], take_a, take_any
+          );
+        end
       end
-      room_a = room_left(32'(room_a_q[t]), 32'(take_a) + 32'(take_any));
-      room_b = room_left(32'(room_b_q[t]), 32'(take_any));
-      room_thread = room_left(32'(room_thread_q[t]), 32'(take_a) + 32'(take_any));
-      if (32'(room_b) >= GroupWidth)
-        limit = room_min(room_thread, room_left(32'(room_a) + 32'(room_b), 0));
-      else limit = room_min(room_thread, room_b);
-      avail_a = room_min(room_a, limit);
-      avail_b = limit - avail_a;
       if (live_i.active[t] && !rooms_stale) begin
-        sched_avail_a_o[t] = cap_t'(avail_a);
-        sched_avail_b_o[t] = cap_t'(avail_b);
+        sched_avail_a_o[t] = cap_t'(answer.avail_a);
+        sched_avail_b_o[t] = cap_t'(answer.avail_b);
       end else begin
         sched_avail_a_o[t] = '0;
         sched_avail_b_o[t] = '0;
