@@ -189,10 +189,8 @@ module nh_sched_ready
   end
 
 `ifndef SYNTHESIS
-  // Per-register view of the recent shadows. Only the coverage bind reads it.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Per-register view of the recent shadows, also read by the coverage bind
   shadow_t [Regs-1:0] shadow_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   always_comb begin
     shadow_q = '0;
     for (int unsigned a = 0; a < Ages; a++) begin
@@ -201,6 +199,9 @@ module nh_sched_ready
       end
     end
   end
+
+  // Register 0 is never woken with a shadow
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_q[0] == '0);
 
   for (genvar k = 0; k < Reads; k++) begin : gen_read_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -183,9 +183,9 @@ module nh_sched_room
 
   // Room for the next group, net of the R2 group. A group that may hold a
   // B-only uop is let in only when it fits in B as a whole.
-  function automatic answer_t room_answer(room_t room_a_held, room_t room_b_held,
-                                          room_t room_thread_held, int unsigned take_a,
-                                          int unsigned take_any);
+  function automatic logic [AnswerW-1:0] room_answer(room_t room_a_held, room_t room_b_held,
+                                                     room_t room_thread_held, int unsigned take_a,
+                                                     int unsigned take_any);
     room_t   room_a;
     room_t   room_b;
     room_t   room_thread;
@@ -199,7 +199,7 @@ module nh_sched_room
     else limit = room_min(room_thread, room_b);
     answer.avail_a = room_min(room_a, limit);
     answer.avail_b = limit - answer.avail_a;
-    return answer;
+    return AnswerW'(answer);
   endfunction
 
   // Every split the R2 group can take is answered from the registered rooms,
@@ -207,20 +207,22 @@ module nh_sched_room
   // are exclusive and are merged with an OR rather than a priority chain.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
+      logic [AnswerW-1:0] merged;
       answer_t answer;
       logic mine;
       mine   = alloc_i.thread == thread_t'(t);
-      answer = '0;
+      merged = '0;
       for (int unsigned take_a = 0; take_a <= GroupWidth; take_a++) begin
         for (int unsigned take_any = 0; take_a + take_any <= GroupWidth; take_any++) begin
           logic chosen;
           chosen = mine ? (32'(now_a_count) == take_a && 32'(now_any_count) == take_any) :
               (take_a == 0 && take_any == 0);
-          answer |= {AnswerW{chosen}} & room_answer(
+          merged |= {AnswerW{chosen}} & room_answer(
               room_a_q[t], room_b_q[t], room_thread_q[t], take_a, take_any
           );
         end
       end
+      answer = answer_t'(merged);
       if (live_i.active[t] && !rooms_stale) begin
         sched_avail_a_o[t] = cap_t'(answer.avail_a);
         sched_avail_b_o[t] = cap_t'(answer.avail_b);
