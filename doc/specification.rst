@@ -253,9 +253,16 @@ divide, AMO, LR, SC) raises a slot request when its result is ready and is
 granted the next cycle that no issued uop has booked. Select leaves that cycle
 free, so a booked result and a granted one never collide.
 
-The ready table holds, for each physical register, a ready bit and the shadow
-bits of the loads its value depends on. A speculative wakeup sets both, a
-confirm clears the shadow bit, and a poison resets the entry. Dispatch merges
+The ready table holds a ready bit for each physical register. Shadow bits are
+kept only for the wakeups of the last two cycles, in a small table of recent
+wakeups (register tag and shadows) that dispatch reads search. That is
+exact because every shadow bit on a wakeup is confirmed or poisoned within two
+cycles: nh_replay wakes a dependent in load cycle 3 and gives the outcome in
+cycle 5. A change of that timing must change the depth of the recent table,
+and an assertion checks that the oldest row holds no unresolved shadow bit. A
+speculative wakeup sets the ready bit, a confirm clears the shadow bit, and a
+poison clears the ready bit of every register whose recent wakeup holds the
+poisoned shadow. Dispatch merges
 the wakeups, confirms and poisons of its own cycle into the entries it writes,
 so a consumer dispatched in the cycle its producer broadcasts is never missed.
 It does so by reading the table as registered and comparing its source tags
