@@ -4,14 +4,16 @@ export DESIGN_NAME ?= nh_smt
 export DESIGN_NICKNAME ?= nh_smt
 export NH_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# A unit run reads only the shared files and its own, so that a change in one
-# unit leaves the other units' netlists up to date
+# A unit run reads only the package and its own files, so that a change in
+# one unit leaves the other units' netlists up to date
 NH_RTL := $(shell cat $(NH_ROOT)/rtl/nh_smt.f)
-NH_SHARED_RTL := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_age_matrix.sv rtl/nh_lq_ring.sv
+NH_USES_nh_rob := rtl/nh_ram_1r1w.sv
+NH_USES_nh_sched := rtl/nh_age_matrix.sv
+NH_USES_nh_sq := rtl/nh_lq_ring.sv
 ifeq ($(DESIGN_NAME),nh_smt)
 NH_DESIGN_RTL := $(NH_RTL)
 else
-NH_DESIGN_RTL := $(filter $(NH_SHARED_RTL) rtl/$(DESIGN_NAME)%,$(NH_RTL))
+NH_DESIGN_RTL := $(filter rtl/nh_pkg.sv rtl/$(DESIGN_NAME)% $(NH_USES_$(DESIGN_NAME)),$(NH_RTL))
 endif
 export VERILOG_FILES = $(addprefix $(NH_ROOT)/,$(NH_DESIGN_RTL)) $(NH_EXTRA_VERILOG)
 export VERILOG_DEFINES = -D SYNTHESIS -D NH_ASAP7_MACROS
