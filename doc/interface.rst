@@ -292,6 +292,41 @@ a value of no meaning.
 A region marker is a uop with ``op = OP_MARKER``. ``marker_begin`` is 1 for a
 region begin and 0 for a region end. It has no register or memory effect.
 
+Every flush on ``flush_o`` carries one of the reasons below. A branch flush
+always has ``kind = FLUSH_BRANCH`` and a thread flush ``kind = FLUSH_THREAD``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Reason
+     - Kind
+     - Raised when
+   * - ``REASON_MISPREDICT``
+     - branch
+     - a branch result reports a mispredict
+   * - ``REASON_EXCEPTION``
+     - thread
+     - an excepting uop reaches the ROB head and every SB entry of its thread
+       has performed
+   * - ``REASON_ORDER``
+     - thread
+     - a load at the ROB head was marked by the violation check, with or
+       without a snoop mark as well
+   * - ``REASON_SNOOP``
+     - thread
+     - a load at the ROB head was marked only by snoop hits (an invalidation,
+       another thread's SB perform, or an atomic write)
+   * - ``REASON_RECONFIG``
+     - thread
+     - nh_reconfig quiesces the thread
+
+For example, thread 1 runs ``ld flag; ld data`` with no stores, the flag load
+misses and the data line is invalidated after the data load has read. The data
+load is flushed with ``REASON_SNOOP``. If a store of thread 1 to the same bytes,
+older than the data load, also brings its address in late, the flush carries
+``REASON_ORDER``.
+
 Dispatch and commit
 -------------------
 

@@ -491,6 +491,11 @@ TSO lets a load pass an older store.
 An atomic write of the load's own thread marks the thread's younger loads on
 that line, because they read the line before the atomic wrote it.
 
+Each LQ entry keeps, beside its mark, whether every mark it has had came from a
+snoop hit. A violation mark clears that bit and a later snoop mark does not set
+it again. The ROB reads the bit of the head load with its mark and raises the
+flush with ``REASON_SNOOP`` when it is set, and with ``REASON_ORDER`` otherwise.
+
 For example, thread 1 runs ``ld flag; ld data``. The flag load misses, and the
 data load hits and completes. Thread 0 on another core writes data and then
 flag. The invalidation of the data line arrives while the flag load is still
@@ -704,7 +709,10 @@ Recovery
 --------
 
 nh_recover takes mispredicts from the two branch ports and thread flushes from
-the ROB head (exception, memory-order violation, snoop) and from nh_reconfig. It
+the ROB head (exception, memory-order violation, snoop) and from nh_reconfig.
+Each flush keeps the reason of its request (``REASON_MISPREDICT``,
+``REASON_EXCEPTION``, ``REASON_ORDER``, ``REASON_SNOOP`` or
+``REASON_RECONFIG``), and the two memory-order reasons are handled alike. It
 keeps one pending-flush register per thread, holding that thread's oldest
 request, and services two of them per cycle on different threads, lowest
 pending thread first after a rotating pointer. A thread flush replaces a pending

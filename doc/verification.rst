@@ -85,6 +85,13 @@ Some checks watch the ports in every test, whatever its stimulus:
   flushed on the way), and the return of a miss whose load was
   killed in the return cycle or earlier writes no load result. This follows the
   stale-index rule of the specification from the ports alone.
+* A thread flush with ``REASON_SNOOP`` or ``REASON_ORDER`` must name, by
+  thread and ROB index, a load whose address has come back. For a snoop flush
+  an invalidation, an SB perform of another thread or an atomic write must have
+  hit the load's line since then. For an order flush a store address of the
+  same thread must have overlapped the load's bytes since then. These are
+  necessary conditions only, because the ports do not show which of a load
+  and a store is older.
 
 The random tests, the mode-change tests and ``reconfig_smt4_to_smt2`` run with
 backpressure on every port the testbench drives: load retries (4%), store
@@ -134,7 +141,8 @@ and that NH_CNT_SB_STALL never goes back.
      - R2-6 (random)
    * - mem_order
      - Stores whose address waits on a divide, with younger loads to the same
-       16-byte window
+       16-byte window. Fails unless some flush carried ``REASON_ORDER``, and
+       on any flush with ``REASON_SNOOP``, since nothing is snooped
      - violation check
    * - snoop_windows
      - SMT2 readers run ``ld flag; ld data`` while another core writes data
@@ -142,7 +150,9 @@ and that NH_CNT_SB_STALL never goes back.
        pipe cycle 3, 4 or 5 of the data load, after it has completed, in its
        miss-return cycle or one cycle later, with random invalidations
        besides. Fails unless every placement produced a race in which the data
-       load read the old value and the flag load returned the new flag. With
+       load read the old value and the flag load returned the new flag, and on
+       any flush of a reader with ``REASON_ORDER``, since the readers run no
+       stores. With
        the invalidation removed from the snoop compare in a scratch copy of
        nh_lq_order (a deliberate test bug, never kept), the data loads of all
        48 races committed the old data beside the new flag, the memory-order
@@ -349,9 +359,9 @@ entries and pending replay, and measures the gap of threads 0 to 2 there.
 For the last case *Newhaven-SMT microarchitecture specification*, section
 Snoop and the TSO rule, lets the load commit the value it read, because TSO
 lets a load pass an older store. The test therefore expects no flush there and
-leaves the value to the memory-order checker. The design reports the flush of
-a snooped load with reason ``REASON_ORDER``. The interface does not say which
-reason a snoop flush carries, so the tests accept either.
+leaves the value to the memory-order checker. Its loads share no bytes with the
+stores, so the flushes behind the missing load must carry ``REASON_SNOOP``, and
+``snoop_windows`` requires the same of its reader threads, which run no stores.
 
 Measured targets
 ----------------
@@ -812,6 +822,16 @@ data, and a point with no data or no hit fails the target.
      - a load in pipe cycle 4 takes cache data, misses or is retried
    * - ``c_load_forward``, ``c_load_forward_fail``
      - a load in pipe cycle 4 forwards, or fails to forward
+   * - ``c_load_wait_store``
+     - a load that failed to forward waits for a store of its thread to
+       perform
+   * - ``c_load_held``
+     - a load in pipe cycle 4 sent no cache request, because a stale miss
+       held its LQ index
+   * - ``c_load_fault``
+     - a faulting load reaches pipe cycle 4
+   * - ``c_load_fill``
+     - miss data is written for a live load
    * - ``c_load_stale_drop``
      - miss data for a stale LQ index is dropped
    * - ``c_replay_issued``

@@ -6,11 +6,11 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_TARGET ?= 90
 
 # The top-level build is the test build with coverage and its own object folder
-COV_TOP_FLAGS := $(filter-out -Mdir $(SIM_DIR)/obj,$(SIM_FLAGS)) $(COV_FLAGS)
+COV_TOP_FLAGS := $(filter-out --binary -Mdir $(SIM_DIR)/obj,$(SIM_FLAGS)) --cc --exe --main $(COV_FLAGS)
 COV_UNIT_FLAGS := $(UNIT_VFLAGS) $(COV_FLAGS) -Wno-MULTITOP
 
-COV_RENAME_SRCS := rtl/nh_pkg.sv rtl/nh_rename_map.sv rtl/nh_rename.sv rtl/nh_freelist_class.sv \
-	rtl/nh_freelist.sv dv/unit/rename/tb_rename.sv
+COV_RENAME_SRCS := rtl/nh_pkg.sv rtl/nh_rename_map.sv rtl/nh_rename_group.sv rtl/nh_rename.sv \
+	rtl/nh_freelist_class.sv rtl/nh_freelist.sv dv/unit/rename/tb_rename.sv
 COV_LSQ_SRCS := rtl/nh_pkg.sv rtl/nh_lq_ring.sv rtl/nh_lq_order.sv rtl/nh_lq_pipe.sv rtl/nh_lq.sv \
 	rtl/nh_sq.sv dv/unit/lsq/nh_lsq_tb.sv
 COV_SB_SRCS := rtl/nh_pkg.sv rtl/nh_sb.sv dv/unit/sb/tb_sb.sv
@@ -23,11 +23,21 @@ COV_UNIT_BINS := $(addprefix $(COV_DIR)/unit/,rename0/tb rename1/tb rob_full/tb 
 
 coverage-build: $(COV_DIR)/top/Vnh_tb_top $(COV_UNIT_BINS)
 
-$(COV_DIR)/top/Vnh_tb_top: $(TB_SRCS) dv/tb/nh_tb_tests.svh $(RTL_SRCS) $(COV_POINTS)
+# The initial block of nh_tb_top holds every test body in one coroutine, which
+# gcc takes over ten minutes to optimize and under one minute to compile at -O0.
+# So output groups are off, the files that define its coroutines are built at
+# -O0 and the rest at -O1. The model itself runs no slower.
+$(COV_DIR)/top/Vnh_tb_top: $(TB_SRCS) $(wildcard dv/tb/*.svh) $(RTL_SRCS) $(COV_POINTS)
 	@mkdir -p $(@D)
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(COV_TOP_FLAGS) -Mdir $(@D)/obj \
+	$(VERILATOR) $(COV_TOP_FLAGS) --output-groups 0 -Mdir $(@D)/obj \
 		$(RTL_SRCS) $(TB_SRCS) $(COV_POINTS) -o $@ >$(@D)/build.log 2>&1 \
 		|| { tail -40 $(@D)/build.log; exit 1; }
+	grep -l '^VlCoroutine Vnh_tb_top_nh_tb_top___eval_initial__TOP__nh_tb_top__Vtiming__0(' \
+		$(@D)/obj/Vnh_tb_top_nh_tb_top__[0-9]*.cpp | xargs -n1 basename \
+		| sed 's/\.cpp$$/.o: VM_USER_CFLAGS += -O0/' >$(@D)/obj/test_bodies.mk
+	test -s $(@D)/obj/test_bodies.mk
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(@D)/obj -f Vnh_tb_top.mk -f test_bodies.mk \
+		-j $(SIM_JOBS) >>$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # name, sources, top module, parameters
 define cov_unit
@@ -49,13 +59,23 @@ $(eval $(call cov_unit,sb_full,$(COV_SB_SRCS),tb_sb,))
 $(eval $(call cov_unit,sb_proof,$(COV_SB_SRCS),tb_sb,-GProof=1))
 $(eval $(call cov_unit,reconfig,$(COV_RECONFIG_SRCS),tb_reconfig,))
 
+# The test list runs through the same runner and known-issues list as make
+# test, and the unit runs are those of make unit, so this target also gives
+# their verdicts
 coverage: coverage-build
 	-@$(MAKE) --no-print-directory $(HDR_DUMP)
-	rm -rf $(COV_DIR)/runs
-	JOBS=$(SIM_JOBS) SEEDS="$(UNIT_SEEDS)" dv/coverage/run.sh $(COV_DIR) \
-		+HDR_DUMP=$(abspath $(HDR_DUMP))
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/runs/*/coverage.dat
-	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat >/dev/null
-	set -o pipefail; python3 dv/coverage/report.py $(COV_DIR)/merged.dat --rtl-list $(RTL_F) \
+	rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/runs
+	mkdir -p $(COV_DIR)/data
+	status=0; \
+	COV_TOP_BIN=$(COV_DIR)/top/Vnh_tb_top COV_DATA=$(COV_DIR)/data JOBS=$(SIM_JOBS) \
+		dv/tests/run_tests.sh dv/coverage/sim.sh dv/tests/test_list.txt dv/tests/known_issues.txt \
+		$(COV_DIR)/logs +HDR_DUMP=$(abspath $(HDR_DUMP)) +WORKDIR=$(COV_DIR)/logs || status=1; \
+	JOBS=$(SIM_JOBS) SEEDS="$(UNIT_SEEDS)" dv/coverage/run.sh $(COV_DIR) || status=1; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
+	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat >/dev/null || exit 1; \
+	python3 dv/coverage/report.py $(COV_DIR)/merged.dat --rtl-list $(RTL_F) \
 		--exclusions $(COV_EXCLUSIONS) --covers $(COV_POINTS) --target $(COV_TARGET) \
-		--missed $(COV_DIR)/missed.txt | tee $(COV_DIR)/report.txt
+		--missed $(COV_DIR)/missed.txt >$(COV_DIR)/report.txt || status=1; \
+	cat $(COV_DIR)/report.txt; \
+	[ $$status -eq 0 ] || echo "coverage: a test, a unit run or a figure failed"; \
+	exit $$status

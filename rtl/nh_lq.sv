@@ -62,6 +62,7 @@ module nh_lq
     output logic           [  NumLoadPipes-1:0] ld_reserve_o,
     output nh_complete_t   [NumLoadResults-1:0] complete_o,
     output logic           [Cfg.lq_entries-1:0] redo_o,
+    output logic           [Cfg.lq_entries-1:0] redo_snoop_o,
 
     // Only the load fields of a commit slot are read here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -149,6 +150,7 @@ module nh_lq
   entry_vec_t searched_q;
   entry_vec_t read_q;
   entry_vec_t redo_q;
+  entry_vec_t snoop_q;
   entry_vec_t stale_q;
   rob_idx_t [Entries-1:0] rob_idx_q;
   preg_ref_t [Entries-1:0] dst_q;
@@ -378,6 +380,7 @@ module nh_lq
   entry_vec_t read_vec;
   entry_vec_t searched_vec;
   entry_vec_t redo_set;
+  entry_vec_t violation_set;
 
   always_comb begin
     read_vec = read_q | onehot_of(fill_take, ld_fill_i.lq_idx);
@@ -405,10 +408,12 @@ module nh_lq
       .sb_perform_i   (sb_perform_i),
       .atomic_wr_i    (atomic_wr_i),
       .st_addr_i      (addr_result_i[NumAddrPorts-1]),
-      .redo_set_o     (redo_set)
+      .redo_set_o     (redo_set),
+      .violation_set_o(violation_set)
   );
 
   assign redo_o = redo_q;
+  assign redo_snoop_o = snoop_q;
 
   // Entry control
   entry_vec_t stale_kill;
@@ -428,6 +433,7 @@ module nh_lq
       searched_q <= '0;
       read_q <= '0;
       redo_q <= '0;
+      snoop_q <= '0;
       stale_q <= '0;
       resend1_q <= '0;
       resend2_q <= '0;
@@ -478,13 +484,17 @@ module nh_lq
         resend2_q[p].idx   <= resend1_q[p].idx;
       end
 
-      redo_q <= redo_q | redo_set;
+      redo_q  <= redo_q | redo_set;
+
+      // A mark from a store-address violation outranks a snoop mark
+      snoop_q <= (snoop_q | (redo_set & ~redo_q)) & ~violation_set;
 
       // Commit, flush and dispatch
       for (int unsigned e = 0; e < Entries; e++) begin
         if (commit_free[e] || kill[e]) begin
           state_q[e] <= LD_IDLE;
           redo_q[e]  <= 1'b0;
+          snoop_q[e] <= 1'b0;
         end
       end
       for (int unsigned i = 0; i < GroupWidth; i++) begin
@@ -494,6 +504,7 @@ module nh_lq
           searched_q[esel(disp_uop_i[i].lq_idx)] <= 1'b0;
           read_q[esel(disp_uop_i[i].lq_idx)] <= 1'b0;
           redo_q[esel(disp_uop_i[i].lq_idx)] <= 1'b0;
+          snoop_q[esel(disp_uop_i[i].lq_idx)] <= 1'b0;
         end
       end
     end
@@ -542,6 +553,9 @@ module nh_lq
 
   a_commit_at_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &commit_at_head);
+
+  a_snoop_mark_is_redo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (snoop_q & ~redo_q) == '0);
 
   for (genvar c = 0; c < CommitWidth; c++) begin : gen_commit_checks
     a_commit_completed :

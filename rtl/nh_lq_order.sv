@@ -33,7 +33,8 @@ module nh_lq_order
     input nh_addr_result_t st_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic [Cfg.lq_entries-1:0] redo_set_o
+    output logic [Cfg.lq_entries-1:0] redo_set_o,
+    output logic [Cfg.lq_entries-1:0] violation_set_o
 );
 
   localparam int unsigned Entries = Cfg.lq_entries;
@@ -98,6 +99,7 @@ module nh_lq_order
 
       redo_set_o[e] = valid_i[e] &&
           ((read_i[e] && ((other_hit && ordered_behind) || own_atomic_hit)) || violation);
+      violation_set_o[e] = valid_i[e] && violation;
     end
   end
 

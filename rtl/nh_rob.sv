@@ -37,6 +37,7 @@ module nh_rob
     input nh_complete_t    [NumLoadResults-1:0] lq_complete_i,
     input nh_complete_t                         sq_complete_i,
     input logic            [Cfg.lq_entries-1:0] lq_redo_i,
+    input logic            [Cfg.lq_entries-1:0] lq_redo_snoop_i,
     input logic            [   Cfg.threads-1:0] sb_can_accept_i,
     input logic            [   Cfg.threads-1:0] sb_drained_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -296,6 +297,7 @@ module nh_rob
   // Thread flush requests from the head
   op_e [Threads-1:0] head_op;
   logic [Threads-1:0] head_redo;
+  logic [Threads-1:0] head_snoop;
   logic [Threads-1:0] head_done;
   logic [Threads-1:0] head_exc;
   cause_t [Threads-1:0] head_cause;
@@ -306,6 +308,7 @@ module nh_rob
       automatic logic [EntryW-1:0] entry = slot_idx[t][0][EntryW-1:0];
       head_op[t] = slot_payload[t][0].op;
       head_redo[t] = lq_redo_i[slot_payload[t][0].lq_idx[LqSelW-1:0]];
+      head_snoop[t] = lq_redo_snoop_i[slot_payload[t][0].lq_idx[LqSelW-1:0]];
       head_done[t] = done_q[entry];
       head_exc[t] = exc_q[entry];
       head_cause[t] = cause_q[entry];
@@ -324,6 +327,7 @@ module nh_rob
       .head_present_i (head_present),
       .head_op_i      (head_op),
       .head_redo_i    (head_redo),
+      .head_snoop_i   (head_snoop),
       .head_done_i    (head_done),
       .head_exc_i     (head_exc),
       .head_cause_i   (head_cause),

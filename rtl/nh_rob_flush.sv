@@ -14,6 +14,7 @@ module nh_rob_flush
     input logic    [Threads-1:0] head_present_i,
     input op_e     [Threads-1:0] head_op_i,
     input logic    [Threads-1:0] head_redo_i,
+    input logic    [Threads-1:0] head_snoop_i,
     input logic    [Threads-1:0] head_done_i,
     input logic    [Threads-1:0] head_exc_i,
     input cause_t  [Threads-1:0] head_cause_i,
@@ -30,7 +31,7 @@ module nh_rob_flush
   fe_tag_t [Threads-1:0] req_tag_q;
   nh_flush_req_t [Threads-1:0] req_raise;
 
-  // Raise by priority: exception, ordering redo, quiesce
+  // Raise by priority: exception, ordering or snoop redo, quiesce
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       // An LR has no memory effect but its reservation, so it is flushed like
@@ -44,7 +45,7 @@ module nh_rob_flush
           req_raise[t].cause  = head_cause_i[t];
         end else if (head_op_i[t] == OP_LOAD && head_redo_i[t]) begin
           req_raise[t].valid  = 1'b1;
-          req_raise[t].reason = REASON_ORDER;
+          req_raise[t].reason = head_snoop_i[t] ? REASON_SNOOP : REASON_ORDER;
         end else if (quiesce_flush_i[t] && !atomic) begin
           req_raise[t].valid  = 1'b1;
           req_raise[t].reason = REASON_RECONFIG;

@@ -156,6 +156,7 @@ module nh_smt
   nh_complete_t [NumLoadResults-1:0] lq_complete;
   nh_complete_t sq_complete;
   logic [Cfg.lq_entries-1:0] lq_redo;
+  logic [Cfg.lq_entries-1:0] lq_redo_snoop;
   nh_fwd_req_t [NumLoadPipes-1:0] fwd_req;
   nh_fwd_rsp_t [NumLoadPipes-1:0] sq_fwd_rsp;
   nh_fwd_rsp_t [NumLoadPipes-1:0] sb_fwd_rsp;
@@ -347,6 +348,7 @@ module nh_smt
       .lq_complete_i      (lq_complete),
       .sq_complete_i      (sq_complete),
       .lq_redo_i          (lq_redo),
+      .lq_redo_snoop_i    (lq_redo_snoop),
       .sb_can_accept_i    (sb_can_accept),
       .sb_drained_i       (sb_drained),
       .commit_o           (commit),
@@ -457,6 +459,7 @@ module nh_smt
       .ld_reserve_o   (ld_reserve),
       .complete_o     (lq_complete),
       .redo_o         (lq_redo),
+      .redo_snoop_o   (lq_redo_snoop),
       .commit_i       (commit),
       .flush_i        (flush)
   );

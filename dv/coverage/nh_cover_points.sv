@@ -180,7 +180,8 @@ module nh_cover_load_pipe
     input nh_ld_rsp_t ld_rsp_i,
     input logic       forward_full,
     input logic       forward_fail,
-    input logic       s4_miss_o
+    input logic       s4_miss_o,
+    input logic       s4_wait_store_o
 );
 
   logic live;
@@ -196,15 +197,21 @@ module nh_cover_load_pipe
   c_load_forward : cover property (@(posedge clk_i) disable iff (!rst_ni) live && forward_full);
   c_load_forward_fail : cover property (@(posedge clk_i) disable iff (!rst_ni)
     live && forward_fail);
+  c_load_wait_store : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    live && s4_wait_store_o);
+  c_load_held : cover property (@(posedge clk_i) disable iff (!rst_ni) live && !s4_sent);
+  c_load_fault : cover property (@(posedge clk_i) disable iff (!rst_ni) s4_alive && s4_exc);
 
 endmodule
 
 module nh_cover_lq (
     input logic clk_i,
     input logic rst_ni,
+    input logic fill_take,
     input logic fill_drop
 );
 
+  c_load_fill : cover property (@(posedge clk_i) disable iff (!rst_ni) fill_take);
   c_load_stale_drop : cover property (@(posedge clk_i) disable iff (!rst_ni) fill_drop);
 
 endmodule
@@ -366,20 +373,22 @@ bind nh_recover nh_cover_recover u_cover (
 );
 
 bind nh_lq_pipe nh_cover_load_pipe u_cover (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .s4_alive    (s4_alive),
-    .s4_exc      (s4_q.exc),
-    .s4_sent     (s4_q.sent),
-    .ld_rsp_i    (ld_rsp_i),
-    .forward_full(forward_full),
-    .forward_fail(forward_fail),
-    .s4_miss_o   (s4_miss_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .s4_alive       (s4_alive),
+    .s4_exc         (s4_q.exc),
+    .s4_sent        (s4_q.sent),
+    .ld_rsp_i       (ld_rsp_i),
+    .forward_full   (forward_full),
+    .forward_fail   (forward_fail),
+    .s4_miss_o      (s4_miss_o),
+    .s4_wait_store_o(s4_wait_store_o)
 );
 
 bind nh_lq nh_cover_lq u_cover (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
+    .fill_take(fill_take),
     .fill_drop(fill_drop)
 );
 

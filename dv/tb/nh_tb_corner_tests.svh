@@ -58,10 +58,10 @@ always @(negedge clk) begin
       corner_load[ld_fill.lq_idx].missed = 0;
     end
 
-    // A raced load is confirmed when it commits or a memory-order flush takes it. The reason
-    // a snoop flush carries is not pinned down, so order and snoop are both taken. A commit
-    // is reported the cycle after the block commits, so it is taken before this cycle's
-    // atomic write.
+    // A raced load is confirmed when it commits or a memory-order flush takes it. Both
+    // reasons are taken, because a raced load can also overlap an older store address of its
+    // own thread. A commit is reported the cycle after the block commits, so it is taken
+    // before this cycle's atomic write.
     for (int s = 0; s < CommitWidth; s++) begin
       if (commit[s].valid && commit[s].is_load && corner_load[commit[s].lq_idx].live) begin
         if (corner_load[commit[s].lq_idx].raced_other) atomic_confirmed_other++;
@@ -723,10 +723,18 @@ task automatic run_inval_completed_load();
         inval_seen[k] = 0;
       end
 
+      // The watched loads share no bytes with the stores, so their flushes are snoop flushes
       for (int f = 0; f < NumFlushes; f++) begin
         if (flush[f].valid && flush[f].thread == 0 && flush[f].kind == FLUSH_THREAD &&
-            flush[f].reason inside {REASON_SNOOP, REASON_ORDER})
-          for (int k = 0; k < InvalRounds; k++) if (flush_tag[f] == load_pc[k]) snooped[k] = 1;
+            flush[f].reason inside {REASON_SNOOP, REASON_ORDER}) begin
+          for (int k = 0; k < InvalRounds; k++) begin
+            if (flush_tag[f] != load_pc[k]) continue;
+            snooped[k] = 1;
+            if (flush[f].reason != REASON_SNOOP)
+              nh_tb_log::error($sformatf("load of %h flushed with reason %s, expected REASON_SNOOP",
+                                         shared_addr[k], flush[f].reason.name()));
+          end
+        end
       end
       if (st_done.valid) begin
         for (int k = 0; k < InvalRounds; k++)
@@ -1053,9 +1061,13 @@ task automatic run_snoop_windows();
             data_committed[t][k] = 1;
         end
       end
+      // The readers run no stores, so an order flush is wrong
       for (int f = 0; f < NumFlushes; f++) begin
         if (flush[f].valid && flush[f].kind == FLUSH_THREAD && flush[f].thread < 2 &&
-            flush[f].reason inside {REASON_SNOOP, REASON_ORDER}) begin
+            flush[f].reason == REASON_ORDER)
+          nh_tb_log::error($sformatf("order flush of reader thread %0d", flush[f].thread));
+        if (flush[f].valid && flush[f].kind == FLUSH_THREAD && flush[f].thread < 2 &&
+            flush[f].reason == REASON_SNOOP) begin
           for (int k = 0; k < SnoopRounds; k++) begin
             if (flush_tag[f] == data_pc[int'(flush[f].thread)][k]) begin
               snooped[int'(flush[f].thread)][k] = 1;
@@ -1089,4 +1101,5 @@ task automatic run_snoop_windows();
   measure("snoop_data_flushes", real'(snoop_flushes));
   for (int m = 0; m < SnoopModes; m++)
   if (races[m] == 0) nh_tb_log::error($sformatf("no race in snoop window mode %0d", m));
+  if (snoop_flushes == 0) nh_tb_log::error("no data load was flushed with REASON_SNOOP");
 endtask

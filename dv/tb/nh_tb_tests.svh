@@ -787,6 +787,7 @@ task automatic run_flush_storm();
 endtask
 
 `include "nh_tb_stress_tests.svh"
+`include "nh_tb_cap_tests.svh"
 
 task automatic run_test(string name);
   mix(50, 5, 2, 15, 10, 8, 2, 0, 0, 0, 0, 0, 0);
@@ -848,11 +849,28 @@ task automatic run_test(string name);
       run_random(SMT1, 600);
     end
     "mem_order": begin
+      int order_flushes;
+      int snoop_flushes;
       nh_tb_knobs::div_lat_min = 2;
       nh_tb_knobs::div_lat_max = 30;
       mix(20, 5, 15, 30, 30, 0, 0, 0, 0, 0, 0, 0, 0);
       window(16);
+      order_flushes = 0;
+      snoop_flushes = 0;
+      fork
+        forever begin
+          @(negedge clk);
+          for (int f = 0; f < NumFlushes; f++) begin
+            if (flush[f].valid && flush[f].reason == REASON_ORDER) order_flushes++;
+            if (flush[f].valid && flush[f].reason == REASON_SNOOP) snoop_flushes++;
+          end
+        end
+      join_none
       run_random(SMT1, 1000);
+      measure("order_flushes", real'(order_flushes));
+      // One thread and no other core give the LQ nothing to snoop
+      if (order_flushes == 0) nh_tb_log::error("no flush with REASON_ORDER");
+      if (snoop_flushes != 0) nh_tb_log::error("flush with REASON_SNOOP without a snoop source");
     end
     "snoop_windows": run_snoop_windows();
     "retry_loads": begin
@@ -983,6 +1001,7 @@ task automatic run_test(string name);
     "miss_return_on_kill": run_miss_return_on_kill();
     "commit_sample_cycle": run_commit_sample_cycle();
     "full_partitions": run_full_partitions();
+    "cap_sq_sched": run_cap_sq_sched();
     default: nh_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1330,6 +1330,7 @@ module nh_tb_top;
     end
   endtask
 
+  `include "nh_tb_flush_check.svh"
   `include "nh_tb_tests.svh"
 
   initial begin

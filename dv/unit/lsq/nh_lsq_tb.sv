@@ -81,6 +81,7 @@ module nh_lsq_tb
   nh_complete_t [NumLoadResults-1:0] lq_complete;
   nh_complete_t sq_complete;
   logic [Cfg.lq_entries-1:0] redo;
+  logic [Cfg.lq_entries-1:0] redo_snoop;
   nh_commit_t [CommitWidth-1:0] commit;
   nh_sb_enq_t sb_enq;
   nh_flush_t [NumFlushes-1:0] flush;
@@ -116,6 +117,7 @@ module nh_lsq_tb
       .ld_reserve_o   (reserve),
       .complete_o     (lq_complete),
       .redo_o         (redo),
+      .redo_snoop_o   (redo_snoop),
       .commit_i       (commit),
       .flush_i        (flush)
   );
@@ -314,6 +316,7 @@ module nh_lsq_tb
   int n_branch_flush;
   int n_resend;
   int n_snoop_mark;
+  int n_snoop_flush;
 
   function automatic int window_offset(paddr_t paddr);
     return int'(paddr[7:0]);
@@ -704,7 +707,17 @@ module nh_lsq_tb
                 head.last_snoop
                 ));
         end
+        // A load that reads as marked by snoops only must have been snooped since it read
+        if (head.kind == KindLoad && redo[head.lq_idx] && redo_snoop[head.lq_idx] &&
+            !(head.data_seen && head.last_snoop >= head.read_cycle)) begin
+          error($sformatf(
+                "thread %0d pc %0d load is marked as snooped without a snoop since its read",
+                t,
+                head.pc
+                ));
+        end
         if (head.kind == KindLoad && redo[head.lq_idx]) begin
+          if (redo_snoop[head.lq_idx]) n_snoop_flush++;
           if (head.full_late) n_case_full_late_marked++;
           raise_thread_flush(t, head.pc);
           n_redo_flush++;
@@ -1494,8 +1507,9 @@ module nh_lsq_tb
 
     $display("cycles %0d loads %0d stores %0d forwards %0d fails %0d misses %0d retries %0d",
              cycle, n_commit_load, n_commit_store, n_forward, n_fail_forward, n_miss, n_retry);
-    $display("stale drops %0d resends %0d order flushes %0d branch flushes %0d snoop marks %0d",
-             n_stale_drop, n_resend, n_redo_flush, n_branch_flush, n_snoop_mark);
+    $display(
+        "stale drops %0d resends %0d order flushes %0d branch flushes %0d snoop marks %0d flushes %0d",
+        n_stale_drop, n_resend, n_redo_flush, n_branch_flush, n_snoop_mark, n_snoop_flush);
     $display("SQ answers checked %0d, on a full partition %0d, at its head %0d, store groups %0d",
              n_search_checked, n_search_full, n_head_full, n_store_group4);
     $display("SQ positions checked %0d, full-partition late stores %0d marked %0d",
@@ -1516,7 +1530,7 @@ module nh_lsq_tb
       error($sformatf("unknown mode %s", mode));
     if (mode == "random" && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
                        n_resend == 0 || n_stale_drop == 0 || n_redo_flush == 0 ||
-                       n_branch_flush == 0 || n_snoop_mark == 0)) begin
+                       n_branch_flush == 0 || n_snoop_mark == 0 || n_snoop_flush == 0)) begin
       error("an event class never happened");
     end
     if (fill_mode) begin

@@ -36,6 +36,7 @@ module tb_rob;
   nh_complete_t [NumLoadResults-1:0] lq_complete;
   nh_complete_t sq_complete;
   logic [LqEntries-1:0] lq_redo;
+  logic [LqEntries-1:0] lq_redo_snoop;
   logic [Threads-1:0] sb_can_accept;
   logic [Threads-1:0] sb_drained;
   nh_commit_t [CommitWidth-1:0] commit;
@@ -80,6 +81,7 @@ module tb_rob;
       .lq_complete_i      (lq_complete),
       .sq_complete_i      (sq_complete),
       .lq_redo_i          (lq_redo),
+      .lq_redo_snoop_i    (lq_redo_snoop),
       .sb_can_accept_i    (sb_can_accept),
       .sb_drained_i       (sb_drained),
       .commit_o           (commit),
@@ -160,6 +162,7 @@ module tb_rob;
   tag_t next_tag[Threads];
   logic [LqEntries-1:0] lq_busy;
   logic [LqEntries-1:0] redo_model;
+  logic [LqEntries-1:0] snoop_model;
   bit killed_tag[tag_t];
   bit resolve_missing[tag_t];
 
@@ -256,6 +259,7 @@ module tb_rob;
       if (u.op == OP_LOAD) begin
         lq_busy[u.lq_idx] = 1'b0;
         redo_model[u.lq_idx] = 1'b0;
+        snoop_model[u.lq_idx] = 1'b0;
       end
     end
     for (int i = pending_comp.size() - 1; i >= 0; i--) begin
@@ -422,6 +426,7 @@ module tb_rob;
       if (u.op == OP_LOAD) begin
         lq_busy[u.lq_idx] = 1'b0;
         redo_model[u.lq_idx] = 1'b0;
+        snoop_model[u.lq_idx] = 1'b0;
       end
       head_off[t] = (head_off[t] + 1) % part_size();
     end
@@ -482,8 +487,11 @@ module tb_rob;
           check(model[t][0].done && model[t][0].exc && model[t][0].cause == flush[s].cause,
                 "exception flush without an excepting head");
           REASON_ORDER:
-          check(model[t][0].op == OP_LOAD && lq_redo[model[t][0].lq_idx],
-                "order flush without a marked head load");
+          check(model[t][0].op == OP_LOAD && lq_redo[model[t][0].lq_idx] &&
+                    !snoop_model[model[t][0].lq_idx], "order flush without an order-marked head load");
+          REASON_SNOOP:
+          check(model[t][0].op == OP_LOAD && lq_redo[model[t][0].lq_idx] &&
+                    snoop_model[model[t][0].lq_idx], "snoop flush without a snoop-marked head load");
           REASON_RECONFIG: check(quiesce[t] || quiesce_prev[t], "reconfiguration flush unasked");
           default: fail("thread flush with a branch reason");
         endcase
@@ -811,12 +819,18 @@ module tb_rob;
     sb_can_accept <= next_accept;
     sb_drained <= next_drained;
 
-    // Mark a random dispatched load for an order flush, and ask for quiesces
+    // Mark a random dispatched load for an order or snoop flush, and ask for
+    // quiesces. A load keeps the kind of its first mark, so the reason of its
+    // flush is known whenever the head raises it.
     if (traffic_on && !perf_mode && $urandom_range(0, storm_mode ? 3 : 49) == 0) begin
       int unsigned t = $urandom_range(0, Threads - 1);
       if (live.active[t] && model[t].size() != 0) begin
         int i = $urandom_range(0, model[t].size() - 1);
-        if (model[t][i].op == OP_LOAD && model[t][i].dispatched) redo_model[model[t][i].lq_idx] = 1;
+        if (model[t][i].op == OP_LOAD && model[t][i].dispatched &&
+            !redo_model[model[t][i].lq_idx]) begin
+          redo_model[model[t][i].lq_idx]  = 1'b1;
+          snoop_model[model[t][i].lq_idx] = $urandom_range(0, 1) == 0;
+        end
       end
     end
     if (traffic_on && !perf_mode && $urandom_range(0, 299) == 0) begin
@@ -831,6 +845,7 @@ module tb_rob;
       if (quiesce[t] && model[t].size() == 0) quiesce[t] <= 1'b0;
     end
     lq_redo <= redo_model;
+    lq_redo_snoop <= redo_model & snoop_model;
   endtask
 
   function automatic nh_live_t make_live(smt_mode_e mode);
@@ -952,8 +967,10 @@ module tb_rob;
     lq_complete = '0;
     sq_complete = '0;
     lq_redo = '0;
+    lq_redo_snoop = '0;
     lq_busy = '0;
     redo_model = '0;
+    snoop_model = '0;
     sb_can_accept = '1;
     sb_drained = '1;
     quiesce = '0;
@@ -988,9 +1005,11 @@ module tb_rob;
     if (Threads >= 4) run_phase(SMT4, 1'b1, 1'b0, PerfCycles);
     else run_phase(SMT2, 1'b1, 1'b0, PerfCycles);
 
-    $display("commits %0d, branch flushes %0d, thread flushes exc %0d order %0d reconfig %0d",
-             commits_total, flushes_branch, flushes_thread[REASON_EXCEPTION],
-             flushes_thread[REASON_ORDER], flushes_thread[REASON_RECONFIG]);
+    $display(
+        "commits %0d, branch flushes %0d, thread flushes exc %0d order %0d snoop %0d reconfig %0d",
+        commits_total, flushes_branch, flushes_thread[REASON_EXCEPTION],
+        flushes_thread[REASON_ORDER], flushes_thread[REASON_SNOOP],
+        flushes_thread[REASON_RECONFIG]);
     $display("cover: three or more pending flushes %0d cycles, branch and order flush together %0d",
              cover_pending3, cover_branch_and_order);
     $display("cover: full partition %0d cycles", cover_full);
@@ -1003,7 +1022,8 @@ module tb_rob;
     end
     check(
         flushes_branch > 10 && flushes_thread[REASON_EXCEPTION] > 5 &&
-              flushes_thread[REASON_ORDER] > 2 && flushes_thread[REASON_RECONFIG] > 2,
+              flushes_thread[REASON_ORDER] > 2 && flushes_thread[REASON_SNOOP] > 2 &&
+              flushes_thread[REASON_RECONFIG] > 2,
         "a flush kind was never exercised");
     if (errors == 0) $display("PASS tb_rob checks %0d", checks);
     else $display("FAIL tb_rob errors %0d checks %0d", errors, checks);
