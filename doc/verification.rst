@@ -685,33 +685,52 @@ error.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench and every unit testbench
-again with Verilator line and user coverage (``--coverage-line
---coverage-user``), runs the whole test list and the unit runs of ``make unit``
-(seeds 1 to 3, full and proof size), each into its own data file, and merges
-the files with ``verilator_coverage``. The figures count ``rtl/`` files only.
-A line is one source line inside a procedural block, and it is hit when any
-instance ran the block that holds it. A branch is one arm of an ``if``, ``else``
-or ``case`` as Verilator marks it. The target fails if either figure is under
-90%, if a cover point is never hit, or if a run other than a known issue fails.
-It prints a table per unit, writes the missed lines and branches to
+``make coverage`` builds the top-level testbench and every unit testbench with
+Verilator line and user coverage (``--coverage-line --coverage-user``) and the
+cover points below. It runs the test list through ``dv/tests/run_tests.sh``
+with the known-issues list, so the top-level verdicts are exactly those of
+``make test``. It then runs the unit testbenches as ``make unit`` does (seeds
+1 to 3, full and proof size, and the LSQ configurations read from the LSQ
+makefile). Every run writes its own data file, and ``verilator_coverage``
+merges them.
+
+The figures count ``rtl/`` files only. A line is one source line inside a
+procedural block, and it is hit when any instance ran the block that holds
+it. A branch is one arm of an ``if``, ``else`` or ``case`` as Verilator marks
+it. The target fails if either figure is under 90%, if a cover point has no
+data or no hit, if a test other than a known issue fails, or if a unit run
+fails. It prints a table per unit, and writes the missed lines and branches to
 ``build/coverage/missed.txt`` and annotated sources to
 ``build/coverage/annotated``.
 
+The initial block of ``nh_tb_top`` holds every test body, and Verilator turns
+it into one C++ function of about 85,000 lines. gcc needs well over ten
+minutes of CPU time to compile that function at ``-O1`` and under one minute
+at ``-O0``. The coverage build therefore takes that file out of Verilator's
+grouped sources and compiles it alone at ``-O0``, while the model stays at
+``-O1``.
+
 Verilator puts no coverage point on a continuous assignment or on a function
 of ``nh_pkg``, so those lines are not in the figures, and ``nh_smt.sv`` (only
-instances and assignments) has none. Exclusions are listed in
-``dv/coverage/exclusions.txt``, one per line with its reason, and an exclusion
-that matches no line fails the target. The only one today is the
-assertion-only code between ```ifndef SYNTHESIS`` and ```endif``, which holds
-the concurrent assertions and their tracking logic and is not in the netlist.
+instances and assignments) has none. Every exclusion is a line of
+``dv/coverage/exclusions.txt`` with its reason, and one that matches no line
+fails the target.
 
-Verilator 5.052 never counts the taken arm of an ``if`` that returns from a
-function, which we confirmed on a small case, so the 11 one-line ``if (...)
-return`` statements in the RTL are excluded as well. The figures below were
-measured by ``make coverage`` on the RTL before ``nh_rob_ptr``,
-``nh_rob_entry``, ``nh_rob_window`` and ``nh_rob_flush`` were split out of
-``nh_rob``, and the ROB row has not been measured again since.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - Code between ```ifndef SYNTHESIS`` and ```endif``
+     - Concurrent assertions and their tracking logic, not in the netlist
+   * - ``default_regs`` in ``nh_reconfig``
+     - A constant function, evaluated only at elaboration
+   * - The ``default`` arms of the two state registers of ``nh_reconfig``
+     - Recovery for an encoding the registers never hold
+   * - One-line ``if (...) return`` statements
+     - Verilator 5.052 never counts the taken arm of an ``if`` that returns
+       from a function, which we confirmed on a small case
 
 .. list-table::
    :header-rows: 1

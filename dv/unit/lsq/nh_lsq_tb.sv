@@ -189,6 +189,7 @@ module nh_lsq_tb
     int done_at;
     int read_cycle;
     int last_snoop;
+    bit line_hit;
     int addr_cycle;
     int search_cycle;
     bit full_late;
@@ -707,11 +708,11 @@ module nh_lsq_tb
                 head.last_snoop
                 ));
         end
-        // A load that reads as marked by snoops only must have been snooped since it read
+        // A load marked by snoops only must have had a snoop source on its line
         if (head.kind == KindLoad && redo[head.lq_idx] && redo_snoop[head.lq_idx] &&
-            !(head.data_seen && head.last_snoop >= head.read_cycle)) begin
+            !head.line_hit) begin
           error($sformatf(
-                "thread %0d pc %0d load is marked as snooped without a snoop since its read",
+                "thread %0d pc %0d load is marked as snooped without a snoop on its line",
                 t,
                 head.pc
                 ));
@@ -910,6 +911,7 @@ module nh_lsq_tb
           done_at: cycle + 2 + (op.slow ? SlowLatency : $urandom_range(6)),
           read_cycle: -1,
           last_snoop: -1,
+          line_hit: 1'b0,
           addr_cycle: -1,
           search_cycle: -1,
           full_late: 1'b0,
@@ -1091,6 +1093,7 @@ module nh_lsq_tb
       end
     end
     sb_perform = perform_next;
+    if (sb_perform.valid) note_line_hit(sb_perform.line, int'(sb_perform.thread));
     sb_fwd_rsp = sb_rsp_next;
     inval = '0;
     if ($urandom_range(999) < inval_permille) begin
@@ -1098,6 +1101,7 @@ module nh_lsq_tb
       inval.line = line_t'(thread_base($urandom_range(threads_used - 1)) >> LineOffsetW) +
           line_t'($urandom_range(3));
       record_snoop(inval.line, -1);
+      note_line_hit(inval.line, -1);
     end
 
     // An AMO or SC write acts on other threads like an invalidation and marks
@@ -1109,8 +1113,22 @@ module nh_lsq_tb
       atomic_wr.line = line_t'(thread_base($urandom_range(threads_used - 1)) >> LineOffsetW) +
           line_t'($urandom_range(3));
       record_snoop(atomic_wr.line, int'(atomic_wr.thread));
+      note_line_hit(atomic_wr.line, -1);
     end
   endtask
+
+  // Every snoop source that reaches a load's line, whether or not it must mark
+  // the load, since the LQ may mark on a cycle-old view of the older loads
+  function automatic void note_line_hit(line_t line, int skip_thread);
+    for (int t = 0; t < threads_used; t++) begin
+      if (t == skip_thread) continue;
+      for (int i = 0; i < rob_q[t].size(); i++) begin
+        if (rob_q[t][i].kind == KindLoad &&
+            prog[t][rob_q[t][i].pc].paddr[PaddrW-1:LineOffsetW] == line)
+          rob_q[t][i].line_hit = 1'b1;
+      end
+    end
+  endfunction
 
   // An invalidation must mark every load on its line that has read, while an
   // older load of its thread is incomplete. Whether it has read is known only
