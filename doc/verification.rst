@@ -263,6 +263,13 @@ and that NH_CNT_SB_STALL never goes back.
        48 uops), and the loads and stores must use every index of the
        partition
      -
+   * - cap_sq_sched
+     - SMT1, NH_CAP_SQ(0) and then NH_CAP_SCHED(0) written with a value
+       inside the pool, a value below the minimum, 200 and 0, each read back.
+       Stores, or ALU uops that wait on a 300-cycle divide, fill thread 0,
+       which must hold exactly the clamped SQ cap and between the scheduler
+       cap less three and the cap
+     -
    * - flush_storm
      - SMT4 with frequent mispredicts and exceptions; fails unless some cycle
        had three or more flush causes
@@ -732,67 +739,76 @@ fails the target.
      - Verilator 5.052 never counts the taken arm of an ``if`` that returns
        from a function, which we confirmed on a small case
 
+The figures below were measured by ``make coverage`` on this RTL. The run
+took the 62 lines of the test list and 97 unit runs, all of which passed, and
+excluded 280 points under the four rules above.
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 30 35 35
 
    * - Unit
      - Lines
      - Branches
    * - nh_rename
-     - 173 of 173 (100%)
-     - 97 of 98 (99.0%)
+     - 204 of 204 (100%)
+     - 101 of 102 (99.0%)
    * - nh_freelist
      - 185 of 185 (100%)
      - 70 of 70 (100%)
    * - nh_rob
-     - 340 of 340 (100%)
-     - 99 of 100 (99.0%)
+     - 413 of 413 (100%)
+     - 115 of 116 (99.1%)
+   * - nh_recover
+     - 79 of 79 (100%)
+     - 27 of 28 (96.4%)
    * - nh_sched
-     - 408 of 408 (100%)
-     - 136 of 136 (100%)
+     - 464 of 467 (99.4%)
+     - 145 of 146 (99.3%)
    * - nh_replay
      - 35 of 35 (100%)
      - 14 of 14 (100%)
    * - nh_lq
-     - 221 of 221 (100%)
-     - 97 of 98 (99.0%)
+     - 235 of 235 (100%)
+     - 103 of 104 (99.0%)
    * - nh_sq
-     - 60 of 60 (100%)
-     - 24 of 24 (100%)
+     - 70 of 70 (100%)
+     - 20 of 20 (100%)
    * - nh_sb
-     - 127 of 127 (100%)
-     - 50 of 50 (100%)
-   * - nh_recover
-     - 79 of 79 (100%)
-     - 27 of 28 (96.4%)
+     - 155 of 155 (100%)
+     - 58 of 58 (100%)
    * - nh_reconfig
      - 97 of 97 (100%)
      - 41 of 42 (97.6%)
    * - nh_regs
      - 45 of 45 (100%)
-     - 54 of 58 (93.1%)
-   * - nh_smt and nh_ram_1r1w
-     - 2 of 2 (100%)
-     - 4 of 4 (100%)
+     - 58 of 58 (100%)
+   * - nh_smt, nh_ram_1r1w, nh_age_matrix
+     - 14 of 14 (100%)
+     - 6 of 6 (100%)
    * - Total
-     - 1772 of 1772 (100%)
-     - 713 of 722 (98.8%)
+     - 1996 of 1999 (99.8%)
+     - 758 of 764 (99.2%)
 
-Line coverage here says little, because Verilator counts whole blocks and
+Line coverage says little here, because Verilator counts whole blocks and
 every ``always_comb`` block runs in every cycle. The branches tell more. These
 are never taken:
 
-* NH_CAP_SQ and NH_CAP_SCHED are never written or read by any test;
+* a second load of a group that finds scheduler half B full and half A free
+  (``nh_sched_bind``, the three missed lines);
 * a re-send that meets an address result in the same cycle (``nh_lq``);
-* a commit whose destination is ``x0`` in the committed map (``nh_rename_map``);
+* a commit whose destination is ``x0`` in the committed map
+  (``nh_rename_map``);
+* a load wakeup whose shadow is poisoned in its own cycle (``nh_sched``);
 * a cap pool smaller than the minimum cap of 4 (``nh_reconfig``), a branch
   result from a thread above the configured count (``nh_recover``) and a mode
-  shift above the partition count (``nh_rob``), which the full and proof sizes
-  cannot reach.
+  shift above the partition count (``nh_rob_ptr``), which the full and proof
+  sizes cannot reach.
 
-The SB's eviction of another thread's retained entry is reached only by the SB
-unit testbench.
+The test ``cap_sq_sched`` writes NH_CAP_SQ(0) and NH_CAP_SCHED(0) in SMT1 with
+a value inside the pool, 1 or 2, 200 and 0, reads each back, and fills the SQ
+or the scheduler behind a 300-cycle divide. Thread 0 held exactly 20, 4, 48
+and 48 stores, and 12, 4, 64 and 64 waiting uops.
 
 Cover points
 ~~~~~~~~~~~~
@@ -869,14 +885,62 @@ data, and a point with no data or no hit fails the target.
    * - ``c_error_commit_busy``
      - a write to NH_COMMIT while a change is in progress is refused
 
-Every cover point is hit except the snoop flush of each thread
-(``c_snoop_t0`` to ``c_snoop_t3``). The ROB sends a flush for a snooped load
-with the reason ``REASON_ORDER``, like a memory-order violation, so the
-reason ``REASON_SNOOP`` never appears, and ``make coverage`` fails until the
-RTL or the specification settles it. The read-only write error and the two
-held or deferred drain-policy changes are hit only by the unit testbenches,
-not by the top-level tests. All seven ports issued together 5 times, and every
-mode change was seen at least once.
+``make coverage`` hit all 69 cover points. Snoop flushes came on all four
+threads in the top-level tests (25 on thread 2 and 34 on thread 3, the most
+on threads 0 and 1 from ``snoop_windows``), and also in the ROB unit
+testbench. Three points are hit only by the unit testbenches: the read-only
+write error and the held and deferred drain-policy changes.
+
+To check that the target fails on a real miss, we set every count of
+``c_snoop_t2`` in the merged data to 0 and ran the report on it. It printed
+``COVER MISS nh_cover_recover.c_snoop_t2`` and failed, and with
+``COV_TARGET=99.9`` the unchanged data failed on the line figure.
+
+Run time
+~~~~~~~~
+
+Coverage shares nothing with ``make test`` today, so its top-level build is a
+second full build of the testbench. The times below are CPU time (user plus
+system), measured with ``/usr/bin/time`` on this machine while other jobs kept
+it loaded about fourfold, so the wall times are far longer than on an idle
+machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - CPU
+     - Wall
+     - Jobs
+   * - ``make sim-build`` (test build, all at ``-O1``)
+     - 1269 s
+     - 88 min
+     - 2
+   * - Coverage top-level build (test bodies at ``-O0``)
+     - 690 s
+     - 32 min
+     - 2
+   * - Coverage unit builds (10 testbenches)
+     - about 1060 s
+     - about 52 min
+     - 2
+   * - ``make coverage`` with the builds done (62 tests, 97 unit runs,
+       merge and report)
+     - 292 s
+     - 6 min
+     - 2
+   * - Test list on the ``make sim-build`` binary (61 tests, without
+       ``cap_sq_sched``)
+     - 116 s
+     - 3.4 min
+     - 2
+
+A test takes about 1.5 times the CPU time on the coverage build that it takes
+on the test build (1.57 s against 1.12 s for ``random_smt4``), so the builds
+are nearly all of the cost. Since ``make coverage`` gives the verdicts of
+``make test`` and ``make unit`` from its own builds, CI can run it in their
+place and build the testbenches once.
 
 Mutants
 -------
@@ -1028,9 +1092,8 @@ What is not covered
 -------------------
 
 The directed cases of the design review are approximated by random runs with
-knobs where the table above says so. ``make coverage`` and ``make mutants``
-exist but are not part of ``make ci``, because each fails today: four snoop
-cover points are never hit, and five mutants survive. The netlist has not been
+knobs where the table above says so. ``make mutants`` exists but is not part
+of ``make ci``, because five mutants survive. The netlist has not been
 simulated.
 
 The testbench does not work out from the ports whether a thread has ready
