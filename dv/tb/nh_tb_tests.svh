@@ -104,6 +104,14 @@ task automatic run_apb_access();
   apb_transfer(1, NH_DRAIN(0), 32'd3, value, err);
   if (!err) nh_tb_log::error("reserved drain policy 3 was not refused");
 
+  // Writes to the status and counter registers are refused
+  apb_transfer(1, NH_STATUS, 32'h1, value, err);
+  if (!err) nh_tb_log::error("write to NH_STATUS was not refused");
+  apb_transfer(1, NH_CNT_COMMIT(0), 32'h1234, value, err);
+  if (!err) nh_tb_log::error("write to NH_CNT_COMMIT(0) was not refused");
+  apb_transfer(1, NH_CNT_SB_STALL(Threads - 1), 32'h1234, value, err);
+  if (!err) nh_tb_log::error("write to NH_CNT_SB_STALL(3) was not refused");
+
   // NH_COMMIT while busy is refused
   wait_not_busy(200);
   nh_cfg_write(NH_COMMIT, 1);
