@@ -888,8 +888,8 @@ data, and a point with no data or no hit fails the target.
 ``make coverage`` hit all 69 cover points. Snoop flushes came on all four
 threads in the top-level tests (25 on thread 2 and 34 on thread 3, the most
 on threads 0 and 1 from ``snoop_windows``), and also in the ROB unit
-testbench. Three points are hit only by the unit testbenches: the read-only
-write error and the held and deferred drain-policy changes.
+testbench. Two points are hit only by the unit testbenches: the held and the
+deferred drain-policy changes.
 
 To check that the target fails on a real miss, we set every count of
 ``c_snoop_t2`` in the merged data to 0 and ran the report on it. It printed
@@ -927,8 +927,8 @@ machine.
      - 2
    * - ``make coverage`` with the builds done (62 tests, 97 unit runs,
        merge and report)
-     - 292 s
-     - 6 min
+     - 246 s
+     - 4.0 min
      - 2
    * - Test list on the ``make sim-build`` binary (61 tests, without
        ``cap_sq_sched``)
