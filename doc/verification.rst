@@ -711,11 +711,12 @@ fails. It prints a table per unit, and writes the missed lines and branches to
 ``build/coverage/annotated``.
 
 The initial block of ``nh_tb_top`` holds every test body, and Verilator turns
-it into one C++ function of about 85,000 lines. gcc needs well over ten
-minutes of CPU time to compile that function at ``-O1`` and under one minute
-at ``-O0``. The coverage build therefore takes that file out of Verilator's
-grouped sources and compiles it alone at ``-O0``, while the model stays at
-``-O1``.
+it into one C++ function of about 85,000 lines. At ``-O1`` a compile of that
+file alone had not finished after 5.5 minutes of CPU time, and the group of
+files that holds it in the test build took 17 minutes. At ``-O0`` the file
+took 48 seconds. The coverage build therefore takes that file out of
+Verilator's grouped sources and compiles it alone at ``-O0``, while the model
+stays at ``-O1``.
 
 Verilator puts no coverage point on a continuous assignment or on a function
 of ``nh_pkg``, so those lines are not in the figures, and ``nh_smt.sv`` (only
@@ -739,7 +740,7 @@ fails the target.
      - Verilator 5.052 never counts the taken arm of an ``if`` that returns
        from a function, which we confirmed on a small case
 
-The figures below were measured by ``make coverage`` on this RTL. The run
+The figures below were measured by ``make coverage`` on the current RTL. The run
 took the 62 lines of the test list and 97 unit runs, all of which passed, and
 excluded 280 points under the four rules above.
 
@@ -783,7 +784,7 @@ excluded 280 points under the four rules above.
    * - nh_regs
      - 45 of 45 (100%)
      - 58 of 58 (100%)
-   * - nh_smt, nh_ram_1r1w, nh_age_matrix
+   * - nh_smt and nh_ram_1r1w
      - 14 of 14 (100%)
      - 6 of 6 (100%)
    * - Total

@@ -25,7 +25,7 @@ COV_UNIT_BINS := $(addprefix $(COV_DIR)/unit/,rename0/tb rename1/tb rob_full/tb 
 coverage-build: $(COV_DIR)/top/Vnh_tb_top $(COV_UNIT_BINS)
 
 # The initial block of nh_tb_top holds every test body in one coroutine, which
-# gcc takes over ten minutes to optimize and under one minute to compile at -O0.
+# gcc takes many minutes to optimize and under one minute to compile at -O0.
 # We take its file out of the grouped sources and build it alone at -O0, by the
 # generic rule of verilated.mk, which reads no precompiled header.
 $(COV_DIR)/top/Vnh_tb_top: $(TB_SRCS) $(wildcard dv/tb/*.svh) $(RTL_SRCS) $(COV_POINTS)
