@@ -94,6 +94,7 @@ module nh_lsq_tb
   nh_complete_t [NumLoadResults-1:0] lq_complete;
   nh_complete_t sq_complete;
   logic [Cfg.lq_entries-1:0] redo;
+  logic [Cfg.lq_entries-1:0] redo_snoop;
   nh_commit_t [CommitWidth-1:0] commit;
   nh_sb_enq_t sb_enq;
   nh_flush_t [NumFlushes-1:0] flush;
@@ -129,6 +130,7 @@ module nh_lsq_tb
       .ld_reserve_o   (reserve),
       .complete_o     (lq_complete),
       .redo_o         (redo),
+      .redo_snoop_o   (redo_snoop),
       .commit_i       (commit),
       .flush_i        (flush)
   );
@@ -206,6 +208,7 @@ module nh_lsq_tb
     int done_at;
     int read_cycle;
     int last_snoop;
+    bit line_hit;
     int addr_cycle;
     int search_cycle;
     bit full_late;
@@ -340,6 +343,7 @@ module nh_lsq_tb
   int n_branch_flush;
   int n_resend;
   int n_snoop_mark;
+  int n_snoop_flush;
 
   function automatic int window_offset(paddr_t paddr);
     return int'(paddr[7:0]);
@@ -745,7 +749,17 @@ module nh_lsq_tb
                 head.last_snoop
                 ));
         end
+        // A load marked by snoops only must have had a snoop source on its line
+        if (head.kind == KindLoad && redo[head.lq_idx] && redo_snoop[head.lq_idx] &&
+            !head.line_hit) begin
+          error($sformatf(
+                "thread %0d pc %0d load is marked as snooped without a snoop on its line",
+                t,
+                head.pc
+                ));
+        end
         if (head.kind == KindLoad && redo[head.lq_idx]) begin
+          if (redo_snoop[head.lq_idx]) n_snoop_flush++;
           if (head.full_late) n_case_full_late_marked++;
           raise_thread_flush(t, head.pc);
           n_redo_flush++;
@@ -938,6 +952,7 @@ module nh_lsq_tb
           done_at: cycle + 2 + (op.slow ? SlowLatency : $urandom_range(6)),
           read_cycle: -1,
           last_snoop: -1,
+          line_hit: 1'b0,
           addr_cycle: -1,
           search_cycle: -1,
           full_late: 1'b0,
@@ -1119,6 +1134,7 @@ module nh_lsq_tb
       end
     end
     sb_perform = perform_next;
+    if (sb_perform.valid) note_line_hit(sb_perform.line, int'(sb_perform.thread));
     sb_fwd_rsp = sb_rsp_next;
     inval = '0;
     if ($urandom_range(999) < inval_permille) begin
@@ -1126,6 +1142,7 @@ module nh_lsq_tb
       inval.line = line_t'(thread_base($urandom_range(threads_used - 1)) >> LineOffsetW) +
           line_t'($urandom_range(3));
       record_snoop(inval.line, -1);
+      note_line_hit(inval.line, -1);
     end
 
     // An AMO or SC write acts on other threads like an invalidation and marks
@@ -1137,8 +1154,22 @@ module nh_lsq_tb
       atomic_wr.line = line_t'(thread_base($urandom_range(threads_used - 1)) >> LineOffsetW) +
           line_t'($urandom_range(3));
       record_snoop(atomic_wr.line, int'(atomic_wr.thread));
+      note_line_hit(atomic_wr.line, -1);
     end
   endtask
+
+  // Every snoop source that reaches a load's line, whether or not it must mark
+  // the load, since the LQ may mark on a cycle-old view of the older loads
+  function automatic void note_line_hit(line_t line, int skip_thread);
+    for (int t = 0; t < threads_used; t++) begin
+      if (t == skip_thread) continue;
+      for (int i = 0; i < rob_q[t].size(); i++) begin
+        if (rob_q[t][i].kind == KindLoad &&
+            prog[t][rob_q[t][i].pc].paddr[PaddrW-1:LineOffsetW] == line)
+          rob_q[t][i].line_hit = 1'b1;
+      end
+    end
+  endfunction
 
   // An invalidation must mark every load on its line that has read, while an
   // older load of its thread is incomplete. Whether it has read is known only
@@ -1582,8 +1613,9 @@ module nh_lsq_tb
 
     $display("cycles %0d loads %0d stores %0d forwards %0d fails %0d misses %0d retries %0d",
              cycle, n_commit_load, n_commit_store, n_forward, n_fail_forward, n_miss, n_retry);
-    $display("stale drops %0d resends %0d order flushes %0d branch flushes %0d snoop marks %0d",
-             n_stale_drop, n_resend, n_redo_flush, n_branch_flush, n_snoop_mark);
+    $display(
+        "stale drops %0d resends %0d order flushes %0d branch flushes %0d snoop marks %0d flushes %0d",
+        n_stale_drop, n_resend, n_redo_flush, n_branch_flush, n_snoop_mark, n_snoop_flush);
     $display("SQ answers checked %0d, on a full partition %0d, at its head %0d, store groups %0d",
              n_search_checked, n_search_full, n_head_full, n_store_group4);
     $display("SQ positions checked %0d, full-partition late stores %0d marked %0d",
@@ -1609,7 +1641,7 @@ module nh_lsq_tb
     end
     if (mode == "random" && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
                        n_resend == 0 || n_stale_drop == 0 || n_redo_flush == 0 ||
-                       n_branch_flush == 0 || n_snoop_mark == 0)) begin
+                       n_branch_flush == 0 || n_snoop_mark == 0 || n_snoop_flush == 0)) begin
       error("an event class never happened");
     end
     if (fill_mode) begin
