@@ -96,6 +96,7 @@ module nh_fv_rob
       .lq_complete_i      (lq_complete),
       .sq_complete_i      (sq_complete),
       .lq_redo_i          ('0),
+      .lq_redo_snoop_i    ('0),
       .sb_can_accept_i    (sb_can_accept_i),
       .sb_drained_i       (sb_drained_i),
       .commit_o           (commit),
