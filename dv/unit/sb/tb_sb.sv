@@ -89,6 +89,14 @@ module tb_sb;
   } fwd_check_t;
   fwd_check_t pending_fwd[NumLoadPipes];
 
+  // Store port turns: first open store per thread, sends to other threads and
+  // idle port cycles while the thread had a store to send, last done cycle
+  int open_index[Threads];
+  int passed_sends[Threads];
+  int idle_cycles[Threads];
+  longint last_done;
+  int port_checks;
+
   longint cycle;
   int errors;
   int checks;
@@ -139,6 +147,83 @@ module tb_sb;
                 stores[id].dword, stores[id].mask, stores[older].dword, stores[older].mask
             ))
           fail($sformatf("store %0d passed overlapping store %0d", id, older));
+      end
+    end
+  endfunction
+
+  // Oldest store of a thread that the send rules have allowed for two cycles,
+  // or -1. The slack covers the entry and block-clear registers.
+  function automatic int eligible_store(int thread);
+    while (open_index[thread] < thread_stores[thread].size() && performed_before(
+        thread_stores[thread][open_index[thread]], cycle - 1
+    ))
+    open_index[thread]++;
+    for (int k = open_index[thread]; k < thread_stores[thread].size(); k++) begin
+      int id;
+      bit blocked;
+      id = thread_stores[thread][k];
+      if (stores[id].commit_cycle >= cycle - 2) return -1;
+      if (stores[id].perform_cycle >= 0 || stores[id].sent_miss) continue;
+      blocked = 1'b0;
+      for (int j = open_index[thread]; j < k; j++) begin
+        int older;
+        older = thread_stores[thread][j];
+        if (performed_before(older, cycle - 1)) continue;
+        if (!stores[id].region || !stores[older].region || overlaps(
+                stores[id].dword, stores[id].mask, stores[older].dword, stores[older].mask
+            ))
+          blocked = 1'b1;
+      end
+      if (!blocked) return id;
+    end
+    return -1;
+  endfunction
+
+  // Names the older store that a waiting region store has passed, if any
+  function automatic string passed_note(int id);
+    int thread;
+    thread = stores[id].thread;
+    for (int k = open_index[thread]; k < thread_stores[thread].size(); k++) begin
+      int older;
+      older = thread_stores[thread][k];
+      if (older == id) break;
+      if (!performed_before(older, cycle - 1))
+        return $sformatf(", a region store behind unperformed older store %0d", older);
+    end
+    return "";
+  endfunction
+
+  // Round robin over threads with a store to send. A thread waits for at most
+  // one send of every other thread, and the port idles only while a done
+  // report is held, which needs a done in this or the two cycles before.
+  function automatic void check_port_turns();
+    for (int t = 0; t < Threads; t++) begin
+      int id;
+      id = eligible_store(t);
+      if (id < 0 || (st_req.valid && int'(st_req.thread) == t)) begin
+        passed_sends[t] = 0;
+        idle_cycles[t]  = 0;
+        continue;
+      end
+      port_checks++;
+      if (st_req.valid) passed_sends[t]++;
+      else if (cycle - last_done > 2) idle_cycles[t]++;
+      if (passed_sends[t] >= Threads)
+        fail($sformatf(
+             "thread %0d passed over by %0d sends with store %0d ready%s",
+             t,
+             passed_sends[t],
+             id,
+             passed_note(
+                 id
+             )
+             ));
+      if (idle_cycles[t] > 0)
+        fail($sformatf(
+             "store port idle with store %0d of thread %0d ready%s", id, t, passed_note(id)));
+      if (passed_sends[t] >= Threads || idle_cycles[t] > 0) begin
+        passed_sends[t] = 0;
+        idle_cycles[t]  = 0;
       end
     end
   endfunction
@@ -307,6 +392,13 @@ module tb_sb;
       applied[t] = DRAIN_STRICT;
     end
     for (int s = 0; s < Slots; s++) slot_store[s] = -1;
+    for (int t = 0; t < Threads; t++) begin
+      open_index[t]   = 0;
+      passed_sends[t] = 0;
+      idle_cycles[t]  = 0;
+    end
+    last_done = -10;
+    port_checks = 0;
     restart = '0;
     release_req = '0;
     sb_enq = '0;
@@ -370,6 +462,7 @@ module tb_sb;
         if (misses[k].due <= cycle) begin
           st_done.valid = 1'b1;
           st_done.slot = sb_idx_t'(misses[k].slot);
+          last_done = cycle;
           stores[misses[k].id].perform_cycle = cycle;
           write_memory(misses[k].id);
           misses.delete(k);
@@ -412,6 +505,7 @@ module tb_sb;
 
       // Store port, answered in the same cycle
       #1;
+      check_port_turns();
       st_rsp = '0;
       if (st_req.valid) begin
         int id;
@@ -471,9 +565,10 @@ module tb_sb;
       if (!empty[t]) fail($sformatf("thread %0d not empty after release", t));
     end
 
-    $display("tb_sb seed %0d proof %0d: %0d stores, %0d checks, %0d stall cycles, %0d errors",
-             seed, Proof, stores.size(), checks, stall_cycles, errors);
-    if (errors != 0 || stores.size() < Cycles / 8) begin
+    $display(
+        "tb_sb seed %0d proof %0d: %0d stores, %0d checks, %0d port checks, %0d stall cycles, %0d errors",
+        seed, Proof, stores.size(), checks, port_checks, stall_cycles, errors);
+    if (errors != 0 || stores.size() < Cycles / 8 || port_checks == 0) begin
       $display("FAIL");
       $fatal(1);
     end
