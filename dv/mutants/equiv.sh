@@ -13,12 +13,18 @@ mkdir -p "$out/gate"
 cp rtl/*.sv "$out/gate/"
 sed "s#^rtl/#$PWD/rtl/#" rtl/nh_smt.f >"$out/gold.f"
 sed "s#^rtl/#$out/gate/#" rtl/nh_smt.f >"$out/gate.f"
+# Same placement rule as the mutant runner: the table's line, or else the one
+# exact match of the old text in the file
 python3 - "$out/gate/$(basename "$file")" "$line" "$old" "$new" <<'EOF'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[number - 1] != old:
-    sys.exit(f"equiv: line {number} of {path} is not the old text")
+if number > len(lines) or lines[number - 1] != old:
+    matches = [index + 1 for index, text in enumerate(lines) if text == old]
+    if len(matches) != 1:
+        sys.exit(f"equiv: old text found on {len(matches)} lines of {path}")
+    print(f"equiv: line {number} moved to {matches[0]}")
+    number = matches[0]
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))
 EOF
@@ -38,7 +44,11 @@ use sat
 depth 5
 EOF
 
+# An undecided proof is a failure, and so is one cut off by the time limit
 cd "$out"
-eqy -f "$id.eqy" >eqy.log 2>&1 && status=0 || status=$?
+timeout "${EQUIV_LIMIT:-1800}" eqy -f "$id.eqy" >eqy.log 2>&1 && status=0 || status=$?
 tail -3 eqy.log
-exit $status
+[ $status -eq 124 ] && echo "equiv: $id stopped after ${EQUIV_LIMIT:-1800} s, not proved"
+[ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" eqy.log ||
+  { echo "equiv: $id not proved equivalent"; exit 1; }
+echo "equiv: $id proved equivalent"

@@ -140,17 +140,28 @@ def run(work, test, limit):
 
 
 def locate(root, row):
-    """Line number of the old text, or None when the line is gone."""
-    lines = (root / row["file"]).read_text().splitlines()
+    """Line of the old text: the table's line, or else its one exact match in the file.
+
+    Returns the line number and None, or None and the reason the row cannot be placed.
+    """
+    path = root / row["file"]
+    if not path.exists():
+        return None, f"{row['file']} is gone"
+    lines = path.read_text().splitlines()
     number = int(row["line"])
     if number <= len(lines) and lines[number - 1] == row["old"]:
-        return number
+        return number, None
     matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if not matches:
+        return None, f"old text is gone from {row['file']}"
+    if len(matches) > 1:
+        return None, f"old text matches {len(matches)} lines of {row['file']} " + \
+            "(" + ", ".join(str(match) for match in matches) + ")"
+    return matches[0], None
 
 
 def mutate(job):
-    root, base, row, limit = job
+    root, base, row, number, limit = job
     start = time.time()
     before = resource.getrusage(resource.RUSAGE_CHILDREN)
     work = base / row["id"]
@@ -158,26 +169,24 @@ def mutate(job):
     rtl = work / "rtl"
     shutil.copytree(root / "rtl", rtl)
 
-    number = locate(root, row)
-    if number is None:
-        verdict, detail = "LINE-GONE", ""
+    path = rtl / Path(row["file"]).name
+    lines = path.read_text().splitlines(keepends=True)
+    if lines[number - 1].rstrip("\n") != row["old"]:
+        raise RuntimeError(f"{row['id']}: old text changed in {row['file']} during the run")
+    lines[number - 1] = row["new"] + "\n"
+    path.write_text("".join(lines))
+    if not build(root, work, rtl, row["test"], base / "base" / row["test"].replace(":", "_") / "obj"):
+        verdict, detail = "BUILD-ERROR", str(work / "build.log")
     else:
-        path = rtl / Path(row["file"]).name
-        lines = path.read_text().splitlines(keepends=True)
-        lines[number - 1] = row["new"] + "\n"
-        path.write_text("".join(lines))
-        if not build(root, work, rtl, row["test"], base / "base" / row["test"].replace(":", "_") / "obj"):
-            verdict, detail = "BUILD-ERROR", str(work / "build.log")
+        failed = run(work, row["test"], limit)
+        if failed is None:
+            verdict, detail = "SURVIVED", ""
+        elif failed.startswith("timeout"):
+            verdict, detail = "TIMEOUT", failed[8:]
         else:
-            failed = run(work, row["test"], limit)
-            if failed is None:
-                verdict, detail = "SURVIVED", ""
-            elif failed.startswith("timeout"):
-                verdict, detail = "TIMEOUT", failed[8:]
-            else:
-                verdict, detail = "KILLED", failed
-        if number != int(row["line"]):
-            detail += f" (line moved to {number})"
+            verdict, detail = "KILLED", failed
+    if number != int(row["line"]):
+        detail += f" (line {row['line']} moved to {number})"
     after = resource.getrusage(resource.RUSAGE_CHILDREN)
     cpu = (after.ru_utime - before.ru_utime) + (after.ru_stime - before.ru_stime)
     shutil.rmtree(work / "obj", ignore_errors=True)
@@ -222,6 +231,24 @@ def main():
     if unknown:
         sys.exit("mutants: no recipe for " + " ".join(unknown))
 
+    # Place every row before anything is built. A row whose old text is gone
+    # or no longer unique stops the run, and the table is fixed by hand.
+    lines = {}
+    lost = []
+    for row in rows:
+        number, reason = locate(root, row)
+        if number is None:
+            lost.append(f"{row['id']} {row['file']}:{row['line']}: {reason}")
+        else:
+            lines[row["id"]] = number
+            if number != int(row["line"]):
+                print(f"MOVED {row['id']} {row['file']}:{row['line']} is now line {number}",
+                      flush=True)
+    if lost:
+        for text in lost:
+            print(f"LOST  {text}", flush=True)
+        sys.exit(f"mutants: {len(lost)} rows cannot be placed, so no mutant is run")
+
     status = 0
     total_cpu = 0.0
     start = time.time()
@@ -238,7 +265,7 @@ def main():
             sys.exit("mutants: an unmutated testbench fails, so no mutant can be judged")
 
         results = []
-        jobs = [(root, base, row, args.limit) for row in rows]
+        jobs = [(root, base, row, lines[row["id"]], args.limit) for row in rows]
         for row, verdict, detail, cpu, wall in pool.imap_unordered(mutate, jobs):
             total_cpu += cpu
             results.append((row["id"], verdict, detail))
