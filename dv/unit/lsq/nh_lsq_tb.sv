@@ -154,6 +154,20 @@ module nh_lsq_tb
     assign probe_fail[p]  = u_lq.gen_pipe[p].u_pipe.forward_fail;
   end
 
+  // Pipe cycle 3 and 4 loads for the failed-forward check at the end of the file
+  int n_wait_resend;
+  logic [NumLoadPipes-1:0] probe_search;
+  lq_idx_t [NumLoadPipes-1:0] probe_search_idx;
+  lq_idx_t [NumLoadPipes-1:0] probe_fail_idx;
+  thread_t [NumLoadPipes-1:0] probe_fail_thread;
+
+  for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_wait_probe
+    assign probe_search[p] = u_lq.gen_pipe[p].u_pipe.s3_search;
+    assign probe_search_idx[p] = u_lq.gen_pipe[p].u_pipe.s3_q.idx;
+    assign probe_fail_idx[p] = u_lq.gen_pipe[p].u_pipe.s4_q.idx;
+    assign probe_fail_thread[p] = u_lq.gen_pipe[p].u_pipe.s4_q.thread;
+  end
+
   // Programs
   typedef struct {
     int kind;
@@ -1502,6 +1516,7 @@ module nh_lsq_tb
              n_position_checked, n_case_full_late, n_case_full_late_marked);
     $display("loads past an in-group wrap %0d, restores past an in-group wrap %0d",
              n_case_wrap_load, n_case_wrap_branch);
+    $display("searches after a failed forward %0d", n_wait_resend);
     if (n_commit_load + n_commit_store < prog_len / (whole_groups ? 4 : 2) * threads_used)
       error("too few commits");
     if (n_search_checked == 0) error("no SQ answer was checked");
@@ -1531,9 +1546,58 @@ module nh_lsq_tb
         end
       end
     end
+    if (mode == "random" && n_wait_resend == 0)
+      error("no load was searched again after a failed forward");
     if (errors == 0) $display("PASS nh_lsq_tb");
     else $display("FAIL nh_lsq_tb with %0d errors", errors);
     $finish;
+  end
+
+
+  // A load that fails to forward waits for a store of its own thread to
+  // perform before it is searched again. The perform may come in the failing
+  // search's own cycle 3 or 4, so we accept one from the cycle before the
+  // failure on. We sample at the rising edge, before the pipe registers move.
+  int wait_fail_cycle[Cfg.lq_entries];
+  int wait_thread[Cfg.lq_entries];
+  int last_perform[Threads];
+
+  initial begin
+    for (int e = 0; e < Cfg.lq_entries; e++) wait_fail_cycle[e] = -1;
+    for (int t = 0; t < Threads; t++) last_perform[t] = -10;
+    n_wait_resend = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sb_perform.valid) last_perform[int'(sb_perform.thread)] = cycle;
+
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        automatic int index = int'(probe_search_idx[p]);
+        if (probe_search[p]) begin
+          if (!probe_first[p] && wait_fail_cycle[index] >= 0) begin
+            n_wait_resend++;
+            if (last_perform[wait_thread[index]] < wait_fail_cycle[index] - 1) begin
+              error($sformatf(
+                    "LQ entry %0d searched again with no thread %0d perform since its failed forward in cycle %0d",
+                    index,
+                    wait_thread[index],
+                    wait_fail_cycle[index]
+                    ));
+            end
+          end
+          wait_fail_cycle[index] = -1;
+        end
+      end
+
+      for (int p = 0; p < NumLoadPipes; p++) begin
+        if (probe_event[p] && probe_fail[p]) begin
+          automatic int index = int'(probe_fail_idx[p]);
+          wait_fail_cycle[index] = cycle;
+          wait_thread[index] = int'(probe_fail_thread[p]);
+        end
+      end
+    end
   end
 
 endmodule
