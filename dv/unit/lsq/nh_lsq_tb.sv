@@ -1600,4 +1600,32 @@ module nh_lsq_tb
     end
   end
 
+  // An LQ entry that holds no load carries no redo mark, or the next load to
+  // take the entry would find one. The model frees an entry when its load
+  // commits or is flushed, and we allow two cycles for the clear.
+  int lq_free_since[Cfg.lq_entries];
+
+  initial begin
+    for (int e = 0; e < Cfg.lq_entries; e++) lq_free_since[e] = -1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit held[Cfg.lq_entries];
+      for (int e = 0; e < Cfg.lq_entries; e++) held[e] = 1'b0;
+      for (int t = 0; t < Threads; t++) begin
+        foreach (rob_q[t][i]) begin
+          if (rob_q[t][i].kind == KindLoad) held[int'(rob_q[t][i].lq_idx)] = 1'b1;
+        end
+      end
+      for (int e = 0; e < Cfg.lq_entries; e++) begin
+        if (held[e]) lq_free_since[e] = -1;
+        else if (lq_free_since[e] < 0) lq_free_since[e] = cycle;
+        else if (cycle - lq_free_since[e] >= 2 && redo[e]) begin
+          error($sformatf("redo set on LQ entry %0d, free since cycle %0d", e, lq_free_since[e]));
+        end
+      end
+    end
+  end
+
 endmodule
