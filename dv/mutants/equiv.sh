@@ -41,12 +41,12 @@ prep -top $module
 
 [strategy sat]
 use sat
-depth 5
+depth ${EQUIV_DEPTH:-5}
 EOF
 
 # An undecided proof is a failure, and so is one cut off by the time limit
 cd "$out"
-timeout "${EQUIV_LIMIT:-1800}" eqy -f "$id.eqy" >eqy.log 2>&1 && status=0 || status=$?
+timeout "${EQUIV_LIMIT:-1800}" eqy -j "${EQUIV_JOBS:-2}" -f "$id.eqy" >eqy.log 2>&1 && status=0 || status=$?
 tail -3 eqy.log
 [ $status -eq 124 ] && echo "equiv: $id stopped after ${EQUIV_LIMIT:-1800} s, not proved"
 [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" eqy.log ||

@@ -22,7 +22,10 @@ SEEDS = ["1", "2", "3"]
 
 # The full-size build of each unit testbench and the runs of its make target,
 # on seeds 1 to 3. Submodules are found in the rtl copy by module name.
-LSQ_CONFIGS = ["1:32:20", "2:32:20", "4:32:20", "1:4:20", "4:4:20", "1:16:250"]
+LSQ_CONFIGS = ["1:32:20:random", "2:32:20:random", "4:32:20:random", "1:4:20:random",
+               "4:4:20:random", "1:16:250:random", "1:4:0:fill", "2:4:0:fill", "4:4:0:fill",
+               "1:4:0:full_late", "2:4:0:full_late", "4:4:0:full_late", "4:4:0:wrap_load",
+               "4:4:0:wrap_branch"]
 TESTS = {
     "tb_rename": {
         "source": "dv/unit/rename/tb_rename.sv", "pass": r"^PASS$", "make": ["OPT_FAST=-O0"],
@@ -37,9 +40,10 @@ TESTS = {
     "nh_lsq_tb": {
         "source": "dv/unit/lsq/nh_lsq_tb.sv", "pass": r"^PASS nh_lsq_tb",
         "runs": [[f"+SEED={seed}", f"+THREADS={threads}", f"+DWORDS={dwords}",
-                  f"+INVAL={inval}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+                  f"+INVAL={inval}", f"+MODE={mode}", f"+verilator+seed+{seed}",
+                  "+verilator+rand+reset+2"]
                  for seed in SEEDS
-                 for threads, dwords, inval in (c.split(":") for c in LSQ_CONFIGS)]},
+                 for threads, dwords, inval, mode in (c.split(":") for c in LSQ_CONFIGS)]},
     "tb_sb": {
         "source": "dv/unit/sb/tb_sb.sv", "pass": r"^PASS",
         "runs": [[f"+seed={seed}"] for seed in SEEDS]},
