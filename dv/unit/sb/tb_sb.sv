@@ -89,8 +89,7 @@ module tb_sb;
   } fwd_check_t;
   fwd_check_t pending_fwd[NumLoadPipes];
 
-  // Store port turns: first open store per thread, sends to other threads and
-  // idle port cycles while the thread had a store to send, last done cycle
+  // Store port round robin
   int open_index[Threads];
   int passed_sends[Threads];
   int idle_cycles[Threads];
@@ -154,10 +153,10 @@ module tb_sb;
   // Oldest store of a thread that the send rules have allowed for two cycles,
   // or -1. The slack covers the entry and block-clear registers.
   function automatic int eligible_store(int thread);
-    while (open_index[thread] < thread_stores[thread].size() && performed_before(
-        thread_stores[thread][open_index[thread]], cycle - 1
-    ))
-    open_index[thread]++;
+    while (open_index[thread] < thread_stores[thread].size()) begin
+      if (!performed_before(thread_stores[thread][open_index[thread]], cycle - 1)) break;
+      open_index[thread]++;
+    end
     for (int k = open_index[thread]; k < thread_stores[thread].size(); k++) begin
       int id;
       bit blocked;
@@ -208,20 +207,20 @@ module tb_sb;
       port_checks++;
       if (st_req.valid) passed_sends[t]++;
       else if (cycle - last_done > 2) idle_cycles[t]++;
-      if (passed_sends[t] >= Threads)
-        fail($sformatf(
-             "thread %0d passed over by %0d sends with store %0d ready%s",
-             t,
-             passed_sends[t],
-             id,
-             passed_note(
-                 id
-             )
-             ));
-      if (idle_cycles[t] > 0)
-        fail($sformatf(
-             "store port idle with store %0d of thread %0d ready%s", id, t, passed_note(id)));
       if (passed_sends[t] >= Threads || idle_cycles[t] > 0) begin
+        string note;
+        note = passed_note(id);
+        if (idle_cycles[t] > 0) begin
+          fail($sformatf("store port idle with store %0d of thread %0d ready%s", id, t, note));
+        end else begin
+          fail($sformatf(
+               "thread %0d passed over by %0d sends with store %0d ready%s",
+               t,
+               passed_sends[t],
+               id,
+               note
+               ));
+        end
         passed_sends[t] = 0;
         idle_cycles[t]  = 0;
       end
