@@ -888,17 +888,26 @@ assignments.
      - a literal reset value is inverted
 
 ``make mutants`` runs ``dv/mutants/run.py`` on the table, two mutants at a time
-(``MUT_JOBS``), and ``make mutants MUTANT=m07`` runs one. It first builds each
-catching testbench unmutated and requires every run to pass. For each row it
-copies ``rtl/`` into ``build/mutants/<id>``, applies the new text, verilates
-the unit testbench against the copy at full size, and runs it on seeds 1 to 3
-with the arguments of its ``make unit`` target. The verdicts are:
+(``MUT_JOBS``), and ``make mutants MUTANT=m07`` runs one. Other work keeps
+changing the RTL, so line numbers move. Before anything is built, the runner
+places every row: at its table line when that line still holds the old text,
+or else at the one line of the same file that matches the old text exactly,
+and it prints the new line number. A row whose old text is gone, or matches
+more than one line, stops the run before any build, and the table is then
+fixed by hand. The old and new text of a row are never edited.
+
+The runner then builds each catching testbench unmutated and requires every
+run to pass. For each row it copies ``rtl/`` into ``build/mutants/<id>``,
+applies the new text, verilates the unit testbench against the copy at full
+size, and runs it on seeds 1 to 3 with the arguments of its ``make unit``
+target (for nh_lsq_tb, every full-size configuration and mode). The verdicts
+are:
 
 * killed, when a run fails, including an RTL assertion or the testbench's own
   cycle watchdog;
 * survived, when every run passes;
-* build error or line gone, which are reported so the table can be fixed by
-  hand, and fail the target;
+* build error, which is reported so the table can be fixed by hand, and fails
+  the target;
 * time-out, when a run passes the wall-clock limit of 600 seconds, which is no
   kill and fails the target.
 
@@ -906,18 +915,31 @@ The builds reuse the unmutated object files, so only the C++ files that the
 mutant changes are compiled again, at ``-O1`` (``-O0`` for the rename
 testbench, whose long test task takes gcc many minutes to optimize). A row may
 also name a top-level test as ``top:<test>:<seed>``, which builds the
-top-level testbench the same way. A survivor needs a stronger test or a proof
-of equivalence, and at most two may be waived in ``dv/mutants/waivers`` with a
-reason. ``dv/mutants/equiv.sh <id>`` runs eqy on the mutated module against
-the original at full size.
+top-level testbench the same way.
+
+A survivor needs a stronger test or a proof of equivalence. At most two may be
+waived in ``dv/mutants/waivers``, each with its reason, and a row proved
+equivalent is listed there as ``equivalent``. ``dv/mutants/equiv.sh <id>``
+runs eqy on the mutated module against the original at full size, places the
+row the same way as the runner, and passes only when eqy reports the designs
+equivalent within ``EQUIV_LIMIT`` seconds (1800 by default). A proof that is
+cut off or undecided is a failure. ``EQUIV_JOBS`` sets the number of eqy jobs
+(2) and ``EQUIV_DEPTH`` the SAT depth (5).
+
+Results
+~~~~~~~
 
 The table was drawn with 30 rows, 15 control and 15 data, from 1002 candidate
-lines. ``make mutants`` killed 25 of them and fails on the five survivors
-below. Two killed rows (m06 in ``nh_sched_half`` and m22 in ``nh_rename``) have
-since left the table, because the scheduler and rename timing rework removed
-their lines, so the table now holds 28 rows and a further draw of two is due.
-The figures below are those of the run on the 30 rows. It took 22.6 minutes of CPU time (9 of them for the six unmutated
-builds) and 15 minutes of wall-clock time with three jobs on a shared machine.
+lines. Two killed rows (m06 in ``nh_sched_half`` and m22 in ``nh_rename``) left
+the table when the scheduler and rename timing rework removed their lines, and
+a second draw of two rows from 1019 candidate lines added m31 (control) and m32
+(data), so the table holds 30 rows again.
+
+The last full run of ``make mutants`` killed 28 of the 30 rows. It took 24.8
+minutes of CPU time, 10.4 of them for the six unmutated builds, and 57 minutes
+of wall-clock time with two jobs, on a shared 8-core machine whose load average
+stood near 37 throughout. The CPU time is the better guide: on a quiet
+two-core CI machine the target should take about 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -928,8 +950,8 @@ builds) and 15 minutes of wall-clock time with three jobs on a shared machine.
      - Killed
      - Survived
    * - tb_rename
-     - 6
      - 5
+     - 4
      - 1
    * - tb_rob
      - 4
@@ -940,17 +962,22 @@ builds) and 15 minutes of wall-clock time with three jobs on a shared machine.
      - 5
      - 0
    * - nh_lsq_tb
-     - 6
-     - 5
-     - 1
+     - 7
+     - 7
+     - 0
    * - tb_sb
      - 5
-     - 3
-     - 2
+     - 5
+     - 0
    * - tb_reconfig
      - 4
      - 4
      - 0
+
+Five rows had survived earlier runs, and a sixth (m32) survived its first run
+after the second draw. Four of them are now killed by checks added to the unit
+testbenches for the purpose, each failing with the message shown on the
+mutant, and the other two are accounted for in ``dv/mutants/waivers``.
 
 .. list-table::
    :header-rows: 1
@@ -958,32 +985,45 @@ builds) and 15 minutes of wall-clock time with three jobs on a shared machine.
 
    * - Mutant
      - Fault
-     - Why it survives, and what would catch it
+     - Outcome
    * - m14
      - ``nh_sb`` moves its round-robin pointer only when nothing is sent
-     - Order and data stay correct, and only fairness between threads suffers.
-       A check in tb_sb that every thread with a ready store is sent within a
-       few sends would catch it.
+     - Killed by tb_sb. A thread with a store that the send rules allow may
+       be passed over by at most one send of each other thread, and the
+       mutant fails with "thread 0 passed over by 4 sends with store 41
+       ready".
    * - m15
      - ``nh_rob_entry`` resets every mispredict flag to 1
-     - Allocation clears the flag before the entry can be read, so the reset
-       value is never seen. It is a candidate for a waiver.
+     - Waived. The flag is read only together with the done flag, and
+       allocation clears both, so the reset value never reaches an output.
    * - m20
      - ``nh_lq_pipe`` counts a store performed by any thread as its own
-     - A load that failed to forward is sent again instead of waiting, which
-       costs only cycles. A count of re-sends after failed forwards in
-       nh_lsq_tb would catch it.
+     - Killed by nh_lsq_tb. A load that failed to forward may be searched
+       again only after a store of its own thread has performed, and the
+       mutant fails with "LQ entry 24 searched again with no thread 0 perform
+       since its failed forward in cycle 86".
    * - m21
      - ``nh_rename`` compares rotated thread numbers with ``<=`` instead of
        ``<``
-     - Two different threads never have equal rotated numbers, so the two
-       compares agree. An eqy proof of the mutated module was still running
-       when this was written.
+     - Waived as equivalent but unproved. For two different threads, the two
+       sides of the compare subtract the same ``rotate_q`` modulo the thread
+       count and so can never be equal, which makes ``<`` and ``<=`` agree.
+       ``dv/mutants/equiv.sh m21`` proved 3325 of the 4219 eqy partitions of
+       ``nh_rename`` with none failing, but the two upper checkpoint-restore
+       partitions of the map tables (``u_map.flush_map_int`` and
+       ``u_map.flush_map_fp`` from bit 288) ran past the time limit at SAT
+       depths 5 and 1, so the proof is undecided and counts as no pass.
    * - m29
      - ``nh_sb`` treats no drain policy as a region policy
-     - Every store then enters as sync, which is slower but in order. The
-       top-level test sb_stall_region, which needs REGION to stall far less
-       than STRICT, should catch it.
+     - Killed by tb_sb. The store port may idle only while a done report is
+       held, and with every store entered as sync the mutant fails with
+       "store port idle with store 309 of thread 1 ready, a region store
+       behind unperformed older store 306".
+   * - m32
+     - ``nh_lq`` sets the redo bit of an entry when it is freed
+     - Killed by nh_lsq_tb. An entry that holds no load must carry no redo
+       mark, and the mutant fails with "redo set on LQ entry 0, free since
+       cycle 12".
 
 What is not covered
 -------------------
