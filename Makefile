@@ -12,7 +12,7 @@ YOSYS ?= yosys
 all: ci
 
 # The CI set, in the order the README gives
-ci: lint elab test unit refcheck formal
+ci: lint elab test unit refcheck coverage formal mutants
 
 # RV64 programs on the design and the reference model, each against Spike, and
 # the memory-order checker on its own cases

@@ -75,12 +75,14 @@ and rejects latches, loops, undriven and multiply driven nets), `make test`
 (the top-level suite on fixed seeds, the random and mode-change tests on three
 seeds each), `make unit` (the unit testbenches), `make refcheck` (the
 reference model and the design against Spike on the RV64 programs, and the
-memory-order checker on its own cases) and `make formal` (the SymbiYosys
-proofs and their SVA twins in Verilator). One test runs with
-`make test TEST=name SEED=n`, and one proof with `make formal PROP=name`.
-`make coverage`, `make mutants`, `make model` and `make synth` run outside
-CI. Coverage and mutants fail today (see Known issues), which is why they are
-not yet part of `make ci`.
+memory-order checker on its own cases), `make coverage` (line, branch and
+cover-point coverage over the test list and the unit runs, at least 90% of
+lines and of branches and every cover point hit), `make formal` (the
+SymbiYosys proofs and their SVA twins in Verilator) and `make mutants` (the
+planted faults of `dv/mutants/table`, each built on a copy of the RTL and run
+against its unit testbench). One test runs with `make test TEST=name SEED=n`,
+and one proof with `make formal PROP=name`. `make model` and `make synth` run
+outside CI.
 
 `make synth` synthesizes the whole block in the OpenROAD flow bottom-up. Each
 unit is synthesized on its own, up to `SYN_JOBS` at a time, the top is
@@ -114,9 +116,9 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | SB-full stall cycles, REGION against STRICT (SMT1, one store in five missing for 150 cycles), counted by the testbench at the ports | at least 50% fewer | 2584 against 11424, 77% fewer | `make test TEST=sb_stall_region` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 108 to 133 over the mode-change tests, 12 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 5 to 26 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
-| RTL line and branch coverage | at least 90% each | 100% lines, 98.8% branches, before the ROB split | `make coverage` |
-| Cover points | every point hit | 61 of 65 | `make coverage` |
-| Planted faults killed | every one, at most two waived | 25 of 30 | `make mutants` |
+| RTL line and branch coverage | at least 90% each | 99.8% of lines (1996 of 1999), 99.2% of branches (758 of 764) | `make coverage` |
+| Cover points | every point hit | 69 of 69 | `make coverage` |
+| Planted faults killed | every one, at most two waived | 28 of 30 killed, m15 and m21 waived | `make mutants` |
 
 The RV64 programs run on the design alone in SMT1 and in sets of two and four
 in SMT2 and SMT4, and every commit log matches Spike's (`make rv64-run`,
@@ -157,10 +159,10 @@ machine, so no whole-block slack exists yet.
 |---|---|
 | Whole-block timing not measured | `make synth` of the whole block, with the unit hierarchy kept, was still in technology mapping after three hours on a heavily shared machine, so neither its slack nor its run time on an idle machine is known. The paths most likely to fail across units are rename's thread select to `fe_take_*` and to the scheduler room (`nh_rename`, `nh_sched`), and the flush kill on the load results (`nh_lq`). |
 | Unit-level setup misses | `nh_rename` (-407 ps), `nh_lq` (-447 ps) and an intermediate `nh_sched` (-711 ps) fail on unit port-to-port paths, and the final `nh_sched` has no figure. Each must be confirmed or cleared in the whole-block run. |
-| Coverage target fails on cover points | `make coverage` reaches 100% of lines and 98.8% of branches, but the four snoop-flush cover points are never hit. The ROB reports a snoop flush with the memory-order reason, while the specification lists snoop as a cause of its own. The line and branch figures were taken before the ROB was split into five modules. |
-| Five mutants survive | m14 (SB round-robin pointer), m15 (ROB mispredict reset value, a waiver candidate), m20 (LQ store count of another thread), m21 (rename compare that is likely equivalent, not yet proved) and m29 (drain policy read as a region policy). The table holds 28 rows after two lines were removed by the timing rework, and two more rows are due. |
+| Coverage gaps | Six branches are never taken: a second load that finds half B full and half A free (`nh_sched_bind`), a re-send that meets an address result in the same cycle (`nh_lq`), a commit to x0 (`nh_rename_map`), a load wakeup poisoned in its own cycle (`nh_sched`), and three that neither size can reach. The drain-policy changes held inside a region and taken at the region end are hit only by the unit testbenches. |
+| Two mutants waived by reasoning | m15 (ROB mispredict reset value, read only together with done, which allocation clears) and m21 (rename thread-order compare, whose two rotated numbers cannot be equal for different threads). eqy proved 3325 of 4219 partitions of m21 equivalent and did not decide the two upper map-table partitions within an hour. |
 | Proofs partly bounded | `commit_order` holds to depth 9 and `reg_state` to depth 16. A reused ROB entry first commits at cycle 13, so depth 9 does not reach one, and about 7 cycles of `reg_state` lie after the reset build. |
 | Layout not run | `make pnr` is not set up, and the netlist has not been simulated. |
-| LQ re-send and wakeup picks go by index | The re-send and wakeup picks take the lowest index on pipe 0 and the highest on pipe 1, not the oldest, so a load in the middle has no stated bound on its wait. Found by reasoning and not seen in any test. |
+| LQ picks rotate rather than go by age | The re-send and wakeup picks rotate, so a ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. The wakeup bound of 63 cycles counts only cycles without returned miss data. |
 | SB slot freed a cycle late | A store done that arrives in the same cycle as a store request frees its slot one cycle later than the specification gives. `sb_stall_region` sees the block's stall counter one above its own count (2585 against 2584) and allows that one cycle per such done. |
 | Reconfiguration proof trusts the stop set | The `reconfig_bound` harness takes the stopped threads from the controller, so it does not check that a change stops the right threads. |
