@@ -1138,9 +1138,8 @@ What is not covered
 -------------------
 
 The directed cases of the design review are approximated by random runs with
-knobs where the table above says so. ``make mutants`` exists but is not part
-of ``make ci``, because five mutants survive. The netlist has not been
-simulated.
+knobs where the table above says so. The waivers of m15 and m21 rest on
+reasoning, not on a finished proof.
 
 The testbench does not work out from the ports whether a thread has ready
 work, so the commit-gap target is checked only where the watched threads are
