@@ -1,0 +1,66 @@
+# Gate-level simulation of the synthesized netlist
+UNIT ?= nh_smt
+NET_DIR := $(abspath $(BUILD))/netlist
+NETLIST ?= $(abspath $(BUILD))/syn/results/asap7/$(UNIT)/base/1_2_yosys.v
+NET_TEST ?= smoke
+NET_SEED ?= 1
+CELL_DIR ?= /opt/orfs/flow/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(addprefix $(CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+	asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+MACRO_MODELS := syn/fakeregfile_64x64.sv
+IVERILOG ?= iverilog
+VVP ?= vvp
+NET_TIME = /usr/bin/time -f "$(1): %e s elapsed, %M KB peak"
+
+# The top-level testbench on the netlist. The netlist top is renamed, and a shim
+# with the RTL top's name and ports takes its place in the testbench build.
+NET_SIM_DIR := $(NET_DIR)/sim
+NET_SIM_BIN := $(NET_SIM_DIR)/Vnh_tb_top
+NET_GATES := $(NET_SIM_DIR)/nh_smt_gates.v
+NET_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	--x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) \
+	-CFLAGS -O1 --output-split 4000 --top-module nh_tb_top -Idv/tb -Mdir $(NET_SIM_DIR)/obj
+
+.PHONY: netlist-test netlist-sim-build netlist-reset netlist-check
+
+netlist-check:
+	@test -f "$(NETLIST)" || { echo "netlist: $(NETLIST) not found, run make synth first"; exit 1; }
+	@test -d "$(CELL_DIR)" || { echo "netlist: cell models not found in $(CELL_DIR)"; exit 1; }
+
+$(NET_GATES): $(wildcard $(NETLIST)) | netlist-check
+	@mkdir -p $(NET_SIM_DIR)
+	sed -e 's/^module nh_smt(/module nh_smt_gates(/' $(NETLIST) >$@
+	@grep -q '^module nh_smt_gates(' $@ || { echo "netlist: no nh_smt module in $(NETLIST)"; rm -f $@; exit 1; }
+
+netlist-sim-build: $(NET_SIM_BIN)
+
+$(NET_SIM_BIN): $(NET_GATES) dv/netlist/nh_smt_shim.sv $(TB_SRCS) $(wildcard dv/tb/*.svh) rtl/nh_pkg.sv
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(call NET_TIME,verilator build) $(VERILATOR) \
+		$(NET_SIM_FLAGS) rtl/nh_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(NET_GATES) \
+		dv/netlist/nh_smt_shim.sv $(TB_SRCS) -o $(NET_SIM_BIN) >$(NET_SIM_DIR)/build.log 2>&1 \
+		|| { tail -40 $(NET_SIM_DIR)/build.log; exit 1; }
+	@tail -1 $(NET_SIM_DIR)/build.log
+
+netlist-test: $(NET_SIM_BIN)
+	-@$(MAKE) --no-print-directory $(HDR_DUMP)
+	$(call NET_TIME,$(NET_TEST)) $(NET_SIM_BIN) +TEST=$(NET_TEST) +SEED=$(NET_SEED) \
+		+verilator+seed+$(NET_SEED) +verilator+rand+reset+2 +HDR_DUMP=$(HDR_DUMP) \
+		+WORKDIR=$(NET_SIM_DIR) 2>&1 | tee $(NET_SIM_DIR)/$(NET_TEST)_$(NET_SEED).log
+	@grep -q "^PASS $(NET_TEST)$$" $(NET_SIM_DIR)/$(NET_TEST)_$(NET_SEED).log
+
+# Reset from X in Icarus, with the cell models as the PDK ships them
+NET_RESET_TB_nh_smt := nh_net_reset_tb
+NET_RESET_TB_nh_regs := nh_net_reset_regs_tb
+NET_RESET_TB = $(NET_RESET_TB_$(UNIT))
+
+netlist-reset: netlist-check
+	@test -n "$(NET_RESET_TB)" || { echo "netlist-reset: no reset testbench for $(UNIT)"; exit 1; }
+	@mkdir -p $(NET_DIR)
+	$(call NET_TIME,iverilog) $(IVERILOG) -g2012 -Idv/netlist -s $(NET_RESET_TB) \
+		-o $(NET_DIR)/$(UNIT)_reset.vvp dv/netlist/$(NET_RESET_TB).sv $(NETLIST) \
+		$(MACRO_MODELS) $(CELL_MODELS) >$(NET_DIR)/$(UNIT)_reset_build.log 2>&1 \
+		|| { grep -v "ifnone with an edge" $(NET_DIR)/$(UNIT)_reset_build.log | tail -20; exit 1; }
+	@tail -1 $(NET_DIR)/$(UNIT)_reset_build.log
+	$(call NET_TIME,vvp) $(VVP) -n $(NET_DIR)/$(UNIT)_reset.vvp 2>&1 | tee $(NET_DIR)/$(UNIT)_reset.log
+	@grep -q "^PASS netlist_reset $(UNIT)$$" $(NET_DIR)/$(UNIT)_reset.log
