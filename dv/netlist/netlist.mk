@@ -1,4 +1,4 @@
-# Gate-level simulation of the synthesized netlist
+# Gate-level simulation of the synthesized netlist. NETLIST may name several files.
 UNIT ?= nh_smt
 NET_DIR := $(abspath $(BUILD))/netlist
 NETLIST ?= $(abspath $(BUILD))/syn/results/asap7/$(UNIT)/base/1_2_yosys.v
@@ -13,31 +13,37 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 NET_TIME = /usr/bin/time -f "$(1): %e s elapsed, %M KB peak"
 
-# The top-level testbench on the netlist. The netlist top is renamed, and a shim
-# with the RTL top's name and ports takes its place in the testbench build.
+# The top-level testbench on the netlist. Verilator gets the netlist flattened
+# into the liberty's cell functions, which it builds in a fraction of the time and
+# memory that the cell models take. The netlist top is renamed, and a shim with
+# the RTL top's name and ports takes its place in the testbench build.
+FLOW_HOME ?= /opt/orfs/flow
+LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 NET_SIM_DIR := $(NET_DIR)/sim
 NET_SIM_BIN := $(NET_SIM_DIR)/Vnh_tb_top
 NET_GATES := $(NET_SIM_DIR)/nh_smt_gates.v
-NET_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+NET_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) \
 	-CFLAGS -O1 --output-split 4000 --top-module nh_tb_top -Idv/tb -Mdir $(NET_SIM_DIR)/obj
 
 .PHONY: netlist-test netlist-sim-build netlist-reset netlist-check
 
 netlist-check:
-	@test -f "$(NETLIST)" || { echo "netlist: $(NETLIST) not found, run make synth first"; exit 1; }
+	@test -n "$(strip $(NETLIST))" || { echo "netlist: NETLIST is empty"; exit 1; }
+	@for f in $(NETLIST); do test -f "$$f" || { echo "netlist: $$f not found, run make synth first"; exit 1; }; done
 	@test -d "$(CELL_DIR)" || { echo "netlist: cell models not found in $(CELL_DIR)"; exit 1; }
+	@test -d "$(LIB_DIR)" || { echo "netlist: liberty files not found in $(LIB_DIR)"; exit 1; }
 
-$(NET_GATES): $(wildcard $(NETLIST)) | netlist-check
+$(NET_GATES): $(wildcard $(NETLIST)) dv/netlist/flatten.tcl | netlist-check
 	@mkdir -p $(NET_SIM_DIR)
-	sed -e 's/^module nh_smt(/module nh_smt_gates(/' $(NETLIST) >$@
-	@grep -q '^module nh_smt_gates(' $@ || { echo "netlist: no nh_smt module in $(NETLIST)"; rm -f $@; exit 1; }
+	$(call NET_TIME,yosys flatten) $(YOSYS) -q -l $(NET_SIM_DIR)/flatten.log -c dv/netlist/flatten.tcl \
+		-- $@ $(LIB_DIR) nh_smt $(NETLIST)
 
 netlist-sim-build: $(NET_SIM_BIN)
 
 $(NET_SIM_BIN): $(NET_GATES) dv/netlist/nh_smt_shim.sv $(TB_SRCS) $(wildcard dv/tb/*.svh) rtl/nh_pkg.sv
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(call NET_TIME,verilator build) $(VERILATOR) \
-		$(NET_SIM_FLAGS) rtl/nh_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(NET_GATES) \
+		$(NET_SIM_FLAGS) rtl/nh_pkg.sv $(MACRO_MODELS) $(NET_GATES) \
 		dv/netlist/nh_smt_shim.sv $(TB_SRCS) -o $(NET_SIM_BIN) >$(NET_SIM_DIR)/build.log 2>&1 \
 		|| { tail -40 $(NET_SIM_DIR)/build.log; exit 1; }
 	@tail -1 $(NET_SIM_DIR)/build.log
