@@ -14,9 +14,10 @@ VVP ?= vvp
 NET_TIME = /usr/bin/time -f "$(1): %e s elapsed, %M KB peak"
 
 # The top-level testbench on the netlist. Verilator gets the netlist flattened
-# into the liberty's cell functions, which it builds in a fraction of the time and
-# memory that the cell models take. The netlist top is renamed, and a shim with
-# the RTL top's name and ports takes its place in the testbench build.
+# by yosys into the liberty's cell functions, which it builds faster and in less
+# memory than the PDK's cell models. Its C++ is compiled at -O0, about nine times
+# faster than -O1 on gate-level code. The netlist top is renamed, and a shim with the
+# RTL top's name and ports takes its place in the testbench build.
 FLOW_HOME ?= /opt/orfs/flow
 LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 NET_SIM_DIR := $(NET_DIR)/sim
@@ -24,7 +25,7 @@ NET_SIM_BIN := $(NET_SIM_DIR)/Vnh_tb_top
 NET_GATES := $(NET_SIM_DIR)/nh_smt_gates.v
 NET_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) \
-	-CFLAGS -O1 --output-split 4000 --top-module nh_tb_top -Idv/tb -Mdir $(NET_SIM_DIR)/obj
+	-CFLAGS -O0 --output-split 4000 --top-module nh_tb_top -Idv/tb -Mdir $(NET_SIM_DIR)/obj
 
 .PHONY: netlist-test netlist-sim-build netlist-reset netlist-check
 
