@@ -32,8 +32,8 @@ task automatic check_valids(input [8*64-1:0] name, input [MaxPortBits-1:0] bits,
 endtask
 
 // Every bit known
-task automatic check_known(input [8*64-1:0] name, input [MaxPortBits-1:0] bits,
-                           input integer width, input integer cycle);
+task automatic check_known(input [8*64-1:0] name, input [MaxPortBits-1:0] bits, input integer width,
+                           input integer cycle);
   begin
     if (width > MaxPortBits) report(name, cycle, "is wider than the check");
     else if (^(bits & ({MaxPortBits{1'b1}} >> (MaxPortBits - width))) === 1'bx)

@@ -59,7 +59,7 @@ module nh_net_reset_regs_tb;
     rst_n = 1'b1;
 
     // Read NH_SMT_MODE from the first cycle after the release
-    psel = 1'b1;
+    psel  = 1'b1;
     paddr = NhSmtMode;
     @(negedge clk);
     check_outputs;

@@ -87,12 +87,12 @@ module nh_net_reset_tb;
 
   task automatic apb_read(input [11:0] addr, output [31:0] data, output error);
     begin
-      psel = 1'b1;
+      psel  = 1'b1;
       paddr = addr;
       @(negedge clk);
       check_outputs;
       penable = 1'b1;
-      access = 1'b1;
+      access  = 1'b1;
       @(negedge clk);
       check_outputs;
       check_known("prdata_o", u_dut.prdata_o, 32, cycle);
@@ -124,7 +124,7 @@ module nh_net_reset_tb;
 
     // Status until the build ends, then idle cycles
     waited = 0;
-    data = 32'h1;
+    data   = 32'h1;
     while (data[0] !== 1'b0 && waited < BuildCycles) begin
       apb_read(NhStatus, data, error);
       if (error !== 1'b0) report("NH_STATUS", cycle, "read answered PSLVERR");

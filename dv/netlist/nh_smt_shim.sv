@@ -72,16 +72,24 @@ module nh_smt
   localparam int unsigned PayloadBits = $bits(payload_t);
   localparam int unsigned TagBits = $bits(fe_tag_t);
 
+  localparam int unsigned LdReqBits = $bits(ld_req_t);
+  localparam int unsigned LdRspBits = $bits(ld_rsp_t);
+  localparam int unsigned StReqBits = $bits(st_req_t);
+  localparam int unsigned StRspBits = $bits(st_rsp_t);
+  localparam int unsigned NetLdReqBits = $bits(nh_ld_req_t);
+  localparam int unsigned NetLdRspBits = $bits(nh_ld_rsp_t);
+  localparam int unsigned NetStReqBits = $bits(nh_st_req_t);
+  localparam int unsigned NetStRspBits = $bits(nh_st_rsp_t);
+
   typedef logic [NetPayloadBits-1:0] net_payload_t;
   typedef logic [NetTagBits-1:0] net_tag_t;
   typedef logic [PayloadBits+TagBits-1:0] uop_key_t;
 
   // The netlist is synthesized at full size with the default cache types
   initial begin
-    if (Cfg != NhCfgFull)
-      $fatal(1, "the nh_smt netlist is built at NhCfgFull only");
-    if ($bits(ld_req_t) != $bits(nh_ld_req_t) || $bits(ld_rsp_t) != $bits(nh_ld_rsp_t) ||
-        $bits(st_req_t) != $bits(nh_st_req_t) || $bits(st_rsp_t) != $bits(nh_st_rsp_t))
+    if (Cfg != NhCfgFull) $fatal(1, "the nh_smt netlist is built at NhCfgFull only");
+    if (LdReqBits != NetLdReqBits || LdRspBits != NetLdRspBits || StReqBits != NetStReqBits ||
+        StRspBits != NetStRspBits)
       $fatal(1, "the nh_smt netlist is built with the default cache types");
   end
 
@@ -117,7 +125,8 @@ module nh_smt
       for (int l = 0; l < GroupWidth; l++) begin
         int unsigned handle;
         handle = 0;
-        if (fe_valid_i[t] && fe_uop_i[t][l].valid) handle = handle_table::handle_of({fe_payload_i[t][l], fe_tag_i[t][l]});
+        if (fe_valid_i[t] && fe_uop_i[t][l].valid)
+          handle = handle_table::handle_of({fe_payload_i[t][l], fe_tag_i[t][l]});
         net_fe_payload[t][l] = net_payload_t'(handle);
         net_fe_tag[t][l] = net_tag_t'(handle);
       end
@@ -130,8 +139,8 @@ module nh_smt
   logic [NumIssuePorts*NetPayloadBits-1:0] flat_issue_payload;
   logic [CommitWidth*NetTagBits-1:0] flat_commit_tag;
   logic [NumFlushes*NetTagBits-1:0] flat_flush_tag;
-  logic [NumLoadPipes*$bits(ld_req_t)-1:0] flat_ld_req;
-  logic [NumLoadPipes*$bits(ld_rsp_t)-1:0] flat_ld_rsp;
+  logic [NumLoadPipes*LdReqBits-1:0] flat_ld_req;
+  logic [NumLoadPipes*LdRspBits-1:0] flat_ld_rsp;
 
   for (genvar t = 0; t < Threads; t++) begin : g_fe
     for (genvar l = 0; l < GroupWidth; l++) begin : g_lane
@@ -143,8 +152,8 @@ module nh_smt
 
   for (genvar p = 0; p < NumLoadPipes; p++) begin : g_ld
     localparam int Slot = NumLoadPipes - 1 - p;
-    assign ld_req_o[p] = flat_ld_req[Slot*$bits(ld_req_t)+:$bits(ld_req_t)];
-    assign flat_ld_rsp[Slot*$bits(ld_rsp_t)+:$bits(ld_rsp_t)] = ld_rsp_i[p];
+    assign ld_req_o[p] = flat_ld_req[Slot*LdReqBits+:LdReqBits];
+    assign flat_ld_rsp[Slot*LdRspBits+:LdRspBits] = ld_rsp_i[p];
   end
 
   // Handles back into the testbench's payload and tag
@@ -177,23 +186,24 @@ module nh_smt
 
   // A valid output must carry a handle that was given out. Checked between edges, when
   // every output has settled.
+  function automatic void check_handle(string port, int index, bit valid, int unsigned handle);
+    if (valid && !handle_table::known(handle))
+      nh_tb_log::error($sformatf(
+                       "%s[%0d] carries %0d, which was never given out", port, index, handle));
+  endfunction
+
   always @(negedge clk_i) begin
     if (rst_ni) begin
       for (int p = 0; p < NumIssuePorts; p++)
-      if (issue_o[p].valid && !handle_table::known(out_payload[p]))
-        nh_tb_log::error($sformatf("issue_payload_o[%0d] carries %0h, never given out", p,
-                                   flat_issue_payload[(NumIssuePorts-1-p)*NetPayloadBits+:NetPayloadBits]));
+      check_handle("issue_payload_o", p, issue_o[p].valid, out_payload[p]);
       for (int s = 0; s < CommitWidth; s++)
-      if (commit_o[s].valid && !handle_table::known(out_commit_tag[s]))
-        nh_tb_log::error($sformatf("commit_tag_o[%0d] carries %0h, never given out", s,
-                                   out_commit_tag[s]));
+      check_handle("commit_tag_o", s, commit_o[s].valid, out_commit_tag[s]);
+
       // A branch flush is seen to carry a tag that no uop was given, and the testbench
       // redirects it by target, so only thread flushes are held to this.
       for (int f = 0; f < NumFlushes; f++)
-      if (flush_o[f].valid && flush_o[f].kind == FLUSH_THREAD &&
-          !handle_table::known(out_flush_tag[f]))
-        nh_tb_log::error($sformatf("flush_tag_o[%0d] carries %0h, never given out", f,
-                                   out_flush_tag[f]));
+      check_handle("flush_tag_o", f, flush_o[f].valid && flush_o[f].kind == FLUSH_THREAD,
+                   out_flush_tag[f]);
     end
   end
 
