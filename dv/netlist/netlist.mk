@@ -27,7 +27,7 @@ NET_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-
 	--x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) \
 	-CFLAGS -O0 --output-split 4000 --top-module nh_tb_top -Idv/tb -Mdir $(NET_SIM_DIR)/obj
 
-.PHONY: netlist-test netlist-sim-build netlist-reset netlist-check
+.PHONY: netlist-test netlist-sim-build netlist-reset netlist-check netlist-unit-test
 
 netlist-check:
 	@test -n "$(strip $(NETLIST))" || { echo "netlist: NETLIST is empty"; exit 1; }
@@ -71,3 +71,34 @@ netlist-reset: netlist-check
 	@tail -1 $(NET_DIR)/$(UNIT)_reset_build.log
 	$(call NET_TIME,vvp) $(VVP) -n $(NET_DIR)/$(UNIT)_reset.vvp 2>&1 | tee $(NET_DIR)/$(UNIT)_reset.log
 	@grep -q "^PASS netlist_reset $(UNIT)$$" $(NET_DIR)/$(UNIT)_reset.log
+
+# One unit's netlist in place of its RTL in the top-level testbench, with the
+# cell models as the PDK ships them. It suits a unit whose ports are all packed.
+# The RTL top passes Cfg to every unit, and the netlist has no parameters, so a
+# missing parameter is allowed here while a missing pin or a pin of the wrong
+# width fails the build.
+NET_UNIT_DIR := $(NET_DIR)/unit-$(UNIT)
+NET_UNIT_BIN := $(NET_UNIT_DIR)/Vnh_tb_top
+NET_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	-Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC -Wwarn-PINNOTFOUND -Wno-SPECIFYIGN --x-assign unique \
+	--x-initial unique \
+	-O2 -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) -CFLAGS -O0 --output-split 4000 \
+	--top-module nh_tb_top -Idv/tb -Mdir $(NET_UNIT_DIR)/obj
+
+$(NET_UNIT_BIN): $(wildcard $(NETLIST)) $(TB_SRCS) $(wildcard dv/tb/*.svh) $(RTL_SRCS) | netlist-check
+	@test "$(UNIT)" != nh_smt || { echo "netlist-unit-test: UNIT must name a unit"; exit 1; }
+	@grep -qx "rtl/$(UNIT).sv" $(RTL_F) || { echo "netlist-unit-test: rtl/$(UNIT).sv is not in $(RTL_F)"; exit 1; }
+	@mkdir -p $(NET_UNIT_DIR)
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(call NET_TIME,verilator build) $(VERILATOR) \
+		$(NET_UNIT_FLAGS) $(CELL_MODELS) $(MACRO_MODELS) $(NETLIST) \
+		$(filter-out rtl/$(UNIT).sv,$(RTL_SRCS)) $(TB_SRCS) -o $(NET_UNIT_BIN) \
+		>$(NET_UNIT_DIR)/build.log 2>&1 || { tail -40 $(NET_UNIT_DIR)/build.log; exit 1; }
+	@! grep -E "Pin not found|Operator PIN" $(NET_UNIT_DIR)/build.log || { rm -f $@; exit 1; }
+	@tail -1 $(NET_UNIT_DIR)/build.log
+
+netlist-unit-test: $(NET_UNIT_BIN)
+	-@$(MAKE) --no-print-directory $(HDR_DUMP)
+	$(call NET_TIME,$(NET_TEST)) $(NET_UNIT_BIN) +TEST=$(NET_TEST) +SEED=$(NET_SEED) \
+		+verilator+seed+$(NET_SEED) +verilator+rand+reset+2 +HDR_DUMP=$(HDR_DUMP) \
+		+WORKDIR=$(NET_UNIT_DIR) 2>&1 | tee $(NET_UNIT_DIR)/$(NET_TEST)_$(NET_SEED).log
+	@grep -q "^PASS $(NET_TEST)$$" $(NET_UNIT_DIR)/$(NET_TEST)_$(NET_SEED).log
