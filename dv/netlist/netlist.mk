@@ -1,0 +1,104 @@
+# Gate-level simulation of the synthesized netlist. NETLIST may name several files.
+UNIT ?= nh_smt
+NET_DIR := $(abspath $(BUILD))/netlist
+NETLIST ?= $(abspath $(BUILD))/syn/results/asap7/$(UNIT)/base/1_2_yosys.v
+NET_TEST ?= smoke
+NET_SEED ?= 1
+CELL_DIR ?= /opt/orfs/flow/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(addprefix $(CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+	asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+MACRO_MODELS := syn/fakeregfile_64x64.sv
+IVERILOG ?= iverilog
+VVP ?= vvp
+NET_TIME = /usr/bin/time -f "$(1): %e s elapsed, %M KB peak"
+
+# The top-level testbench on the netlist. Verilator gets the netlist flattened
+# by yosys into the liberty's cell functions, which it builds faster and in less
+# memory than the PDK's cell models. Its C++ is compiled at -O0, about nine times
+# faster than -O1 on gate-level code. The netlist top is renamed, and a shim with the
+# RTL top's name and ports takes its place in the testbench build.
+FLOW_HOME ?= /opt/orfs/flow
+LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+NET_SIM_DIR := $(NET_DIR)/sim
+NET_SIM_BIN := $(NET_SIM_DIR)/Vnh_tb_top
+NET_GATES := $(NET_SIM_DIR)/nh_smt_gates.v
+NET_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) \
+	-CFLAGS -O0 --output-split 4000 --top-module nh_tb_top -Idv/tb -Mdir $(NET_SIM_DIR)/obj
+
+.PHONY: netlist-test netlist-sim-build netlist-reset netlist-check netlist-unit-test
+
+netlist-check:
+	@test -n "$(strip $(NETLIST))" || { echo "netlist: NETLIST is empty"; exit 1; }
+	@for f in $(NETLIST); do test -f "$$f" || { echo "netlist: $$f not found, run make synth first"; exit 1; }; done
+	@test -d "$(CELL_DIR)" || { echo "netlist: cell models not found in $(CELL_DIR)"; exit 1; }
+	@test -d "$(LIB_DIR)" || { echo "netlist: liberty files not found in $(LIB_DIR)"; exit 1; }
+
+$(NET_GATES): $(wildcard $(NETLIST)) dv/netlist/flatten.tcl | netlist-check
+	@mkdir -p $(NET_SIM_DIR)
+	$(call NET_TIME,yosys flatten) $(YOSYS) -q -l $(NET_SIM_DIR)/flatten.log -c dv/netlist/flatten.tcl \
+		-- $@ $(LIB_DIR) nh_smt $(NETLIST)
+
+netlist-sim-build: $(NET_SIM_BIN)
+
+$(NET_SIM_BIN): $(NET_GATES) dv/netlist/nh_smt_shim.sv $(TB_SRCS) $(wildcard dv/tb/*.svh) rtl/nh_pkg.sv
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(call NET_TIME,verilator build) $(VERILATOR) \
+		$(NET_SIM_FLAGS) rtl/nh_pkg.sv $(MACRO_MODELS) $(NET_GATES) \
+		dv/netlist/nh_smt_shim.sv $(TB_SRCS) -o $(NET_SIM_BIN) >$(NET_SIM_DIR)/build.log 2>&1 \
+		|| { tail -40 $(NET_SIM_DIR)/build.log; exit 1; }
+	@tail -1 $(NET_SIM_DIR)/build.log
+
+netlist-test: $(NET_SIM_BIN)
+	-@$(MAKE) --no-print-directory $(HDR_DUMP)
+	$(call NET_TIME,$(NET_TEST)) $(NET_SIM_BIN) +TEST=$(NET_TEST) +SEED=$(NET_SEED) \
+		+verilator+seed+$(NET_SEED) +verilator+rand+reset+2 +HDR_DUMP=$(HDR_DUMP) \
+		+WORKDIR=$(NET_SIM_DIR) 2>&1 | tee $(NET_SIM_DIR)/$(NET_TEST)_$(NET_SEED).log
+	@grep -q "^PASS $(NET_TEST)$$" $(NET_SIM_DIR)/$(NET_TEST)_$(NET_SEED).log
+
+# Reset from X in Icarus, with the cell models as the PDK ships them
+NET_RESET_TB_nh_smt := nh_net_reset_tb
+NET_RESET_TB_nh_regs := nh_net_reset_regs_tb
+NET_RESET_TB = $(NET_RESET_TB_$(UNIT))
+
+netlist-reset: netlist-check
+	@test -n "$(NET_RESET_TB)" || { echo "netlist-reset: no reset testbench for $(UNIT)"; exit 1; }
+	@mkdir -p $(NET_DIR)
+	$(call NET_TIME,iverilog) $(IVERILOG) -g2012 -Idv/netlist -s $(NET_RESET_TB) \
+		-o $(NET_DIR)/$(UNIT)_reset.vvp dv/netlist/$(NET_RESET_TB).sv $(NETLIST) \
+		$(MACRO_MODELS) $(CELL_MODELS) >$(NET_DIR)/$(UNIT)_reset_build.log 2>&1 \
+		|| { grep -v "ifnone with an edge" $(NET_DIR)/$(UNIT)_reset_build.log | tail -20; exit 1; }
+	@tail -1 $(NET_DIR)/$(UNIT)_reset_build.log
+	$(call NET_TIME,vvp) $(VVP) -n $(NET_DIR)/$(UNIT)_reset.vvp 2>&1 | tee $(NET_DIR)/$(UNIT)_reset.log
+	@grep -q "^PASS netlist_reset $(UNIT)$$" $(NET_DIR)/$(UNIT)_reset.log
+
+# One unit's netlist in place of its RTL in the top-level testbench, with the
+# cell models as the PDK ships them. It suits a unit whose ports are all packed.
+# The RTL top passes Cfg to every unit, and the netlist has no parameters, so a
+# missing parameter is allowed here while a missing pin or a pin of the wrong
+# width fails the build.
+NET_UNIT_DIR := $(NET_DIR)/unit-$(UNIT)
+NET_UNIT_BIN := $(NET_UNIT_DIR)/Vnh_tb_top
+NET_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	-Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC -Wwarn-PINNOTFOUND -Wno-SPECIFYIGN --x-assign unique \
+	--x-initial unique \
+	-O2 -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) -CFLAGS -O0 --output-split 4000 \
+	--top-module nh_tb_top -Idv/tb -Mdir $(NET_UNIT_DIR)/obj
+
+$(NET_UNIT_BIN): $(wildcard $(NETLIST)) $(TB_SRCS) $(wildcard dv/tb/*.svh) $(RTL_SRCS) | netlist-check
+	@test "$(UNIT)" != nh_smt || { echo "netlist-unit-test: UNIT must name a unit"; exit 1; }
+	@grep -qx "rtl/$(UNIT).sv" $(RTL_F) || { echo "netlist-unit-test: rtl/$(UNIT).sv is not in $(RTL_F)"; exit 1; }
+	@mkdir -p $(NET_UNIT_DIR)
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(call NET_TIME,verilator build) $(VERILATOR) \
+		$(NET_UNIT_FLAGS) $(CELL_MODELS) $(MACRO_MODELS) $(NETLIST) \
+		$(filter-out rtl/$(UNIT).sv,$(RTL_SRCS)) $(TB_SRCS) -o $(NET_UNIT_BIN) \
+		>$(NET_UNIT_DIR)/build.log 2>&1 || { tail -40 $(NET_UNIT_DIR)/build.log; exit 1; }
+	@! grep -E "Pin not found|Operator PIN" $(NET_UNIT_DIR)/build.log || { rm -f $@; exit 1; }
+	@tail -1 $(NET_UNIT_DIR)/build.log
+
+netlist-unit-test: $(NET_UNIT_BIN)
+	-@$(MAKE) --no-print-directory $(HDR_DUMP)
+	$(call NET_TIME,$(NET_TEST)) $(NET_UNIT_BIN) +TEST=$(NET_TEST) +SEED=$(NET_SEED) \
+		+verilator+seed+$(NET_SEED) +verilator+rand+reset+2 +HDR_DUMP=$(HDR_DUMP) \
+		+WORKDIR=$(NET_UNIT_DIR) 2>&1 | tee $(NET_UNIT_DIR)/$(NET_TEST)_$(NET_SEED).log
+	@grep -q "^PASS $(NET_TEST)$$" $(NET_UNIT_DIR)/$(NET_TEST)_$(NET_SEED).log
