@@ -38,6 +38,7 @@ elab:
 include dv/unit/unit.mk
 -include dv/coverage.mk
 -include dv/mutants.mk
+-include dv/netlist/netlist.mk
 include dv/tests/cases/rv64/rv64.mk
 -include formal/formal.mk
 -include syn/syn.mk

@@ -168,7 +168,9 @@ Ports
    * - ``flush_tag_o[2]``
      - out
      - ``fe_tag_t``
-     - tag of the oldest killed uop
+     - on a thread flush, the tag of the oldest killed uop (the one at the
+       ROB head). On a branch flush it is 0, and the front end redirects to
+       the flush's target
    * - ``resolve_o[2]``
      - out
      - ``nh_resolve_t``

@@ -1134,6 +1134,40 @@ mutant, and the other two are accounted for in ``dv/mutants/waivers``.
        mark, and the mutant fails with "redo set on LQ entry 0, free since
        cycle 12".
 
+Gate-level simulation
+---------------------
+
+The targets of ``dv/netlist/netlist.mk`` simulate the netlist that ``make
+synth`` writes, as the gate-level notes in that folder describe.
+``make netlist-reset`` starts the netlist from X in Icarus with the PDK's cell
+models, holds reset for eight cycles, and checks in every cycle that each
+valid, take and grant output, ``pready_o``, ``pslverr_o`` and ``prdata_o`` is
+known and idle. ``make netlist-test`` runs one top-level test on the whole
+netlist in Verilator, and ``make netlist-unit-test UNIT=<unit>`` runs one with
+a single unit's netlist among the RTL of the others, with the reference model
+checking every commit in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make netlist-reset`` on the whole block (1,031,643 cells)
+     - passes, busy clears by cycle 87 (iverilog 201 s and 11.1 GB, vvp 384 s)
+   * - ``make netlist-unit-test UNIT=nh_regs``
+     - every entry of the test list passes
+   * - ``make netlist-unit-test UNIT=nh_sb``
+     - ``region_relaxed``, ``sb_stall_region`` (2584 against 11424, as on
+       the RTL), ``region_strict``, ``retained_forward_miss``,
+       ``smt4_to_smt1_retained``, ``store_miss`` and ``random_smt4`` pass
+   * - ``make netlist-test`` on the whole block
+     - not run. By the cost on ``nh_lq`` it needs about 16 GB in Yosys and
+       14 GB in Verilator and over an hour of build
+
+The reset run used the top's and units' netlists of the first whole-block
+synthesis, before the joined netlist existed. No timing is simulated, and the
+netlist carries no assertions.
+
 What is not covered
 -------------------
 

@@ -204,6 +204,7 @@ module nh_recover
         pend_next[t].ckpt = exec_result_i[pick].ckpt;
         pend_next[t].rob_idx = exec_result_i[pick].rob_idx;
         pend_next[t].target = exec_result_i[pick].br_target;
+        pend_tag_next[t] = '0;
       end
 
       if (!thread_active[t]) begin
