@@ -1042,7 +1042,10 @@ The table was drawn with 30 rows, 15 control and 15 data, from 1002 candidate
 lines. Two killed rows (m06 in ``nh_sched_half`` and m22 in ``nh_rename``) left
 the table when the scheduler and rename timing rework removed their lines, and
 a second draw of two rows from 1019 candidate lines added m31 (control) and m32
-(data), so the table holds 30 rows again.
+(data), so the table held 30 rows again. m01 (control, in ``nh_lq``) then left
+when the LQ's flush-kill rework removed its line, and a third draw of two rows
+from 1043 candidate lines added m33 (control) and m34 (data), both killed by
+``tb_rob`` on their first run. The table holds 31 rows.
 
 The last full run of ``make mutants`` killed 28 of the 30 rows. It took 24.8
 minutes of CPU time, 10.4 of them for the six unmutated builds, and 57 minutes
