@@ -29,3 +29,18 @@ export PLACE_DENSITY ?= 0.55
 # Keep the unit hierarchy so that ABC maps each module on its own; the flat
 # netlist of the whole block takes ABC well over an hour.
 export SYNTH_HIERARCHICAL ?= 1
+
+# Layout
+# The full block is too large to lay out here, so make pnr takes one unit at a
+# time, or the whole block at the proof size (nh_smt_proof).
+ifeq ($(DESIGN_NAME),nh_smt_proof)
+export NH_EXTRA_VERILOG = $(NH_ROOT)/rtl/nh_smt_proof.sv
+endif
+
+export TNS_END_PERCENT = 100
+# Repair to 20 ps past zero, because the post-route extraction moves slack by
+# a few picoseconds from the global-route estimate the repair steps see.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(NH_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(NH_ROOT)/syn/pnr_repair.tcl
