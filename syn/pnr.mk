@@ -20,11 +20,14 @@ endif
 
 # Runs go one after another because each can take most of the memory. A
 # failed run does not stop the list, and the table then fails on its row.
+# The figures of an earlier run are removed first so that they cannot stand
+# in for a run that failed.
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME not found"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	@for unit in $(PNR_RUNS); do \
 		echo "pnr: $$unit, log in $(PNR_WORK)/$$unit.log"; \
+		rm -f $(PNR_WORK)/logs/asap7/$$unit/base/nh_pnr.log; \
 		$(call PNR_FLOW,$$unit) finish >$(PNR_WORK)/$$unit.log 2>&1 \
 			|| { tail -20 $(PNR_WORK)/$$unit.log; continue; }; \
 		$(call PNR_FLOW,$$unit) RUN_SCRIPT=$(abspath syn/pnr_figures.tcl) \
