@@ -1,7 +1,7 @@
 # Place and route through the OpenROAD flow
 FLOW_HOME ?= /opt/orfs/flow
 BUILD ?= build
-PNR_UNITS := nh_replay nh_regs nh_reconfig nh_recover nh_sb nh_smt_proof
+PNR_UNITS ?= nh_replay nh_regs nh_reconfig nh_recover nh_sb nh_smt_proof
 PNR_WORK := $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
