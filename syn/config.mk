@@ -34,6 +34,8 @@ export SYNTH_HIERARCHICAL ?= 1
 # The full block is too large to lay out here, so make pnr takes one unit at a
 # time, or the whole block at the proof size (nh_smt_proof).
 ifeq ($(DESIGN_NAME),nh_smt_proof)
+# The proof-size top needs every unit, not the files of one
+NH_DESIGN_RTL := $(shell cat $(NH_ROOT)/rtl/nh_smt.f)
 export NH_EXTRA_VERILOG = $(NH_ROOT)/rtl/nh_smt_proof.sv
 endif
 
