@@ -56,5 +56,4 @@ synth-units:
 synth-report:
 	python3 syn/report.py $(SYN_WORK) nh_smt $(SYN_UNITS)
 
-pnr:
-	@echo "pnr: the layout run is not set up yet" && exit 1
+include syn/pnr.mk

@@ -28,10 +28,10 @@ proc nh_worst_slack {paths} {
   return [get_property [lindex $paths 0] slack]
 }
 
-set wns [nh_worst_slack [find_timing_paths -path_delay max -group_path_count 1]]
+set wns [nh_worst_slack [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]]
 set tns [sta::total_negative_slack_cmd max]
 set reg_paths [find_timing_paths -from [all_registers -clock_pins] \
-  -to [all_registers -data_pins] -path_delay max -group_path_count 1]
+  -to [all_registers -data_pins] -path_delay max -group_path_count 1 -sort_by_slack]
 set r2r [nh_worst_slack $reg_paths]
 
 puts "nh_figure cells $cells"
