@@ -153,6 +153,26 @@ paths from one unit port to another, where the unit run charges 1000 ps at
 each end. The whole-block run (`make synth`) has not finished on this
 machine, so no whole-block slack exists yet.
 
+### Layout at 360 MHz
+
+`make pnr UNIT=<unit>` takes one unit through the stock flow to the final
+report, and `make pnr-report` reads each run into the table below (cells and
+area without fillers, taps and decaps, utilization of the core, worst setup
+and hold slack at the slow and fast corners from the extracted parasitics,
+router DRC count and unrouted nets). A missing report, an unparsed line, a
+negative slack, a DRC or an unrouted net fails it. Slack is in picoseconds.
+
+| Run | Cells | RAM macros | Area (um2) | Utilization (%) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets |
+|---|---|---|---|---|---|---|---|---|---|---|
+| nh_replay | 1925 | 0 | 206 | 66.6 | +277.5 | +52.3 | +515.7 | +15.6 | 0 | 0 |
+| nh_regs | 3921 | 0 | 465 | 53.2 | +62.6 | +64.2 | +423.3 | +16.9 | 0 | 0 |
+| nh_reconfig | 5540 | 0 | 580 | 60.7 | +563.7 | +68.6 | +1216.6 | +16.1 | 0 | 0 |
+
+Only these three units were laid out. nh_recover was in detailed route when
+the run queue was stopped, nh_sb was not started, and the larger units and the
+proof-size block (170,112 cells after synthesis) need more time and memory
+than this machine has (see Known issues).
+
 ## Known issues
 
 | Issue | Reason |
@@ -162,7 +182,7 @@ machine, so no whole-block slack exists yet.
 | Coverage gaps | Six branches are never taken: a second load that finds half B full and half A free (`nh_sched_bind`), a re-send that meets an address result in the same cycle (`nh_lq`), a commit to x0 (`nh_rename_map`), a load wakeup poisoned in its own cycle (`nh_sched`), and three that neither size can reach. The drain-policy changes held inside a region and taken at the region end are hit only by the unit testbenches. |
 | Two mutants waived by reasoning | m15 (ROB mispredict reset value, read only together with done, which allocation clears) and m21 (rename thread-order compare, whose two rotated numbers cannot be equal for different threads). eqy proved 3325 of 4219 partitions of m21 equivalent and did not decide the two upper map-table partitions within an hour. |
 | Proofs partly bounded | `commit_order` holds to depth 9 and `reg_state` to depth 16. A reused ROB entry first commits at cycle 13, so depth 9 does not reach one, and about 7 cycles of `reg_state` lie after the reset build. |
-| Layout not run | `make pnr` is not set up, and the netlist has not been simulated. |
+| Layout of most units not run | Only nh_replay, nh_regs and nh_reconfig are laid out (`make pnr`). Six units exceed 40,000 cells, and the proof-size block is 170,112 cells, about six hours of layout and more memory than the machine's 24 GB, so the release gate of a full layout at 360 MHz is not met. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. The top-level test on the whole-block netlist (`make netlist-test`) was not run for lack of memory. The reset check from X (`make netlist-reset`) passes on the whole-block netlist of the first run. |
 | LQ picks rotate rather than go by age | The re-send and wakeup picks rotate, so a ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. The wakeup bound of 63 cycles counts only cycles without returned miss data. |
 | SB slot freed a cycle late | A store done that arrives in the same cycle as a store request frees its slot one cycle later than the specification gives. `sb_stall_region` sees the block's stall counter one above its own count (2585 against 2584) and allows that one cycle per such done. |
 | Reconfiguration proof trusts the stop set | The `reconfig_bound` harness takes the stopped threads from the controller, so it does not check that a change stops the right threads. |
