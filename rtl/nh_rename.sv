@@ -161,7 +161,7 @@ module nh_rename
   assign ckpt_any_free = !(&ckpt_busy_q);
   assign ckpt_quota = CkptCntW'(Ckpts >> nh_mode_shift(live_i.smt_mode));
 
-  // R1: group shape, resource check, destination ranks and bypass per thread
+  // R1: offered groups and thread order
 
   localparam int unsigned Fields = 3;
   localparam int unsigned FieldSrc1 = 0;
@@ -170,58 +170,21 @@ module nh_rename
 
   typedef logic [GroupWidth-1:0] group_vec_t;
 
-  logic [Threads-1:0][GroupWidth-1:0] take;
-  logic [Threads-1:0][GroupCntW-1:0] take_count;
-  logic [Threads-1:0] grp_ckpt;
-  logic [Threads-1:0][1:0] grp_ckpt_slot;
-  logic [Threads-1:0] fits;
   logic [Threads-1:0] ckpt_ok;
   logic [Threads-1:0] flush_hit;
-  logic [Threads-1:0] eligible;
-  logic [Threads-1:0][GroupWidth-1:0] grp_pop_int;
-  logic [Threads-1:0][GroupWidth-1:0] grp_pop_fp;
-  logic [Threads-1:0][GroupWidth-1:0][1:0] grp_int_rank;
-  logic [Threads-1:0][GroupWidth-1:0][1:0] grp_fp_rank;
-  group_vec_t [Threads-1:0][GroupWidth-1:0][Fields-1:0] grp_bypass;
-
-  for (genvar t = 0; t < Threads; t++) begin : gen_group
-    assign ckpt_ok[t] = ckpt_any_free && ckpt_used_q[t] < ckpt_quota;
-
-    nh_rename_group u_group (
-        .uop_i          (fe_uop_i[t]),
-        .rob_avail_i    (rob_avail_i[t]),
-        .lq_avail_i     (lq_avail_i[t]),
-        .sq_avail_i     (sq_avail_i[t]),
-        .sched_avail_a_i(sched_avail_a_i[t]),
-        .sched_avail_b_i(sched_avail_b_i[t]),
-        .fl_avail_int_i (fl_avail_int_i[t]),
-        .fl_avail_fp_i  (fl_avail_fp_i[t]),
-        .ckpt_ok_i      (ckpt_ok[t]),
-        .take_o         (take[t]),
-        .take_count_o   (take_count[t]),
-        .ckpt_o         (grp_ckpt[t]),
-        .ckpt_slot_o    (grp_ckpt_slot[t]),
-        .fits_o         (fits[t]),
-        .pop_int_o      (grp_pop_int[t]),
-        .pop_fp_o       (grp_pop_fp[t]),
-        .int_rank_o     (grp_int_rank[t]),
-        .fp_rank_o      (grp_fp_rank[t]),
-        .bypass_o       (grp_bypass[t])
-    );
-  end
+  logic [Threads-1:0] offered;
+  logic [Threads-1:0][Threads-1:0] ahead;
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
+      ckpt_ok[t]   = ckpt_any_free && ckpt_used_q[t] < ckpt_quota;
       flush_hit[t] = 1'b0;
       for (int unsigned f = 0; f < NumFlushes; f++) begin
         if (flush_i[f].valid && flush_i[f].thread == thread_t'(t)) flush_hit[t] = 1'b1;
       end
-      eligible[t] = live_i.active[t] && !thread_stop_i[t] && fe_valid_i[t] && take[t][0] &&
-          fits[t] && !flush_hit[t];
+      offered[t] = live_i.active[t] && !thread_stop_i[t] && fe_valid_i[t] && !flush_hit[t];
     end
   end
-
-  // R1: thread select
 
   tidx_t rotate_q;
   occupancy_t [Threads-1:0] occ_base_q;
@@ -230,9 +193,6 @@ module nh_rename
   logic [GroupCntW-1:0] took_count_q;
 
   occupancy_t [Threads-1:0] occupancy;
-  logic [Threads-1:0] select;
-  logic take_valid;
-  tidx_t take_thread;
 
   // Occupancy is registered to keep the ROB answer off the select path. The
   // group taken last cycle is not in it yet, so it is added back here.
@@ -244,36 +204,78 @@ module nh_rename
     end
   end
 
+  // The order comes from flops and the policy only, so it settles before the
+  // groups are checked.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      select[t] = eligible[t];
       for (int unsigned u = 0; u < Threads; u++) begin
-        if (u != t) begin
-          logic earlier;
-          logic preferred;
-          earlier = tidx_t'(t) - rotate_q < tidx_t'(u) - rotate_q;
-          if (live_i.sched_policy == POLICY_OCCUPANCY)
-            preferred = occupancy[t] < occupancy[u] || (occupancy[t] == occupancy[u] && earlier);
-          else preferred = earlier;
-          if (eligible[u] && !preferred) select[t] = 1'b0;
-        end
+        logic earlier;
+        earlier = tidx_t'(t) - rotate_q < tidx_t'(u) - rotate_q;
+        if (live_i.sched_policy == POLICY_OCCUPANCY)
+          ahead[t][u] = occupancy[t] < occupancy[u] || (occupancy[t] == occupancy[u] && earlier);
+        else ahead[t][u] = earlier;
       end
     end
   end
+
+  // R1: group fit and take
+
+  logic [Threads-1:0] select;
+  logic [Threads-1:0][GroupWidth-1:0] take;
+  logic [Threads-1:0][GroupCntW-1:0] take_count;
+  logic [Threads-1:0] grp_ckpt;
+  logic [Threads-1:0][1:0] grp_ckpt_slot;
+  logic [Threads-1:0][GroupWidth-1:0] grp_pop_int;
+  logic [Threads-1:0][GroupWidth-1:0] grp_pop_fp;
+  logic [Threads-1:0][GroupWidth-1:0][1:0] grp_int_rank;
+  logic [Threads-1:0][GroupWidth-1:0][1:0] grp_fp_rank;
+  group_vec_t [Threads-1:0][GroupWidth-1:0][Fields-1:0] grp_bypass;
+
+  nh_rename_group #(
+      .Threads(Threads)
+  ) u_group (
+      .uop_i           (fe_uop_i),
+      .offered_i       (offered),
+      .rob_avail_i     (rob_avail_i),
+      .lq_avail_i      (lq_avail_i),
+      .sq_avail_i      (sq_avail_i),
+      .sched_avail_a_i (sched_avail_a_i),
+      .sched_avail_b_i (sched_avail_b_i),
+      .fl_avail_int_i  (fl_avail_int_i),
+      .fl_avail_fp_i   (fl_avail_fp_i),
+      .ckpt_ok_i       (ckpt_ok),
+      .ahead_i         (ahead),
+      .fe_take_valid_o (fe_take_valid_o),
+      .fe_take_thread_o(fe_take_thread_o),
+      .fe_take_count_o (fe_take_count_o),
+      .select_o        (select),
+      .take_o          (take),
+      .take_count_o    (take_count),
+      .ckpt_o          (grp_ckpt),
+      .ckpt_slot_o     (grp_ckpt_slot),
+      .pop_int_o       (grp_pop_int),
+      .pop_fp_o        (grp_pop_fp),
+      .int_rank_o      (grp_int_rank),
+      .fp_rank_o       (grp_fp_rank),
+      .bypass_o        (grp_bypass)
+  );
+
+  // The free-list read leaves with the front-end take
+  assign fl_rd_valid_o  = fe_take_valid_o;
+  assign fl_rd_thread_o = fe_take_thread_o;
+
+  // Our own copy of the take drives the R2 registers and the checkpoints, so
+  // their fanout stays off the port pins.
+  logic  take_valid;
+  tidx_t take_thread;
 
   always_comb begin
     take_valid  = |select;
     take_thread = '0;
     for (int unsigned t = 0; t < Threads; t++) begin
-      if (select[t]) take_thread = tidx_t'(t);
+      if (select[t]) take_thread = take_thread | tidx_t'(t);
     end
   end
-
-  assign fe_take_valid_o  = take_valid;
-  assign fe_take_thread_o = thread_t'(take_thread);
-  assign fe_take_count_o  = take_valid ? take_count[take_thread] : '0;
-  assign fl_rd_valid_o    = take_valid;
-  assign fl_rd_thread_o   = thread_t'(take_thread);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -604,6 +606,12 @@ module nh_rename
 
   a_take_one_thread :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select));
+
+  a_take_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fe_take_valid_o == take_valid && fe_take_thread_o == thread_t'(take_thread) &&
+      fe_take_count_o == (take_valid ? take_count[take_thread] : '0))
+  else $error("port copy of the take differs from the R2 copy");
 
   a_take_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,65 +1,85 @@
-// Rename R1 work on the group one thread offers
+// Rename R1: group fit for every thread and the take decision
 //
-// We cut the group before its second checkpoint, check that what is left fits
-// in every resource, and work out the free-list rank of each destination and
-// the intra-group bypass, so that R2 only has to mux. Resource checks compare
-// the group's counts against thresholds of the free counts, which keeps adders
-// off the path from the front end to the take.
+// For each thread we cut the offered group before its second checkpoint and
+// check the fit of every prefix of the group (first one, two, three or four
+// lanes) against the free counts in parallel with the cut, so the cut only picks
+// one prefix answer. The preferred eligible thread is then taken. We also work
+// out the free-list ranks and intra-group bypass of every thread so that R2
+// only has to mux.
+//
+// The module is kept as its own hierarchy in synthesis. The take is a
+// port-to-port path with a short budget, and inside this module it is the
+// deepest logic, so the mapper optimizes it for delay. The wide R2 data mux in
+// the parent is driven from select_o, which keeps its fanout off the port pins.
+(* keep_hierarchy *)
 module nh_rename_group
   import nh_pkg::*;
 #(
-    localparam int unsigned Fields = 3
+    parameter  int unsigned Threads = MaxThreads,
+    localparam int unsigned Fields  = 3
 ) (
-    input nh_uop_t [GroupWidth-1:0] uop_i,
+    input nh_uop_t [Threads-1:0][GroupWidth-1:0] uop_i,
+    input logic    [Threads-1:0]                 offered_i,
 
-    input cap_t             rob_avail_i,
-    input cap_t             lq_avail_i,
-    input cap_t             sq_avail_i,
-    input cap_t             sched_avail_a_i,
-    input cap_t             sched_avail_b_i,
-    input logic [PregW-1:0] fl_avail_int_i,
-    input logic [PregW-1:0] fl_avail_fp_i,
-    input logic             ckpt_ok_i,
+    input cap_t [Threads-1:0]            rob_avail_i,
+    input cap_t [Threads-1:0]            lq_avail_i,
+    input cap_t [Threads-1:0]            sq_avail_i,
+    input cap_t [Threads-1:0]            sched_avail_a_i,
+    input cap_t [Threads-1:0]            sched_avail_b_i,
+    input logic [Threads-1:0][PregW-1:0] fl_avail_int_i,
+    input logic [Threads-1:0][PregW-1:0] fl_avail_fp_i,
+    input logic [Threads-1:0]            ckpt_ok_i,
 
-    output logic [GroupWidth-1:0]                             take_o,
-    output logic [ GroupCntW-1:0]                             take_count_o,
-    output logic                                              ckpt_o,
-    output logic [           1:0]                             ckpt_slot_o,
-    output logic                                              fits_o,
-    output logic [GroupWidth-1:0]                             pop_int_o,
-    output logic [GroupWidth-1:0]                             pop_fp_o,
-    output logic [GroupWidth-1:0][       1:0]                 int_rank_o,
-    output logic [GroupWidth-1:0][       1:0]                 fp_rank_o,
-    output logic [GroupWidth-1:0][Fields-1:0][GroupWidth-1:0] bypass_o
+    // ahead_i[t][u]: thread t goes before thread u when both are eligible
+    input logic [Threads-1:0][Threads-1:0] ahead_i,
+
+    // Take, for the front-end and free-list ports only
+    output logic                    fe_take_valid_o,
+    output thread_t                 fe_take_thread_o,
+    output logic    [GroupCntW-1:0] fe_take_count_o,
+
+    // Take, one-hot, for the R2 registers
+    output logic [Threads-1:0] select_o,
+
+    output logic [Threads-1:0][GroupWidth-1:0]                             take_o,
+    output logic [Threads-1:0][ GroupCntW-1:0]                             take_count_o,
+    output logic [Threads-1:0]                                             ckpt_o,
+    output logic [Threads-1:0][           1:0]                             ckpt_slot_o,
+    output logic [Threads-1:0][GroupWidth-1:0]                             pop_int_o,
+    output logic [Threads-1:0][GroupWidth-1:0]                             pop_fp_o,
+    output logic [Threads-1:0][GroupWidth-1:0][       1:0]                 int_rank_o,
+    output logic [Threads-1:0][GroupWidth-1:0][       1:0]                 fp_rank_o,
+    output logic [Threads-1:0][GroupWidth-1:0][Fields-1:0][GroupWidth-1:0] bypass_o
 );
 
-  // Bypass fields per uop
   localparam int unsigned FieldSrc1 = 0;
   localparam int unsigned FieldSrc2 = 1;
   localparam int unsigned FieldDst = 2;
+
+  typedef logic [GroupWidth-1:0] lanes_t;
 
   function automatic logic same_areg(areg_ref_t a, areg_ref_t b);
     return a.valid && b.valid && a.rclass == b.rclass && a.idx == b.idx;
   endfunction
 
   // Set bits of a group, as a thermometer: at_least[k-1] when k or more
-  function automatic logic [GroupWidth-1:0] at_least(logic [GroupWidth-1:0] bits);
-    logic [GroupWidth-1:0] therm;
+  function automatic lanes_t at_least(lanes_t bits);
+    lanes_t therm;
     for (int unsigned k = 1; k <= GroupWidth; k++) begin
       therm[k-1] = 32'(nh_group_count(bits)) >= k;
     end
     return therm;
   endfunction
 
-  function automatic logic [GroupWidth-1:0] threshold(int unsigned avail);
-    logic [GroupWidth-1:0] therm;
+  function automatic lanes_t threshold(int unsigned avail);
+    lanes_t therm;
     for (int unsigned k = 1; k <= GroupWidth; k++) therm[k-1] = avail >= k;
     return therm;
   endfunction
 
   // Half A and B together, without an adder
-  function automatic logic [GroupWidth-1:0] threshold_sum(int unsigned a, int unsigned b);
-    logic [GroupWidth-1:0] therm;
+  function automatic lanes_t threshold_sum(int unsigned a, int unsigned b);
+    lanes_t therm;
     for (int unsigned k = 1; k <= GroupWidth; k++) begin
       therm[k-1] = 1'b0;
       for (int unsigned i = 0; i <= k; i++) begin
@@ -69,99 +89,185 @@ module nh_rename_group
     return therm;
   endfunction
 
-  function automatic logic fits_in(logic [GroupWidth-1:0] bits, logic [GroupWidth-1:0] room);
+  function automatic logic fits_in(lanes_t bits, lanes_t room);
     return (at_least(bits) & ~room) == '0;
   endfunction
 
-  logic [GroupWidth-1:0] loads;
-  logic [GroupWidth-1:0] stores;
-  logic [GroupWidth-1:0] sched_all;
-  logic [GroupWidth-1:0] sched_a;
+  // Lane classes, before the cut
+  lanes_t [Threads-1:0] lane_load;
+  lanes_t [Threads-1:0] lane_store;
+  lanes_t [Threads-1:0] lane_sched;
+  lanes_t [Threads-1:0] lane_sched_a;
+  lanes_t [Threads-1:0] lane_int;
+  lanes_t [Threads-1:0] lane_fp;
+  lanes_t [Threads-1:0] lane_ckpt;
 
-  // Cut before a second branch or at the first empty slot
   always_comb begin
-    logic open;
-    open = 1'b1;
-    ckpt_o = 1'b0;
-    ckpt_slot_o = '0;
-    for (int unsigned j = 0; j < GroupWidth; j++) begin
-      if (!uop_i[j].valid || (uop_i[j].needs_ckpt && ckpt_o)) open = 1'b0;
-      take_o[j] = open;
-      if (open && uop_i[j].needs_ckpt && !ckpt_o) begin
-        ckpt_o = 1'b1;
-        ckpt_slot_o = 2'(j);
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        lane_load[t][j] = uop_i[t][j].op == OP_LOAD && !uop_i[t][j].fe_exc;
+        lane_store[t][j] = uop_i[t][j].op == OP_STORE && !uop_i[t][j].fe_exc;
+        lane_sched[t][j] = uop_i[t][j].op != OP_MARKER && !uop_i[t][j].fe_exc;
+        lane_sched_a[t][j] = lane_sched[t][j] &&
+            (uop_i[t][j].port == PORT_BRANCH || uop_i[t][j].port == PORT_STORE || uop_i[t][j].op == OP_FENCE);
+        lane_int[t][j] = uop_i[t][j].dst.valid && uop_i[t][j].dst.rclass == RC_INT && uop_i[t][j].dst.idx != '0;
+        lane_fp[t][j] = uop_i[t][j].dst.valid && uop_i[t][j].dst.rclass == RC_FP;
+        lane_ckpt[t][j] = uop_i[t][j].needs_ckpt;
       end
     end
-    take_count_o = nh_group_count(take_o);
   end
 
-  // Resource check
+  // Cut before a second checkpoint or at the first empty slot
   always_comb begin
-    for (int unsigned j = 0; j < GroupWidth; j++) begin
-      loads[j] = take_o[j] && uop_i[j].op == OP_LOAD && !uop_i[j].fe_exc;
-      stores[j] = take_o[j] && uop_i[j].op == OP_STORE && !uop_i[j].fe_exc;
-      sched_all[j] = take_o[j] && uop_i[j].op != OP_MARKER && !uop_i[j].fe_exc;
-      sched_a[j] = sched_all[j] && (uop_i[j].port == PORT_BRANCH ||
-          uop_i[j].port == PORT_STORE || uop_i[j].op == OP_FENCE);
-      pop_int_o[j] = take_o[j] && uop_i[j].dst.valid && uop_i[j].dst.rclass == RC_INT &&
-          uop_i[j].dst.idx != '0;
-      pop_fp_o[j] = take_o[j] && uop_i[j].dst.valid && uop_i[j].dst.rclass == RC_FP;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic open;
+      open = 1'b1;
+      ckpt_o[t] = 1'b0;
+      ckpt_slot_o[t] = '0;
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        if (!uop_i[t][j].valid || (lane_ckpt[t][j] && ckpt_o[t])) open = 1'b0;
+        take_o[t][j] = open;
+        if (open && lane_ckpt[t][j] && !ckpt_o[t]) begin
+          ckpt_o[t] = 1'b1;
+          ckpt_slot_o[t] = 2'(j);
+        end
+      end
+      take_count_o[t] = nh_group_count(take_o[t]);
+      pop_int_o[t] = take_o[t] & lane_int[t];
+      pop_fp_o[t] = take_o[t] & lane_fp[t];
     end
-    fits_o = fits_in(take_o, threshold(32'(rob_avail_i))) &&
-        fits_in(loads, threshold(32'(lq_avail_i))) && fits_in(stores, threshold(32'(sq_avail_i))) &&
-        fits_in(sched_a, threshold(32'(sched_avail_a_i))) &&
-        fits_in(sched_all, threshold_sum(32'(sched_avail_a_i), 32'(sched_avail_b_i))) &&
-        fits_in(pop_int_o, threshold(32'(fl_avail_int_i))) &&
-        fits_in(pop_fp_o, threshold(32'(fl_avail_fp_i))) && (!ckpt_o || ckpt_ok_i);
+  end
+
+  // Room thermometers
+  lanes_t [Threads-1:0] room_rob;
+  lanes_t [Threads-1:0] room_lq;
+  lanes_t [Threads-1:0] room_sq;
+  lanes_t [Threads-1:0] room_sched_a;
+  lanes_t [Threads-1:0] room_sched;
+  lanes_t [Threads-1:0] room_int;
+  lanes_t [Threads-1:0] room_fp;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      room_rob[t] = threshold(32'(rob_avail_i[t]));
+      room_lq[t] = threshold(32'(lq_avail_i[t]));
+      room_sq[t] = threshold(32'(sq_avail_i[t]));
+      room_sched_a[t] = threshold(32'(sched_avail_a_i[t]));
+      room_sched[t] = threshold_sum(32'(sched_avail_a_i[t]), 32'(sched_avail_b_i[t]));
+      room_int[t] = threshold(32'(fl_avail_int_i[t]));
+      room_fp[t] = threshold(32'(fl_avail_fp_i[t]));
+    end
+  end
+
+  // Fit of every prefix
+  lanes_t [Threads-1:0] prefix_fits;
+  logic   [Threads-1:0] fits;
+  logic   [Threads-1:0] eligible;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned n = 1; n <= GroupWidth; n++) begin
+        lanes_t first;
+        logic   queues;
+        logic   sched;
+        logic   regs;
+        first = lanes_t'((1 << n) - 1);
+        queues = fits_in(first, room_rob[t]) && fits_in(lane_load[t] & first, room_lq[t]) &&
+            fits_in(lane_store[t] & first, room_sq[t]);
+        sched = fits_in(lane_sched_a[t] & first, room_sched_a[t]) &&
+            fits_in(lane_sched[t] & first, room_sched[t]);
+        regs = fits_in(lane_int[t] & first, room_int[t]) && fits_in(lane_fp[t] & first, room_fp[t]);
+        prefix_fits[t][n-1] = queues && sched && regs &&
+            ((lane_ckpt[t] & first) == '0 || ckpt_ok_i[t]);
+      end
+      fits[t] = (take_o[t] & ~prefix_fits[t]) == '0;
+      eligible[t] = offered_i[t] && take_o[t][0] && fits[t];
+    end
+  end
+
+  // Take the eligible thread that goes before every other eligible one
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      select_o[t] = eligible[t];
+      for (int unsigned u = 0; u < Threads; u++) begin
+        if (u != t && eligible[u] && !ahead_i[t][u]) select_o[t] = 1'b0;
+      end
+    end
+  end
+
+  // Port copy as AND-OR of the one-hot select
+  always_comb begin
+    fe_take_valid_o  = |eligible;
+    fe_take_thread_o = '0;
+    fe_take_count_o  = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (select_o[t]) begin
+        fe_take_thread_o = fe_take_thread_o | thread_t'(t);
+        fe_take_count_o  = fe_take_count_o | take_count_o[t];
+      end
+    end
   end
 
   // Free-list ranks and bypass selects
   always_comb begin
-    logic [GroupCntW-1:0] int_rank;
-    logic [GroupCntW-1:0] fp_rank;
-    int_rank = '0;
-    fp_rank  = '0;
-    for (int unsigned j = 0; j < GroupWidth; j++) begin
-      int_rank_o[j] = int_rank[1:0];
-      fp_rank_o[j] = fp_rank[1:0];
-      int_rank = int_rank + GroupCntW'(pop_int_o[j]);
-      fp_rank = fp_rank + GroupCntW'(pop_fp_o[j]);
-    end
-    for (int unsigned j = 0; j < GroupWidth; j++) begin
-      areg_ref_t field[Fields];
-      field[FieldSrc1] = uop_i[j].src1;
-      field[FieldSrc2] = uop_i[j].src2;
-      field[FieldDst]  = uop_i[j].dst;
-      for (int unsigned f = 0; f < Fields; f++) begin
-        bypass_o[j][f] = '0;
-        for (int unsigned i = 0; i < j; i++) begin
-          if ((pop_int_o[i] || pop_fp_o[i]) && same_areg(field[f], uop_i[i].dst)) begin
-            bypass_o[j][f] = GroupWidth'(1'b1) << i;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic [GroupCntW-1:0] int_rank;
+      logic [GroupCntW-1:0] fp_rank;
+      int_rank = '0;
+      fp_rank  = '0;
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        int_rank_o[t][j] = int_rank[1:0];
+        fp_rank_o[t][j] = fp_rank[1:0];
+        int_rank = int_rank + GroupCntW'(pop_int_o[t][j]);
+        fp_rank = fp_rank + GroupCntW'(pop_fp_o[t][j]);
+      end
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        areg_ref_t field[Fields];
+        field[FieldSrc1] = uop_i[t][j].src1;
+        field[FieldSrc2] = uop_i[t][j].src2;
+        field[FieldDst]  = uop_i[t][j].dst;
+        for (int unsigned f = 0; f < Fields; f++) begin
+          bypass_o[t][j][f] = '0;
+          for (int unsigned i = 0; i < j; i++) begin
+            if ((pop_int_o[t][i] || pop_fp_o[t][i]) && same_areg(field[f], uop_i[t][i].dst)) begin
+              bypass_o[t][j][f] = GroupWidth'(1'b1) << i;
+            end
           end
         end
+        if (!(pop_int_o[t][j] || pop_fp_o[t][j])) bypass_o[t][j][FieldDst] = '0;
       end
-      if (!(pop_int_o[j] || pop_fp_o[j])) bypass_o[j][FieldDst] = '0;
     end
   end
 
 `ifndef SYNTHESIS
-  // The thresholds give the same answer as the plain compares
-  logic fits_plain;
-  logic queues_plain;
-  logic sched_plain;
-  logic regs_plain;
+  // The prefix fit gives the same answer as plain compares on the cut group
+  logic [Threads-1:0] fits_plain;
+
   always_comb begin
-    queues_plain = 32'(take_count_o) <= 32'(rob_avail_i) && 32'(nh_group_count(loads)) <=
-        32'(lq_avail_i) && 32'(nh_group_count(stores)) <= 32'(sq_avail_i);
-    sched_plain = 32'(nh_group_count(sched_a)) <= 32'(sched_avail_a_i) &&
-        32'(nh_group_count(sched_all)) <= 32'(sched_avail_a_i) + 32'(sched_avail_b_i);
-    regs_plain = 32'(nh_group_count(pop_int_o)) <= 32'(fl_avail_int_i) &&
-        32'(nh_group_count(pop_fp_o)) <= 32'(fl_avail_fp_i);
-    fits_plain = queues_plain && sched_plain && regs_plain && (!ckpt_o || ckpt_ok_i);
+    for (int unsigned t = 0; t < Threads; t++) begin
+      int unsigned sched_a;
+      int unsigned sched_all;
+      logic queues;
+      logic sched;
+      logic regs;
+      sched_a = 32'(nh_group_count(take_o[t] & lane_sched_a[t]));
+      sched_all = 32'(nh_group_count(take_o[t] & lane_sched[t]));
+      queues = 32'(take_count_o[t]) <= 32'(rob_avail_i[t]) &&
+          32'(nh_group_count(take_o[t] & lane_load[t])) <= 32'(lq_avail_i[t]) &&
+          32'(nh_group_count(take_o[t] & lane_store[t])) <= 32'(sq_avail_i[t]);
+      sched = sched_a <= 32'(sched_avail_a_i[t]) &&
+          sched_all <= 32'(sched_avail_a_i[t]) + 32'(sched_avail_b_i[t]);
+      regs = 32'(nh_group_count(pop_int_o[t])) <= 32'(fl_avail_int_i[t]) &&
+          32'(nh_group_count(pop_fp_o[t])) <= 32'(fl_avail_fp_i[t]);
+      fits_plain[t] = queues && sched && regs && (!ckpt_o[t] || ckpt_ok_i[t]);
+    end
   end
 
   a_fits_plain :
-  assert final (fits_o == fits_plain);
+  assert final (fits == fits_plain);
+
+  a_select_one :
+  assert final ($onehot0(select_o) && (|select_o) == fe_take_valid_o);
 `endif
 
 endmodule
