@@ -29,7 +29,7 @@ proc nh_worst_slack {paths} {
 }
 
 set wns [nh_worst_slack [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]]
-set tns [sta::total_negative_slack_cmd max]
+set tns [expr {[sta::total_negative_slack_cmd max] * 1e12}]
 set reg_paths [find_timing_paths -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -path_delay max -group_path_count 1 -sort_by_slack]
 set r2r [nh_worst_slack $reg_paths]
