@@ -1045,7 +1045,9 @@ a second draw of two rows from 1019 candidate lines added m31 (control) and m32
 (data), so the table held 30 rows again. m01 (control, in ``nh_lq``) then left
 when the LQ's flush-kill rework removed its line, and a third draw of two rows
 from 1043 candidate lines added m33 (control) and m34 (data), both killed by
-``tb_rob`` on their first run. The table holds 31 rows.
+``tb_rob`` on their first run. m21 (data, in ``nh_rename``) left when the
+thread select moved into ``nh_rename_group``. The table holds 30 rows, 15
+control and 15 data.
 
 The last full run of ``make mutants`` killed 28 of the 30 rows. It took 24.8
 minutes of CPU time, 10.4 of them for the six unmutated builds, and 57 minutes
@@ -1117,14 +1119,9 @@ mutant, and the other two are accounted for in ``dv/mutants/waivers``.
    * - m21
      - ``nh_rename`` compares rotated thread numbers with ``<=`` instead of
        ``<``
-     - Waived as equivalent but unproved. For two different threads, the two
-       sides of the compare subtract the same ``rotate_q`` modulo the thread
-       count and so can never be equal, which makes ``<`` and ``<=`` agree.
-       ``dv/mutants/equiv.sh m21`` proved 3325 of the 4219 eqy partitions of
-       ``nh_rename`` with none failing, but the two upper checkpoint-restore
-       partitions of the map tables (``u_map.flush_map_int`` and
-       ``u_map.flush_map_fp`` from bit 288) ran past the time limit at SAT
-       depths 5 and 1, so the proof is undecided and counts as no pass.
+     - Left the table when the thread select moved into ``nh_rename_group``
+       and its line was removed. It had been waived as equivalent but
+       unproved (eqy decided 3325 of 4219 partitions).
    * - m29
      - ``nh_sb`` treats no drain policy as a region policy
      - Killed by tb_sb. The store port may idle only while a done report is
@@ -1175,8 +1172,8 @@ What is not covered
 -------------------
 
 The directed cases of the design review are approximated by random runs with
-knobs where the table above says so. The waivers of m15 and m21 rest on
-reasoning, not on a finished proof.
+knobs where the table above says so. The waiver of m15 rests on reasoning,
+not on a proof.
 
 The testbench does not work out from the ports whether a thread has ready
 work, so the commit-gap target is checked only where the watched threads are

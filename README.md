@@ -118,7 +118,7 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 5 to 26 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
 | RTL line and branch coverage | at least 90% each | 99.8% of lines (1996 of 1999), 99.2% of branches (758 of 764) | `make coverage` |
 | Cover points | every point hit | 69 of 69 | `make coverage` |
-| Planted faults killed | every one, at most two waived | 28 of 30 killed, m15 and m21 waived | `make mutants` |
+| Planted faults killed | every one, at most two waived | 29 of 30 killed, m15 waived | `make mutants` |
 
 The RV64 programs run on the design alone in SMT1 and in sets of two and four
 in SMT2 and SMT4, and every commit log matches Spike's (`make rv64-run`,
@@ -180,7 +180,7 @@ than this machine has (see Known issues).
 | Whole-block timing not measured | `make synth` of the whole block, with the unit hierarchy kept, was still in technology mapping after three hours on a heavily shared machine, so neither its slack nor its run time on an idle machine is known. The paths most likely to fail across units are rename's thread select to `fe_take_*` and to the scheduler room (`nh_rename`, `nh_sched`), and the flush kill on the load results (`nh_lq`). |
 | Unit-level setup misses | `nh_rename` (-407 ps), `nh_lq` (-447 ps) and an intermediate `nh_sched` (-711 ps) fail on unit port-to-port paths, and the final `nh_sched` has no figure. Each must be confirmed or cleared in the whole-block run. |
 | Coverage gaps | Six branches are never taken: a second load that finds half B full and half A free (`nh_sched_bind`), a re-send that meets an address result in the same cycle (`nh_lq`), a commit to x0 (`nh_rename_map`), a load wakeup poisoned in its own cycle (`nh_sched`), and three that neither size can reach. The drain-policy changes held inside a region and taken at the region end are hit only by the unit testbenches. |
-| Two mutants waived by reasoning | m15 (ROB mispredict reset value, read only together with done, which allocation clears) and m21 (rename thread-order compare, whose two rotated numbers cannot be equal for different threads). eqy proved 3325 of 4219 partitions of m21 equivalent and did not decide the two upper map-table partitions within an hour. |
+| One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Proofs partly bounded | `commit_order` holds to depth 9 and `reg_state` to depth 16. A reused ROB entry first commits at cycle 13, so depth 9 does not reach one, and about 7 cycles of `reg_state` lie after the reset build. |
 | Layout of most units not run | Only nh_replay, nh_regs and nh_reconfig are laid out (`make pnr`). Six units exceed 40,000 cells, and the proof-size block is 170,112 cells, about six hours of layout and more memory than the machine's 24 GB, so the release gate of a full layout at 360 MHz is not met. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. The top-level test on the whole-block netlist (`make netlist-test`) was not run for lack of memory. The reset check from X (`make netlist-reset`) passes on the whole-block netlist of the first run. |
 | LQ picks rotate rather than go by age | The re-send and wakeup picks rotate, so a ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. The wakeup bound of 63 cycles counts only cycles without returned miss data. |
