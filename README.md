@@ -131,27 +131,46 @@ harness leaves out.
 
 ### Synthesis at 360 MHz, slow corner
 
-Figures from `make synth UNIT=<unit>`, each on that unit's final RTL unless
-the note says otherwise. Slack is in picoseconds against the 2778 ps period.
+Figures from one `make synth` run on the final RTL, which prints this table.
+The nh_smt row is the joined netlist of the whole block and the other rows are
+the unit runs it joined. Slack is in picoseconds against the 2778 ps period.
 
-| Unit | Cells | Area (um2) | Flops | RAM macros | WNS | Reg-to-reg WNS | Worst path | Note |
+| Run | Cells | Area (um2) | Flops | RAM macros | WNS | TNS | Reg-to-reg WNS | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| nh_rename | 148379 | 18725 | 15631 | 0 | -407 | +979 | `fe_uop_i` to `fe_take_count_o` | port to port |
-| nh_freelist | 112645 | 12687 | 6570 | 0 | +91 | +1272 | `pop_fp_i` to `avail_fp_o` | |
-| nh_rob | 176190 | 21388 | 18764 | 0 | -576 | +678 | `lq_redo_i` to `commit_o` | port to port, before the commit port of `nh_smt` was registered |
-| nh_recover | 5184 | 722 | 740 | 0 | +998 | +1897 | `exec_result_i` to `pend_q` | |
-| nh_sched | 383173 | 45755 | 22233 | 0 | -711 | +380 | `alloc_i` to `sched_avail_b_o` | an intermediate version; the run of the final RTL did not finish |
-| nh_replay | 773 | 126 | 191 | 0 | +464 | +2290 | `ld_outcome_i` to `spec_wakeup_o` | |
-| nh_lq | 99701 | 11666 | 6090 | 0 | -447 | +1015 | `flush_i` to `load_result_o` | port to port |
-| nh_sq | 81680 | 9378 | 5901 | 0 | +58 | +1624 | `alloc_i` to `sq_avail_o` | |
-| nh_sb | 21763 | 2900 | 2603 | 0 | +330 | +1297 | `slot_performed_q` to `st_req_o` | |
-| nh_reconfig | 2825 | 387 | 407 | 0 | +1013 | +1988 | `shadow_i` to `live_o` | |
-| nh_regs | 2335 | 354 | 430 | 0 | +246 | +2021 | `paddr_i` to `prdata_o` | |
+| nh_smt | 907767 | 110594 | 75102 | 0 | -783 | -8138580 | -783 | `u_recover/flush_o` to `u_sched/u_room/room_thread_q` |
+| nh_rename | 146826 | 18586 | 15637 | 0 | -64 | -154 | +813 | `flush_i` to `alloc_o`, port to port |
+| nh_freelist | 112645 | 12687 | 6570 | 0 | +90 | 0 | +1272 | `pop_fp_i` to `avail_fp_o` |
+| nh_rob | 176865 | 21553 | 18976 | 0 | -562 | -178480 | +721 | `lq_redo_i` to `commit_o`, port to port |
+| nh_recover | 5387 | 737 | 740 | 0 | +963 | 0 | +1857 | |
+| nh_sched | 252682 | 31697 | 16855 | 0 | -653 | -4771777 | +286 | `disp_uop_i` to `u_room/room_thread_q` |
+| nh_replay | 773 | 126 | 191 | 0 | +464 | 0 | +2290 | |
+| nh_lq | 103700 | 12091 | 6464 | 0 | +20 | 0 | +966 | |
+| nh_sq | 81633 | 9356 | 5901 | 0 | +36 | 0 | +1509 | `alloc_i` to `sq_avail_o` |
+| nh_sb | 21763 | 2900 | 2603 | 0 | +330 | 0 | +1297 | |
+| nh_reconfig | 2825 | 387 | 407 | 0 | +1013 | 0 | +1988 | |
+| nh_regs | 2335 | 354 | 430 | 0 | +246 | 0 | +2021 | `paddr_i` to `prdata_o` |
 
-Every unit closes from register to register. The failing unit figures are
-paths from one unit port to another, where the unit run charges 1000 ps at
-each end. The whole-block run (`make synth`) has not finished on this
-machine, so no whole-block slack exists yet.
+The nh_sched netlist in that run came from `make synth UNIT=nh_sched` on the
+scheduler RTL before its last commit, which changed only a function's return
+type into a plain vector and added a simulation-only assertion. That netlist
+was copied into the run's build folder rather than mapped again.
+
+Every unit closes from register to register, but the whole block does not.
+Its failing paths start at a flush flop in nh_recover and cross three units
+in one cycle: the flush kills rename's dispatch valid bits, the scheduler's
+port binding (about 1400 ps) picks a half and port for each uop of the group,
+and the result updates the scheduler's room counts, age matrices and entry
+writes. The first whole-block run, on the RTL at the start of this work, also
+failed on rename's checkpoint counts (-655), the free lists' pop pointers
+(-432) and the SB's eviction summary (-286), and on the take path to the front
+end (-1158), which rename's new group module and the LQ and SQ rooms now
+close. ABC sees only the clock period, not the port delays, and maps a flush
+bit of high fanout as a chain of buffers (about 700 ps in nh_rename), which
+placement-driven buffering would shorten.
+
+`make synth` takes as long as the slowest unit (nh_sched, 64 minutes at a
+load average near 30) plus about ten minutes to join and time the block. The first complete run took 90 minutes on a machine shared with other
+builds, and a run after a change to two units took 23 minutes.
 
 ### Layout at 360 MHz
 
@@ -177,8 +196,8 @@ than this machine has (see Known issues).
 
 | Issue | Reason |
 |---|---|
-| Whole-block timing not measured | `make synth` of the whole block, with the unit hierarchy kept, was still in technology mapping after three hours on a heavily shared machine, so neither its slack nor its run time on an idle machine is known. The paths most likely to fail across units are rename's thread select to `fe_take_*` and to the scheduler room (`nh_rename`, `nh_sched`), and the flush kill on the load results (`nh_lq`). |
-| Unit-level setup misses | `nh_rename` (-407 ps), `nh_lq` (-447 ps) and an intermediate `nh_sched` (-711 ps) fail on unit port-to-port paths, and the final `nh_sched` has no figure. Each must be confirmed or cleared in the whole-block run. |
+| Whole block misses 360 MHz | `make synth` gives the whole block a WNS of -783 ps (TNS -8.1 us), from `u_recover/flush_o` through rename's dispatch kill, the scheduler's port binding and its room update to `u_sched/u_room/room_thread_q`, with the age matrices and entry writes of the scheduler halves close behind (-730). The fix is to take the flush off the binding path (bind from the registered group, kill at the entry write) and to register the binding before the room and age updates. |
+| Unit-level setup misses | `nh_rename` (-64 ps, `flush_i` to `alloc_o`), `nh_rob` (-562 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-653 ps, `disp_uop_i` to the room counts) fail on paths from unit ports, where the unit run charges 1000 ps at each end. In the block the ROB path ends at the registered commit port and passes; the rename and scheduler paths are the whole-block miss above. |
 | Coverage gaps | Six branches are never taken: a second load that finds half B full and half A free (`nh_sched_bind`), a re-send that meets an address result in the same cycle (`nh_lq`), a commit to x0 (`nh_rename_map`), a load wakeup poisoned in its own cycle (`nh_sched`), and three that neither size can reach. The drain-policy changes held inside a region and taken at the region end are hit only by the unit testbenches. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Proofs partly bounded | `commit_order` holds to depth 9 and `reg_state` to depth 16. A reused ROB entry first commits at cycle 13, so depth 9 does not reach one, and about 7 cycles of `reg_state` lie after the reset build. |
