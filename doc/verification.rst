@@ -1049,11 +1049,10 @@ from 1043 candidate lines added m33 (control) and m34 (data), both killed by
 thread select moved into ``nh_rename_group``. The table holds 30 rows, 15
 control and 15 data.
 
-The last full run of ``make mutants`` killed 28 of the 30 rows. It took 24.8
-minutes of CPU time, 10.4 of them for the six unmutated builds, and 57 minutes
-of wall-clock time with two jobs, on a shared 8-core machine whose load average
-stood near 37 throughout. The CPU time is the better guide: on a quiet
-two-core CI machine the target should take about 15 minutes.
+The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone,
+killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 23.1
+minutes of CPU time and 9.8 minutes of wall-clock time with two jobs, beside
+the other CI targets on an 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -1064,20 +1063,20 @@ two-core CI machine the target should take about 15 minutes.
      - Killed
      - Survived
    * - tb_rename
-     - 5
      - 4
-     - 1
+     - 4
+     - 0
    * - tb_rob
-     - 4
-     - 3
-     - 1
+     - 6
+     - 5
+     - 1 (m15, waived)
    * - tb_sched
      - 5
      - 5
      - 0
    * - nh_lsq_tb
-     - 7
-     - 7
+     - 6
+     - 6
      - 0
    * - tb_sb
      - 5
