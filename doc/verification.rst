@@ -1090,7 +1090,8 @@ the other CI targets on an 8-core machine.
 Five rows had survived earlier runs, and a sixth (m32) survived its first run
 after the second draw. Four of them are now killed by checks added to the unit
 testbenches for the purpose, each failing with the message shown on the
-mutant, and the other two are accounted for in ``dv/mutants/waivers``.
+mutant, m15 is waived in ``dv/mutants/waivers``, and m21 left the table with
+its line.
 
 .. list-table::
    :header-rows: 1
