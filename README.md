@@ -197,7 +197,7 @@ than this machine has (see Known issues).
 | Issue | Reason |
 |---|---|
 | Whole block misses 360 MHz | `make synth` gives the whole block a WNS of -783 ps (TNS -8.1 us), from `u_recover/flush_o` through rename's dispatch kill, the scheduler's port binding and its room update to `u_sched/u_room/room_thread_q`, with the age matrices and entry writes of the scheduler halves close behind (-730). The fix is to take the flush off the binding path (bind from the registered group, kill at the entry write) and to register the binding before the room and age updates. |
-| Unit-level setup misses | `nh_rename` (-64 ps, `flush_i` to `alloc_o`), `nh_rob` (-562 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-653 ps, `disp_uop_i` to the room counts) fail on paths from unit ports, where the unit run charges 1000 ps at each end. In the block the ROB path ends at the registered commit port and passes; the rename and scheduler paths are the whole-block miss above. |
+| Unit-level setup misses | `nh_rename` (-64 ps, `flush_i` to `alloc_o`), `nh_rob` (-562 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-653 ps, `disp_uop_i` to the room counts) fail on paths from unit ports, where the unit run charges 1000 ps at each end. In the block the ROB path ends at the registered commit port, and its own slack there was not reported (the whole-block report lists only the worst endpoints, all in the scheduler). The rename and scheduler paths are part of the whole-block miss above. |
 | Coverage gaps | Six branches are never taken: a second load that finds half B full and half A free (`nh_sched_bind`), a re-send that meets an address result in the same cycle (`nh_lq`), a commit to x0 (`nh_rename_map`), a load wakeup poisoned in its own cycle (`nh_sched`), and three that neither size can reach. The drain-policy changes held inside a region and taken at the region end are hit only by the unit testbenches. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Proofs partly bounded | `commit_order` holds to depth 9 and `reg_state` to depth 16. A reused ROB entry first commits at cycle 13, so depth 9 does not reach one, and about 7 cycles of `reg_state` lie after the reset build. |
