@@ -745,9 +745,11 @@ fails the target.
      - Verilator 5.052 never counts the taken arm of an ``if`` that returns
        from a function, which we confirmed on a small case
 
-The figures below were measured by ``make coverage`` on the current RTL. The run
-took the 62 lines of the test list and 97 unit runs, all of which passed, and
-excluded 280 points under the four rules above.
+The figures below were measured by ``make coverage`` inside ``.ci/run`` on a
+clean clone of the final RTL. The run took the test list and the unit runs,
+all of which passed, and excluded 307 points under the four rules above (281
+assertion-only, 8 constant-function, 2 recovery-arm and 16 one-line-return
+points).
 
 .. list-table::
    :header-rows: 1
@@ -757,8 +759,8 @@ excluded 280 points under the four rules above.
      - Lines
      - Branches
    * - nh_rename
-     - 204 of 204 (100%)
-     - 101 of 102 (99.0%)
+     - 241 of 241 (100%)
+     - 99 of 100 (99.0%)
    * - nh_freelist
      - 185 of 185 (100%)
      - 70 of 70 (100%)
@@ -769,14 +771,14 @@ excluded 280 points under the four rules above.
      - 79 of 79 (100%)
      - 27 of 28 (96.4%)
    * - nh_sched
-     - 464 of 467 (99.4%)
-     - 145 of 146 (99.3%)
+     - 481 of 484 (99.4%)
+     - 163 of 164 (99.4%)
    * - nh_replay
      - 35 of 35 (100%)
      - 14 of 14 (100%)
    * - nh_lq
-     - 235 of 235 (100%)
-     - 103 of 104 (99.0%)
+     - 268 of 268 (100%)
+     - 117 of 118 (99.2%)
    * - nh_sq
      - 70 of 70 (100%)
      - 20 of 20 (100%)
@@ -793,8 +795,8 @@ excluded 280 points under the four rules above.
      - 14 of 14 (100%)
      - 6 of 6 (100%)
    * - Total
-     - 1996 of 1999 (99.8%)
-     - 758 of 764 (99.2%)
+     - 2083 of 2086 (99.9%)
+     - 788 of 794 (99.2%)
 
 Line coverage says little here, because Verilator counts whole blocks and
 every ``always_comb`` block runs in every cycle. The branches tell more. These

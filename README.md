@@ -116,7 +116,7 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | SB-full stall cycles, REGION against STRICT (SMT1, one store in five missing for 150 cycles), counted by the testbench at the ports | at least 50% fewer | 2584 against 11424, 77% fewer | `make test TEST=sb_stall_region` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 108 to 133 over the mode-change tests, 12 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 5 to 26 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
-| RTL line and branch coverage | at least 90% each | 99.8% of lines (1996 of 1999), 99.2% of branches (758 of 764) | `make coverage` |
+| RTL line and branch coverage | at least 90% each | 99.9% of lines (2083 of 2086), 99.2% of branches (788 of 794) | `make coverage` |
 | Cover points | every point hit | 69 of 69 | `make coverage` |
 | Planted faults killed | every one, at most two waived | 29 of 30 killed, m15 waived | `make mutants` |
 
