@@ -81,8 +81,9 @@ lines and of branches and every cover point hit), `make formal` (the
 SymbiYosys proofs and their SVA twins in Verilator) and `make mutants` (the
 planted faults of `dv/mutants/table`, each built on a copy of the RTL and run
 against its unit testbench). One test runs with `make test TEST=name SEED=n`,
-and one proof with `make formal PROP=name`. `make model` and `make synth` run
-outside CI.
+and one proof with `make formal PROP=name`. `make model`, `make synth`,
+`make pnr` and the gate-level targets (`make netlist-reset`, `make netlist-test`)
+run outside CI.
 
 `make synth` synthesizes the whole block in the OpenROAD flow bottom-up. Each
 unit is synthesized on its own, up to `SYN_JOBS` at a time, the top is
