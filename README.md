@@ -206,3 +206,4 @@ than this machine has (see Known issues).
 | LQ picks rotate rather than go by age | The re-send and wakeup picks rotate, so a ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. The wakeup bound of 63 cycles counts only cycles without returned miss data. |
 | SB slot freed a cycle late | A store done that arrives in the same cycle as a store request frees its slot one cycle later than the specification gives. `sb_stall_region` sees the block's stall counter one above its own count (2585 against 2584) and allows that one cycle per such done. |
 | Reconfiguration proof trusts the stop set | The `reconfig_bound` harness takes the stopped threads from the controller, so it does not check that a change stops the right threads. |
+| CI takes longer than half an hour | `.ci/run` on a clean clone took 42 minutes on 8 cores and 140 minutes of CPU time, so a 2-core machine needs well over an hour. One generated C++ file holds every test body and takes about 35 minutes of one core at -O1 in the test build; the coverage build already compiles that file alone at -O0, and the test build does not yet. |
