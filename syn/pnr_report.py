@@ -4,26 +4,13 @@ import pathlib
 import re
 import sys
 
+from report import read_figures
+
 FIELDS = ["cells", "macros", "area", "utilization", "setup_wc", "hold_wc",
           "setup_bc", "hold_bc", "unrouted"]
 HEAD = ("| Run | Cells | RAM macros | Area (um2) | Utilization (%) | WC setup (ps) "
         "| WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |")
 DRC_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.?$")
-
-
-def read_figures(log):
-    figures = {}
-    for line in log.read_text().splitlines():
-        if not line.startswith("nh_figure "):
-            continue
-        parts = line.split()
-        if len(parts) != 3 or parts[1] not in FIELDS:
-            raise ValueError(f"unparsed line in {log}: {line}")
-        figures[parts[1]] = float(parts[2])
-    missing = [field for field in FIELDS if field not in figures]
-    if missing:
-        raise ValueError(f"{log} lacks {', '.join(missing)}")
-    return figures
 
 
 # The router prints a count after every iteration, and the last one stands.
@@ -45,7 +32,7 @@ def read_drc(logs, reports):
 def read_run(work, name):
     logs = work / "logs" / "asap7" / name / "base"
     reports = work / "reports" / "asap7" / name / "base"
-    figures = read_figures(logs / "nh_pnr.log")
+    figures = read_figures(logs / "nh_pnr.log", FIELDS)
     figures["drc"] = read_drc(logs, reports)
     return figures
 

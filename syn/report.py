@@ -7,21 +7,30 @@ FIELDS = ["cells", "area", "flops", "macros", "wns", "tns", "reg2reg_wns"]
 HEAD = "| Run | Cells | Area (um2) | Flops | RAM macros | WNS (ps) | TNS (ps) | Reg-to-reg WNS (ps) |"
 
 
+def read_figures(log, fields):
+    """The nh_figure lines of one flow log; a stray or missing field fails."""
+    figures = {}
+    for line in log.read_text().splitlines():
+        if not line.startswith("nh_figure "):
+            continue
+        parts = line.split()
+        if len(parts) != 3 or parts[1] not in fields:
+            raise ValueError(f"unparsed line in {log}: {line}")
+        figures[parts[1]] = float(parts[2])
+    missing = [field for field in fields if field not in figures]
+    if missing:
+        raise ValueError(f"{log} lacks {', '.join(missing)}")
+    return figures
+
+
 def read_run(work, name):
     log = work / "logs" / "asap7" / name / "base" / "nh_timing.log"
     if not log.is_file():
         raise SystemExit(f"report: no timing log for {name} ({log})")
-    figures = {}
-    for line in log.read_text().splitlines():
-        if line.startswith("nh_figure "):
-            parts = line.split()
-            if len(parts) != 3 or parts[1] not in FIELDS:
-                raise SystemExit(f"report: unparsed line in {log}: {line}")
-            figures[parts[1]] = float(parts[2])
-    missing = [f for f in FIELDS if f not in figures]
-    if missing:
-        raise SystemExit(f"report: {name} lacks {', '.join(missing)}")
-    return figures
+    try:
+        return read_figures(log, FIELDS)
+    except ValueError as error:
+        raise SystemExit(f"report: {name}: {error}")
 
 
 def main():
