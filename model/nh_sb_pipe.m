@@ -1,4 +1,4 @@
--- Store buffer pipeline, one clock per rule, at one core with two threads and two lines
+-- Store buffer pipeline with a registered store request, one clock per rule, at one core with two threads and two lines
 
 const
   NUM_THREADS: 2;
@@ -14,6 +14,9 @@ type
   slot_t: 0..NUM_SLOTS-1;
   hist_idx_t: 0..HIST_LEN-1;
   hist_cnt_t: 0..HIST_LEN;
+  store_in_t: 0..NUM_THREADS*NUM_ADDRS;
+  marker_in_t: 0..NUM_THREADS;
+  done_in_t: 0..NUM_SLOTS;
 
   policy_t: enum { STRICT, REGION, REGION_RETAIN };
   sb_state_t: enum { SB_WAIT, SB_MISS, SB_DONE };
@@ -21,6 +24,8 @@ type
   quiesce_t: enum { Q_RUN, Q_WAIT, Q_RELEASE, Q_DONE };
   op_t: enum { OP_BEGIN, OP_ST, OP_END, OP_FENCE, OP_NONE };
   pc_t: 0..PROG_LEN;
+
+  slot_set_t: array [slot_t] of boolean;
 
   slot_rec_t: record
     valid: boolean;
@@ -43,15 +48,31 @@ type
     region: boolean;
     policy: policy_t;
     quiesce: quiesce_t;
-    send_wait: 0..NUM_THREADS;
+    passed: 0..NUM_THREADS-1;
     hist: array [hist_idx_t] of hist_rec_t;
     hist_cnt: hist_cnt_t;
   end;
 
+  request_rec_t: record
+    valid: boolean;
+    slot: slot_t;
+    thread: thread_t;
+    addr: addr_t;
+  end;
+
+  report_rec_t: record
+    valid: boolean;
+    slot: slot_t;
+  end;
+
   sb_rec_t: record
     slots: array [slot_t] of slot_rec_t;
-    older: array [slot_t] of array [slot_t] of boolean;
-    held: array [slot_t] of boolean;
+    older: array [slot_t] of slot_set_t;
+    block: array [slot_t] of slot_set_t;
+    held: slot_set_t;
+    req: request_rec_t;
+    req_vec: slot_set_t;
+    report: report_rec_t;
     rr: thread_t;
     threads: array [thread_t] of thread_rec_t;
   end;
@@ -82,36 +103,32 @@ begin
   endswitch;
 end;
 
+-- Input decode
+function store_thread(st: store_in_t): thread_t;
+begin
+  return (st - 1) / NUM_ADDRS;
+end;
+
+function store_addr(st: store_in_t): addr_t;
+begin
+  return (st - 1) % NUM_ADDRS;
+end;
+
 -- Queries on the registered state
 function same_thread_older(s: slot_t; k: slot_t): boolean;
 begin
   return sb.slots[k].valid & sb.slots[k].thread = sb.slots[s].thread & sb.older[k][s];
 end;
 
+function unperformed(k: slot_t): boolean;
+begin
+  return sb.slots[k].valid & sb.slots[k].state != SB_DONE;
+end;
+
 function eligible(s: slot_t): boolean;
 begin
   if !sb.slots[s].valid | sb.slots[s].state != SB_WAIT then return false; endif;
-  return !exists k: slot_t do
-    same_thread_older(s, k) & sb.slots[k].state != SB_DONE
-    & (sb.slots[s].sync | sb.slots[k].sync | sb.slots[k].addr = sb.slots[s].addr)
-  endexists;
-end;
-
-function thread_eligible(t: thread_t): boolean;
-begin
-  return exists s: slot_t do eligible(s) & sb.slots[s].thread = t endexists;
-end;
-
-function oldest_eligible(t: thread_t): slot_t;
-var pick: slot_t;
-begin
-  for s: slot_t do
-    if eligible(s) & sb.slots[s].thread = t
-       & !exists k: slot_t do eligible(k) & same_thread_older(s, k) endexists then
-      pick := s;
-    endif;
-  endfor;
-  return pick;
+  return !exists k: slot_t do sb.block[s][k] & unperformed(k) endexists;
 end;
 
 function thread_count(t: thread_t): 0..NUM_SLOTS;
@@ -165,6 +182,18 @@ begin
   return op;
 end;
 
+-- Oldest member of a set that holds slots of one thread
+procedure pick_oldest(set: slot_set_t; var found: boolean; var pick: slot_t);
+begin
+  found := false;
+  for s: slot_t do
+    if set[s] & !exists k: slot_t do set[k] & same_thread_older(s, k) endexists then
+      found := true;
+      pick := s;
+    endif;
+  endfor;
+end;
+
 -- Ghost order check, against program order rather than the slots
 procedure perform(var n: sb_rec_t; s: slot_t);
 begin
@@ -193,15 +222,21 @@ ruleset cfg: 0..1 do
     for s: slot_t do
       sb.slots[s].valid := false;
       sb.held[s] := false;
-      for k: slot_t do sb.older[s][k] := false; endfor;
+      sb.req_vec[s] := false;
+      for k: slot_t do
+        sb.older[s][k] := false;
+        sb.block[s][k] := false;
+      endfor;
     endfor;
+    sb.req.valid := false;
+    sb.report.valid := false;
     sb.rr := 0;
     for t: thread_t do
       sb.threads[t].pc := 0;
       sb.threads[t].region := false;
       if cfg = 1 then sb.threads[t].policy := REGION; else sb.threads[t].policy := REGION_RETAIN; endif;
-          sb.threads[t].quiesce := Q_RUN;
-      sb.threads[t].send_wait := 0;
+      sb.threads[t].quiesce := Q_RUN;
+      sb.threads[t].passed := 0;
       sb.threads[t].hist_cnt := 0;
     endfor;
     quiesces_left := 1;
@@ -219,80 +254,209 @@ ruleset t: thread_t do
   end;
 end;
 
--- One clock. Inputs: which thread commits its next store (and the line it writes),
--- which thread commits its next marker or fence, the cache answer to this cycle's
--- send, and a done for one held slot. A store and a marker of one thread may commit
--- together, the marker last.
-ruleset st_valid: boolean; st_thread: thread_t; st_addr: addr_t;
-        mk_valid: boolean; mk_thread: thread_t; ans: answer_t; dn_valid: boolean; dn: slot_t do
+-- One clock. Inputs: the committing store (its thread and line, 0 for none), the
+-- thread committing its next marker or fence (0 for none), the cache status, and a
+-- done for a held slot (0 for none). The status is free also in cycles without a
+-- request, where the buffer must ignore it. A store and a marker of one thread may
+-- commit together, the marker last.
+ruleset store_in: store_in_t; marker_in: marker_in_t; ans: answer_t; done_in: done_in_t do
   rule "cycle"
-    (st_valid | (st_thread = 0 & st_addr = 0))
-    & (mk_valid | mk_thread = 0)
-    & (dn_valid | dn = 0)
-    & (ans = ANS_HIT | thread_eligible(0) | thread_eligible(1))
-    & (!dn_valid | sb.held[dn])
-    & (!st_valid | (sb.threads[st_thread].quiesce = Q_RUN
-                    & prog_op(st_thread, sb.threads[st_thread].pc) = OP_ST))
-    & (!mk_valid | (sb.threads[mk_thread].quiesce = Q_RUN
-                    & mk_op(mk_thread, st_valid & st_thread = mk_thread) != OP_NONE))
-    & (!mk_valid | mk_op(mk_thread, st_valid & st_thread = mk_thread) != OP_FENCE
-       | (all_performed(mk_thread) & !(st_valid & st_thread = mk_thread)))
+    (done_in = 0 | sb.held[done_in - 1])
+    & (store_in = 0
+       | (sb.threads[store_thread(store_in)].quiesce = Q_RUN
+          & prog_op(store_thread(store_in), sb.threads[store_thread(store_in)].pc) = OP_ST))
+    & (marker_in = 0
+       | (sb.threads[marker_in - 1].quiesce = Q_RUN
+          & mk_op(marker_in - 1, store_in > 0 & store_thread(store_in) = marker_in - 1) != OP_NONE))
+    & (marker_in = 0
+       | mk_op(marker_in - 1, store_in > 0 & store_thread(store_in) = marker_in - 1) != OP_FENCE
+       | (all_performed(marker_in - 1) & !(store_in > 0 & store_thread(store_in) = marker_in - 1)))
   ==>
   var
     nxt: sb_rec_t;
-    send: boolean;
-    send_thread: thread_t;
-    send_slot: slot_t;
+    st_valid: boolean;
+    st_thread: thread_t;
+    mk_thread: thread_t;
+    dn_valid: boolean;
+    dn: slot_t;
+    req_slots: slot_set_t;
+    hit_now: boolean;
+    hold_next: boolean;
+    keep: slot_set_t;
+    base: slot_set_t;
+    set: slot_set_t;
+    ready: array [thread_t] of boolean;
+    other: boolean;
+    found: boolean;
+    pick: slot_t;
+    chosen: boolean;
+    choice: slot_t;
+    choice_thread: thread_t;
+    after_hit: boolean;
+    b2b: boolean;
+    b2b_slot: slot_t;
     room: boolean;
     free_slot: slot_t;
-    found: boolean;
     released: boolean;
     release_slot: slot_t;
-    leave: array [slot_t] of boolean;
+    leave: slot_set_t;
     sync: boolean;
     h: hist_idx_t;
     mk: op_t;
   begin
     nxt := sb;
+    st_valid := store_in > 0;
+    if st_valid then st_thread := store_thread(store_in); endif;
+    if marker_in > 0 then mk_thread := marker_in - 1; endif;
+    dn_valid := done_in > 0;
+    if dn_valid then dn := done_in - 1; endif;
 
-    -- done from the cache
-    if dn_valid then
-      assert sb.slots[dn].valid & sb.slots[dn].state = SB_MISS "done for a slot not waiting on a miss";
-      perform(nxt, dn);
-      nxt.slots[dn].state := SB_DONE;
-      nxt.held[dn] := false;
-    endif;
-
-    -- store port, round robin over threads, oldest eligible entry first
-    send := false;
-    if thread_eligible(sb.rr) then
-      send := true;
-      send_thread := sb.rr;
-    elsif thread_eligible(1 - sb.rr) then
-      send := true;
-      send_thread := 1 - sb.rr;
-    endif;
-    for t: thread_t do
-      if thread_eligible(t) & !(send & send_thread = t) then
-        nxt.threads[t].send_wait := sb.threads[t].send_wait + 1;
-        assert nxt.threads[t].send_wait < NUM_THREADS "eligible thread passed over twice";
-      else
-        nxt.threads[t].send_wait := 0;
-      endif;
-    endfor;
-    if send then
-      send_slot := oldest_eligible(send_thread);
-      nxt.rr := 1 - send_thread;
+    -- cache side: the store on the port and the done
+    if sb.req.valid then
       switch ans
         case ANS_HIT:
-          perform(nxt, send_slot);
-          nxt.slots[send_slot].state := SB_DONE;
+          perform(nxt, sb.req.slot);
         case ANS_MISS:
-          nxt.slots[send_slot].state := SB_MISS;
-          nxt.held[send_slot] := true;
+          nxt.held[sb.req.slot] := true;
         case ANS_RETRY:
       endswitch;
     endif;
+    if dn_valid then
+      perform(nxt, dn);
+      nxt.held[dn] := false;
+    endif;
+
+    -- buffer side: answer to the registered request
+    hit_now := false;
+    for s: slot_t do
+      req_slots[s] := sb.req_vec[s] & sb.req.valid;
+      if req_slots[s] then
+        switch ans
+          case ANS_HIT:
+            nxt.slots[s].state := SB_DONE;
+            hit_now := true;
+          case ANS_MISS:
+            nxt.slots[s].state := SB_MISS;
+          case ANS_RETRY:
+        endswitch;
+      endif;
+    endfor;
+
+    -- done, performed at once
+    if dn_valid then
+      assert sb.slots[dn].valid & sb.slots[dn].state = SB_MISS "done for a slot not waiting on a miss";
+      nxt.slots[dn].state := SB_DONE;
+    endif;
+
+    -- perform reports, one a cycle with hit ahead of held ahead of done
+    assert !(hit_now & sb.report.valid) "hit while a done report is held";
+    hold_next := dn_valid & (hit_now | sb.report.valid);
+    nxt.report.valid := hold_next;
+    if hold_next then
+      nxt.report.slot := dn;
+    else
+      undefine nxt.report.slot;
+    endif;
+
+    -- eligible with and without the request performed
+    for s: slot_t do
+      keep[s] := sb.slots[s].valid & sb.slots[s].state = SB_WAIT
+        & !exists k: slot_t do sb.block[s][k] & unperformed(k) endexists;
+      base[s] := sb.slots[s].valid & sb.slots[s].state = SB_WAIT
+        & !exists k: slot_t do sb.block[s][k] & unperformed(k) & !sb.req_vec[k] endexists;
+    endfor;
+
+    -- other threads first, round robin from rr
+    for t: thread_t do
+      ready[t] := (!sb.req.valid | t != sb.req.thread)
+        & exists s: slot_t do keep[s] & sb.slots[s].thread = t endexists;
+    endfor;
+    chosen := false;
+    for i: thread_t do
+      if !chosen & ready[(sb.rr + i) % NUM_THREADS] then
+        for s: slot_t do
+          set[s] := keep[s] & sb.slots[s].thread = (sb.rr + i) % NUM_THREADS;
+        endfor;
+        pick_oldest(set, chosen, choice);
+      endif;
+    endfor;
+    other := chosen;
+
+    -- own thread of the request last, candidate picked by the answer
+    if sb.req.valid then
+      for s: slot_t do
+        switch ans
+          case ANS_HIT:
+            set[s] := base[s] & !sb.req_vec[s];
+          case ANS_MISS:
+            set[s] := keep[s] & !sb.req_vec[s];
+          case ANS_RETRY:
+            set[s] := keep[s];
+        endswitch;
+        set[s] := set[s] & sb.slots[s].thread = sb.req.thread;
+      endfor;
+      pick_oldest(set, found, pick);
+      ready[sb.req.thread] := found;
+      if !other & found then
+        chosen := true;
+        choice := pick;
+      endif;
+    endif;
+
+    -- request register, dropped while a done report is held
+    if chosen & !hold_next then
+      choice_thread := sb.slots[choice].thread;
+      nxt.req.valid := true;
+      nxt.req.slot := choice;
+      nxt.req.thread := choice_thread;
+      nxt.req.addr := sb.slots[choice].addr;
+      for s: slot_t do nxt.req_vec[s] := s = choice; endfor;
+      nxt.rr := (choice_thread + 1) % NUM_THREADS;
+    else
+      nxt.req.valid := false;
+      undefine nxt.req.slot;
+      undefine nxt.req.thread;
+      undefine nxt.req.addr;
+      for s: slot_t do nxt.req_vec[s] := false; endfor;
+    endif;
+
+    -- fairness over registered requests
+    for t: thread_t do
+      if !ready[t] then
+        nxt.threads[t].passed := 0;
+      elsif nxt.req.valid then
+        if choice_thread = t then
+          nxt.threads[t].passed := 0;
+        else
+          assert sb.threads[t].passed + 1 < NUM_THREADS "ready thread passed over twice";
+          nxt.threads[t].passed := sb.threads[t].passed + 1;
+        endif;
+      endif;
+    endfor;
+
+    -- port never idle while a store is eligible whatever the answer
+    if !hold_next & exists s: slot_t do
+         eligible(s) & !(sb.req.valid & s = sb.req.slot) endexists then
+      assert nxt.req.valid "eligible store not requested";
+    endif;
+
+    -- back to back after a hit when no other thread is ready
+    after_hit := sb.req.valid & ans = ANS_HIT & !hold_next
+      & !exists s: slot_t do eligible(s) & sb.slots[s].thread != sb.req.thread endexists;
+    if after_hit then
+      for s: slot_t do
+        set[s] := sb.slots[s].valid & sb.slots[s].thread = sb.req.thread
+          & sb.slots[s].state = SB_WAIT & s != sb.req.slot
+          & forall k: slot_t do
+              !sb.block[s][k] | k = sb.req.slot | !unperformed(k)
+            endforall;
+      endfor;
+      pick_oldest(set, b2b, b2b_slot);
+      if b2b then
+        assert nxt.req.valid & nxt.req.slot = b2b_slot "store after a hit not requested back to back";
+      endif;
+    endif;
+
     -- retire every performed entry whose older entries of its thread all go too
     for s: slot_t do
       leave[s] := sb.slots[s].valid & sb.slots[s].state = SB_DONE & !sb.slots[s].retain
@@ -305,23 +469,19 @@ ruleset st_valid: boolean; st_thread: thread_t; st_addr: addr_t;
     released := false;
     if st_valid then
       room := thread_count(st_thread) < SB_CAP & pool_count() < NUM_SLOTS;
-      found := false;
-      for s: slot_t do
-        if !found & !sb.slots[s].valid then
-          free_slot := s;
-          found := true;
-        endif;
-      endfor;
       if room then
+        for s: slot_t do
+          if !sb.slots[s].valid then free_slot := s; endif;
+        endfor;
         sync := !sb.threads[st_thread].region | sb.threads[st_thread].policy = STRICT;
         h := sb.threads[st_thread].hist_cnt;
-        nxt.threads[st_thread].hist[h].addr := st_addr;
+        nxt.threads[st_thread].hist[h].addr := store_addr(store_in);
         nxt.threads[st_thread].hist[h].sync := sync;
         nxt.threads[st_thread].hist[h].performed := false;
         nxt.threads[st_thread].hist_cnt := h + 1;
         nxt.slots[free_slot].valid := true;
         nxt.slots[free_slot].thread := st_thread;
-        nxt.slots[free_slot].addr := st_addr;
+        nxt.slots[free_slot].addr := store_addr(store_in);
         nxt.slots[free_slot].sync := sync;
         nxt.slots[free_slot].state := SB_WAIT;
         nxt.slots[free_slot].retain := !sync & sb.threads[st_thread].policy = REGION_RETAIN;
@@ -329,6 +489,8 @@ ruleset st_valid: boolean; st_thread: thread_t; st_addr: addr_t;
         for k: slot_t do
           nxt.older[k][free_slot] := sb.slots[k].valid & !leave[k];
           nxt.older[free_slot][k] := false;
+          nxt.block[free_slot][k] := sb.slots[k].valid & !leave[k] & sb.slots[k].thread = st_thread
+            & (sync | sb.slots[k].sync | sb.slots[k].addr = store_addr(store_in));
         endfor;
         nxt.threads[st_thread].pc := sb.threads[st_thread].pc + 1;
       else
@@ -346,12 +508,9 @@ ruleset st_valid: boolean; st_thread: thread_t; st_addr: addr_t;
 
     -- markers, after the store of the same cycle
     mk := OP_NONE;
-    if mk_valid then
+    if marker_in > 0 then
       mk := mk_op(mk_thread, st_valid & st_thread = mk_thread & room);
-      if mk = OP_NONE then
-        -- the store ahead of the marker did not get in
-        mk := OP_NONE;
-      else
+      if mk != OP_NONE then
         nxt.threads[mk_thread].pc := nxt.threads[mk_thread].pc + 1;
       endif;
     endif;
@@ -395,6 +554,8 @@ ruleset st_valid: boolean; st_thread: thread_t; st_addr: addr_t;
         for k: slot_t do
           nxt.older[s][k] := false;
           nxt.older[k][s] := false;
+          nxt.block[s][k] := false;
+          nxt.block[k][s] := false;
         endfor;
       endif;
     endfor;
@@ -409,22 +570,43 @@ invariant "retain only in region"
     !(sb.slots[s].valid & sb.slots[s].retain) | sb.threads[sb.slots[s].thread].region
   endforall;
 
+invariant "retained entries were region stores"
+  forall s: slot_t do
+    !(sb.slots[s].valid & sb.slots[s].retain) | !sb.slots[s].sync
+  endforall;
+
 -- The cache holds exactly the slots that the buffer has as missed
 invariant "cache and buffer agree"
   forall s: slot_t do
     sb.held[s] = (sb.slots[s].valid & sb.slots[s].state = SB_MISS)
   endforall;
 
--- The oldest unperformed entry of each thread can always be sent or is in the cache
+-- A slot counts as performed exactly when the cache has performed its store
+invariant "buffer and history agree"
+  forall s: slot_t do
+    !sb.slots[s].valid
+    | (sb.slots[s].state = SB_DONE) = sb.threads[sb.slots[s].thread].hist[sb.slots[s].hist].performed
+  endforall;
+
+-- The oldest unperformed entry of each thread is eligible, requested or in the cache
 invariant "oldest entry never blocked"
   forall s: slot_t do
-    !(sb.slots[s].valid & sb.slots[s].state = SB_WAIT
-      & !exists k: slot_t do same_thread_older(s, k) & sb.slots[k].state != SB_DONE endexists)
-    | eligible(s)
+    !(unperformed(s) & !exists k: slot_t do same_thread_older(s, k) & unperformed(k) endexists)
+    | sb.slots[s].state = SB_MISS | (sb.req.valid & sb.req.slot = s) | eligible(s)
   endforall;
 
-invariant "retained entries were region stores"
+invariant "request names a waiting slot with its blockers performed"
+  !sb.req.valid
+  | (eligible(sb.req.slot)
+     & sb.slots[sb.req.slot].thread = sb.req.thread
+     & sb.slots[sb.req.slot].addr = sb.req.addr);
+
+invariant "request slot one-hot with the valid bit"
   forall s: slot_t do
-    !(sb.slots[s].valid & sb.slots[s].retain) | !sb.slots[s].sync
+    sb.req_vec[s] = (sb.req.valid & sb.req.slot = s)
   endforall;
 
+-- The report held back reads a slot that is still there and performed
+invariant "held report names a performed slot"
+  !sb.report.valid
+  | (sb.slots[sb.report.slot].valid & sb.slots[sb.report.slot].state = SB_DONE);
