@@ -1,7 +1,7 @@
 # Murphi models of the store buffer drain rules, checked with rumur
 
 REPO  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
-BUILD ?= $(abspath $(REPO)/../build/model)
+BUILD ?= $(REPO)/build/model
 
 RUMUR       ?= rumur
 CC          ?= cc
