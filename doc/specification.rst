@@ -934,7 +934,26 @@ Drain-rule models
 
 Before the SB's region logic was written, we model-checked the drain rules in
 rumur with two models, run by ``make model`` (``make -C model``). Each must
-finish within five minutes, and a run that times out fails.
+finish within five minutes, and a run that times out fails. The last run of
+``make model`` gave these figures, with the machine at a load of about 20 on
+its 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+   * - ``nh_drain``
+     - 575,762
+     - 2,503,303
+     - 44 s
+   * - ``nh_sb_pipe``
+     - 308,762
+     - 3,991,030
+     - 104 s
 
 ``nh_drain`` is the protocol model. It has two cores of two threads each, three
 addresses (data D, flag F and a back flag B), a three-slot SB per core with a
@@ -961,20 +980,45 @@ order, forward from the SQ and the SB, and are snooped. It checks:
   out a livelock.
 
 ``nh_sb_pipe`` is the cycle model of the SB. One rule is one clock, with the
-slot table, age matrix, cache holding table, round-robin pointer, region flags,
-retain bits and quiesce state as registers. Each clock chooses a committing
-store and its line, a marker, the cache answer (hit, miss or retry) to that
-cycle's send, and one done. Thread 0 runs ``begin; sd; sd; region end; sd`` and
-thread 1 ``sd; begin; sd; end``, with one quiesce at any point of the run. The
-two start configurations are DRAIN_REGION_RETAIN with an end marker as the
-region end of thread 0, and DRAIN_REGION with a fence. It checks:
+slot table, age and block matrices, cache holding table, store request register
+and its one-hot slot copy, held done report, round-robin pointer, region flags,
+retain bits and quiesce state as registers. Each clock takes a committing store
+and its line, a marker, the cache status and one done. The status is free in
+every cycle, also when no request is on the port, where the SB must ignore it.
 
-* the same order rules, and that no entry leaves unperformed;
+The request for the next clock is chosen the way the RTL chooses it, from the
+state at the start of the clock and that clock's status. Other threads with an
+eligible entry go first in round-robin order. Failing those, the request's own
+thread takes its hit, miss or retry candidate, as picked by the status. A done
+performs its slot at once. When it meets a hit or a report already held, its
+report is held for a clock and the request chosen in that clock is dropped.
+Thread 0 runs ``begin; sd; sd; region end; sd`` and thread 1 ``sd; begin; sd;
+end``, with one quiesce at any point of the run. The two start configurations
+are DRAIN_REGION_RETAIN with an end marker as the region end of thread 0, and
+DRAIN_REGION with a fence. It checks:
+
+* the same order rules, against a program-order history the cache side keeps;
+* that every store performs exactly once and no entry leaves unperformed. A
+  slot counts as performed exactly when the cache has performed its store, so
+  a dropped request can never perform a slot;
 * that the cache and the SB agree on which slots the cache holds, and that
   the cache sends no done for a slot it does not hold;
-* that a thread with an eligible entry is never passed over twice;
-* that the oldest unperformed entry of a thread is always eligible or held by
-  the cache;
+* that a registered request names a waiting slot of its thread and line whose
+  blockers have all performed, and that the one-hot copy is set exactly when
+  the request is valid;
+* that no hit comes while a done report is held, and that a held report names
+  a slot that is still valid and performed;
+* that a thread with an eligible entry is never passed over twice by a
+  registered request of another thread;
+* back to back: after a hit, with no other thread eligible and no done held,
+  the next request is the oldest store of the thread that waited only for the
+  hit;
+* that the port is never left idle while an entry other than the request is
+  eligible, unless a done is held. Since the choice reads only the state at the
+  start of the clock, a store that enters at edge N is requested in N+2 at the
+  earliest;
+* that the oldest unperformed entry of a thread is always eligible, named by
+  the request or held by the cache;
 * that retained entries are region stores inside a region of their thread;
 * that a quiesce ends with no entry of its thread left.
 
@@ -999,7 +1043,20 @@ Both models were cut down until they finished in time on a loaded machine.
   region boundary is left to directed tests, and DRAIN_STRICT is covered by
   ``nh_drain`` only.
 * Retry can repeat forever in ``nh_sb_pipe``, so its progress is shown by the
-  last two checks above rather than by a deadlock search.
+  idle-port, back-to-back and oldest-entry checks rather than by a deadlock
+  search.
+* With two threads, putting the request's own thread last already makes the
+  threads take turns, so the round-robin pointer matters only after a clock
+  without a request. A copy of ``nh_sb_pipe`` whose pointer never moves still
+  passes. The order among three or four threads is left to the unit tests.
+* ``nh_sb_pipe`` computes room from the slot state. The eviction and drain
+  summaries, ``can_accept_o`` and the late committing store are not modeled,
+  and a store that needs a release enters a cycle later than in the RTL.
+* The SB cap of two in ``nh_sb_pipe`` is below the cap of four that a stream
+  of hitting stores needs for one store per cycle, so the model checks that
+  the next store is requested right after a hit but not the stream rate.
+* The request carries its slot, thread and line. Byte masks, data and the
+  perform reports to the LQ, other than the held one, are not modeled.
 
 What they found and what we decided
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1023,6 +1080,24 @@ Writing the models also forced these decisions, which the RTL follows:
   entry, usually the same one, goes first.
 * A quiesce waits for every entry performed, clears the thread's retain bits
   in the next cycle, and reports done once the entries have left.
+
+Modeling the registered store request added the rules below. They follow the
+store buffer's description above and were not compared with the RTL.
+
+* After a retry, another thread with an eligible entry goes first. Otherwise
+  the retry candidate, the oldest eligible entry of the thread with the
+  retried one included, is requested in the next clock.
+* The one-hot slot copy of the request is cleared together with its valid
+  bit, and a status counts only with a valid request. In a copy of the model
+  that kept the slot across a dropped request and took the status without the
+  valid bit, the clock after a hit that met a done performed a slot that was
+  never sent.
+* A dropped request passes no thread over. Each held done costs one request
+  clock, and requests resume in the first clock without a done.
+* The back-to-back rule is stated from the state and the status, not from the
+  choice. Stated from the choice it could not fail, and with the hit candidate
+  built like the miss candidate a hitting thread would send only every second
+  clock.
 
 Directed tests from the models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
