@@ -1223,7 +1223,10 @@ checking every commit in both.
        ``random_smt2`` and ``store_miss`` pass, with nh_lq built into the
        testbench model rather than behind a library wrapper. With nh_lq
        wrapped too, ``random_smt4`` fails on all three seeds with stale load
-       data, a fault of the wrapper that is not yet understood.
+       data. The wrapper is not at fault. ``nh_tb_exec`` drives its atomic
+       write report from state that changes at the edge at which nh_lq
+       samples the report, and the wrapped build's evaluation order loses
+       the report, as the gate-level notes describe.
 
 The reset run used the top's and units' netlists of the first whole-block
 synthesis, and it also passes on the joined netlist of the RTL before the

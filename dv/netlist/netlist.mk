@@ -77,9 +77,9 @@ $(NET_PARTS)/lib/%/built: $(NET_PARTS)/%.flat.v $(MACRO_MODELS)
 		>$(NET_PARTS)/lib/$*.log 2>&1 || { tail -40 $(NET_PARTS)/lib/$*.log; exit 1; }
 	touch $@
 
-# nh_lq is built into the testbench model itself. Behind a library wrapper it
-# gives loads stale data in SMT4 (random_smt4 fails on every seed tried), while
-# the same mapped netlist passes inside one model.
+# nh_lq is built into the testbench model itself. The testbench's atomic write
+# report changes at the edge at which nh_lq samples it, and behind a library
+# wrapper nh_lq often samples it too late, so random_smt4 fails with stale loads.
 NET_INLINE_UNITS ?= nh_lq
 NET_LIB_UNITS := $(filter-out $(NET_INLINE_UNITS),$(NET_UNITS))
 NET_LIBS := $(foreach unit,$(NET_LIB_UNITS),$(NET_PARTS)/lib/$(unit)/lib$(unit).a)
