@@ -495,19 +495,29 @@ module nh_tb_exec
   end
 
   // Atomic write, reported in the cycle the AMO or a successful SC performs
+  nh_atomic_wr_t atomic_wr_now;
+
   always_comb begin
-    atomic_wr_o = '0;
+    atomic_wr_now = '0;
     for (int p = 0; p < NumExecPorts; p++) begin
       var_entry_t entry;
       entry = var_queue[p][req_shown_slot[p]];
       if (var_grant_now[p] && !entry.exc && (entry.issue.op == OP_AMO ||
           (entry.issue.op == OP_SC && nh_tb_resv::valid[entry.issue.thread] &&
            nh_tb_resv::addr[entry.issue.thread] == entry.src1))) begin
-        atomic_wr_o.valid  = 1'b1;
-        atomic_wr_o.thread = entry.issue.thread;
-        atomic_wr_o.line   = line_t'(entry.src1 >> LineOffsetW);
+        atomic_wr_now.valid  = 1'b1;
+        atomic_wr_now.thread = entry.issue.thread;
+        atomic_wr_now.line   = line_t'(entry.src1 >> LineOffsetW);
       end
     end
+  end
+
+  // The report is held from the falling edge. Driven straight from the grant,
+  // it raced the clock edge that retires the granted entry and clears the
+  // reservation, so whether the LQ saw it depended on process order.
+  always_ff @(negedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) atomic_wr_o <= '0;
+    else atomic_wr_o <= atomic_wr_now;
   end
 
 endmodule
