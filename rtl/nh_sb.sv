@@ -7,6 +7,8 @@
 // store, only the sync and byte-overlapping ones for a region store. Under
 // REGION_RETAIN a performed region entry stays as a forwarding source until a
 // committing store needs its slot, the region ends or the thread is released.
+// The cache request leaves from a register: we choose it a cycle ahead, and the
+// answer to the request in flight only selects among picks made ready for it.
 module nh_sb
   import nh_pkg::*;
 #(
@@ -124,12 +126,18 @@ module nh_sb
     return lowest;
   endfunction
 
+  function automatic slot_vec_t oldest_of(slot_vec_t candidates, slot_vec_t [Slots-1:0] older);
+    slot_vec_t oldest;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      oldest[i] = candidates[i] && !(|(older[i] & candidates));
+    end
+    return oldest;
+  endfunction
+
   // Per-slot views
   slot_vec_t [Threads-1:0] thread_slots;
   slot_vec_t head;
   slot_vec_t unperformed;
-  slot_vec_t ready;
-  slot_vec_t oldest_ready;
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
@@ -140,11 +148,7 @@ module nh_sb
 
     unperformed = slot_valid_q & ~slot_performed_q;
     for (int unsigned i = 0; i < Slots; i++) begin
-      head[i]  = slot_valid_q[i] && !(|older_q[i]);
-      ready[i] = unperformed[i] && !slot_miss_q[i] && !(|(block_q[i] & unperformed));
-    end
-    for (int unsigned i = 0; i < Slots; i++) begin
-      oldest_ready[i] = ready[i] && !(|(older_q[i] & ready));
+      head[i] = slot_valid_q[i] && !(|older_q[i]);
     end
   end
 
@@ -301,40 +305,59 @@ module nh_sb
   end
 
   // Store port
-  logic [Threads-1:0] thread_ready;
-  logic send_valid;
-  thread_t send_thread;
-  slot_vec_t send_vec;
-  sb_idx_t send_slot;
+  st_req_t request_q;
+  slot_vec_t request_vec_q;
+  logic request_hit;
+  logic request_miss;
+  slot_vec_t wait_blocked;
+  slot_vec_t behind_request;
+  slot_vec_t ready_if_hit;
+  slot_vec_t ready_if_wait;
+  slot_vec_t oldest_if_hit;
+  slot_vec_t oldest_if_miss;
+  slot_vec_t oldest_if_wait;
+  logic [Threads-1:0] other_ready;
+  logic other_any;
+  thread_t other_thread;
+  slot_vec_t other_pick;
+  slot_vec_t own_slots;
 
+  assign request_hit  = request_q.valid && st_rsp_i.status == CACHE_HIT;
+  assign request_miss = request_q.valid && st_rsp_i.status == CACHE_MISS;
+  assign st_req_o     = request_q;
+
+  // Picks from the slot state. The request in flight is not yet performed, so
+  // each slot is ready either if it hits or if it does not.
   always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      thread_ready[t] = |(oldest_ready & thread_slots[t]);
+    for (int unsigned i = 0; i < Slots; i++) begin
+      wait_blocked[i]   = |(block_q[i] & unperformed & ~request_vec_q);
+      behind_request[i] = |(block_q[i] & request_vec_q);
+      ready_if_hit[i]   = unperformed[i] && !slot_miss_q[i] && !wait_blocked[i];
+      ready_if_wait[i]  = ready_if_hit[i] && !behind_request[i];
     end
+    oldest_if_hit  = oldest_of(ready_if_hit & ~request_vec_q, older_q);
+    oldest_if_miss = oldest_of(ready_if_wait & ~request_vec_q, older_q);
+    oldest_if_wait = oldest_of(ready_if_wait, older_q);
 
-    // Round robin from rr_q. A held done report takes this cycle's perform
-    // slot, so we send nothing until it has gone out.
-    send_valid  = 1'b0;
-    send_thread = rr_q;
+    // Round robin from rr_q, which names the thread after the request in
+    // flight. That thread comes last, so the other threads never wait on the
+    // answer.
+    for (int unsigned t = 0; t < Threads; t++) begin
+      other_ready[t] = |(ready_if_wait & thread_slots[t]) &&
+          !(request_q.valid && request_q.thread == thread_t'(t));
+    end
+    other_any = 1'b0;
+    other_thread = rr_q;
     for (int unsigned k = Threads; k > 0; k--) begin
       thread_t candidate;
       candidate = (rr_q + thread_t'(k - 1)) & thread_t'(Threads - 1);
-      if (thread_ready[tsel(candidate)]) begin
-        send_valid  = 1'b1;
-        send_thread = candidate;
+      if (other_ready[tsel(candidate)]) begin
+        other_any = 1'b1;
+        other_thread = candidate;
       end
     end
-    send_valid = send_valid && !(|slot_done_held_q);
-    send_vec = send_valid ? (oldest_ready & thread_slots[tsel(send_thread)]) : '0;
-    send_slot = slot_index(send_vec);
-
-    st_req_o = '0;
-    st_req_o.valid = send_valid;
-    st_req_o.thread = send_thread;
-    st_req_o.slot = send_slot;
-    st_req_o.paddr = {slot_dword_q[ssel(send_slot)], 3'b000};
-    st_req_o.mask = slot_mask_q[ssel(send_slot)];
-    st_req_o.data = slot_data_q[ssel(send_slot)];
+    other_pick = oldest_if_wait & thread_slots[tsel(other_thread)];
+    own_slots  = request_q.valid ? thread_slots[tsel(request_q.thread)] : '0;
   end
 
   // Perform reports, one per cycle
@@ -344,55 +367,105 @@ module nh_sb
   slot_vec_t report_vec;
   slot_vec_t done_held_d;
   sb_idx_t   report_slot;
+  logic      hold_report;
 
   always_comb begin
-    hit_vec  = '0;
-    miss_vec = '0;
-    if (send_valid) begin
-      if (st_rsp_i.status == CACHE_HIT) hit_vec = send_vec;
-      if (st_rsp_i.status == CACHE_MISS) miss_vec = send_vec;
-    end
-
+    hit_vec  = request_hit ? request_vec_q : '0;
+    miss_vec = request_miss ? request_vec_q : '0;
     done_vec = '0;
     if (st_done_i.valid) done_vec[ssel(st_done_i.slot)] = 1'b1;
 
+    // A done that meets a hit or a held report waits one cycle for its
+    // report. Its slot still counts as performed at once.
     if (|hit_vec) begin
       report_vec  = hit_vec;
-      done_held_d = slot_done_held_q | done_vec;
+      done_held_d = done_vec;
+    end else if (|slot_done_held_q) begin
+      report_vec  = slot_done_held_q;
+      done_held_d = done_vec;
     end else begin
-      report_vec  = lowest_set(slot_done_held_q | done_vec);
-      done_held_d = (slot_done_held_q | done_vec) & ~report_vec;
+      report_vec  = done_vec;
+      done_held_d = '0;
     end
     report_slot = slot_index(report_vec);
+    hold_report = |done_held_d;
   end
 
-  // Summaries for the next cycle, from the next slot state. A slot that
-  // enters is unperformed, and one that leaves is performed, so neither can
-  // be releasable or make its thread undrained.
-  slot_vec_t valid_next;
-  slot_vec_t evict_next;
+  // Next request, selected late by the answer
+  slot_vec_t pick_vec;
+  slot_vec_t request_vec_d;
+  st_req_t   request_d;
+
+  always_comb begin
+    if (other_any) pick_vec = other_pick;
+    else if (request_hit) pick_vec = oldest_if_hit & own_slots;
+    else if (request_miss) pick_vec = oldest_if_miss & own_slots;
+    else pick_vec = oldest_if_wait & own_slots;
+
+    // No request goes out in a cycle that reports a held done, so that no
+    // hit can meet it. The pick is simply made again.
+    request_vec_d = hold_report ? '0 : pick_vec;
+
+    request_d = '0;
+    request_d.valid = |request_vec_d;
+    request_d.slot = slot_index(pick_vec);
+    for (int unsigned i = 0; i < Slots; i++) begin
+      if (pick_vec[i]) begin
+        request_d.thread = request_d.thread | slot_thread_q[i];
+        request_d.paddr  = request_d.paddr | {slot_dword_q[i], 3'b000};
+        request_d.mask   = request_d.mask | slot_mask_q[i];
+        request_d.data   = request_d.data | slot_data_q[i];
+      end
+    end
+  end
+
+  // Summaries for the next cycle, from the next slot state. The committing
+  // store arrives too late to build that state from, so we prepare both
+  // outcomes per thread and let the store pick. A released entry is always
+  // its thread's head, and a thread with a retained head has no other entry
+  // leaving, so a release only hands the head over to the second entry.
+  slot_vec_t performed_next;
+  slot_vec_t stay_head;
+  slot_vec_t second;
+  slot_vec_t free_after;
+  logic free_two;
+  logic [Threads-1:0] own_stay;
+  logic [Threads-1:0] own_moved;
+  logic [Threads-1:0][Threads-1:0] evict_owner;
+  logic [Threads-1:0] head_released;
   logic any_free_d;
   logic any_evict_d;
   logic [Threads-1:0] own_evict_d;
   logic [Threads-1:0] drained_d;
 
   always_comb begin
-    valid_next = (slot_valid_q & ~leave_vec) | alloc_vec;
+    performed_next = slot_performed_q | hit_vec | done_vec;
+    free_after = free_slots | natural_leave;
+    free_two = |(free_after & ~lowest_set(free_after));
     for (int unsigned i = 0; i < Slots; i++) begin
-      evict_next[i] = slot_valid_q[i] && !leave_vec[i] && !alloc_vec[i] &&
-          !(|(older_q[i] & ~leave_vec)) && (slot_performed_q[i] || report_vec[i]) &&
-          slot_retain_q[i];
+      stay_head[i] = slot_valid_q[i] && !natural_leave[i] && !(|(older_q[i] & ~natural_leave));
+      second[i] = slot_valid_q[i] && !head[i] && !(|(older_q[i] & ~head));
     end
-    any_free_d = !(&valid_next);
-
-    // The region end comes from this cycle's commit, so it is applied per
-    // thread after the slot OR.
     for (int unsigned t = 0; t < Threads; t++) begin
-      own_evict_d[t] = |(evict_next & thread_slots[t]) && !retain_clear[t];
-      drained_d[t] = !(|(thread_slots[t] & ~slot_performed_q & ~report_vec)) &&
+      own_stay[t]  = |(stay_head & performed_next & slot_retain_q & thread_slots[t]);
+      own_moved[t] = |(second & performed_next & slot_retain_q & thread_slots[t]);
+      for (int unsigned o = 0; o < Threads; o++) begin
+        evict_owner[t][o] = target_evicts[t] && target_owner[t] == thread_t'(o);
+      end
+    end
+  end
+
+  // The region end also comes from this cycle's commit, so it is applied
+  // last
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      head_released[t] = enq_take && evict_owner[tsel(enq_thread)][t];
+      own_evict_d[t] = (head_released[t] ? own_moved[t] : own_stay[t]) && !retain_clear[t];
+      drained_d[t] = !(|(thread_slots[t] & ~performed_next)) &&
           !(enq_take && enq_thread == thread_t'(t));
     end
     any_evict_d = |own_evict_d;
+    any_free_d  = free_two || (|free_after && !(enq_take && !target_evicts[tsel(enq_thread)]));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,7 +536,7 @@ module nh_sb
         if (leave_vec[i]) slot_valid_q[i] <= 1'b0;
         if (retain_clear[tsel(slot_thread_q[i])]) slot_retain_q[i] <= 1'b0;
         if (miss_vec[i]) slot_miss_q[i] <= 1'b1;
-        if (report_vec[i]) begin
+        if (hit_vec[i] || done_vec[i]) begin
           slot_performed_q[i] <= 1'b1;
           slot_miss_q[i] <= 1'b0;
         end
@@ -511,6 +584,8 @@ module nh_sb
       rr_q <= '0;
       perform_q <= '0;
       fwd_rsp_q <= '0;
+      request_q <= '0;
+      request_vec_q <= '0;
     end else begin
       region_flag_q <= region_flag_d;
       drain_q <= drain_d;
@@ -523,7 +598,9 @@ module nh_sb
         else if (evicted && !entered) count_q[t] <= count_down[t];
         else count_q[t] <= count_kept[t];
       end
-      if (send_valid) rr_q <= (send_thread + thread_t'(1)) & thread_t'(Threads - 1);
+      if (request_d.valid) rr_q <= (request_d.thread + thread_t'(1)) & thread_t'(Threads - 1);
+      request_q <= request_d;
+      request_vec_q <= request_vec_d;
 
       perform_q.valid <= |report_vec;
       perform_q.thread <= slot_thread_q[ssel(report_slot)];
@@ -562,27 +639,61 @@ module nh_sb
   endfunction
 
   // Older unperformed entries of the slot being sent, by sequence number
+  sb_idx_t request_slot;
   logic send_sync_violation;
   logic send_overlap_violation;
   always_comb begin
+    request_slot = request_q.slot;
     send_sync_violation = 1'b0;
     send_overlap_violation = 1'b0;
     for (int unsigned j = 0; j < Slots; j++) begin
-      if (send_valid && unperformed[j] && slot_thread_q[j] == send_thread && slot_age(
+      if (request_q.valid && unperformed[j] && slot_thread_q[j] == request_q.thread && slot_age(
               j
           ) < slot_age(
-              32'(send_slot)
+              32'(request_slot)
           )) begin
-        if (!slot_region_q[ssel(send_slot)]) send_sync_violation = 1'b1;
+        if (!slot_region_q[ssel(request_slot)]) send_sync_violation = 1'b1;
         if (slot_dword_q[j] == slot_dword_q[ssel(
-                send_slot
+                request_slot
             )] && |(slot_mask_q[j] & slot_mask_q[ssel(
-                send_slot
+                request_slot
             )])) begin
           send_overlap_violation = 1'b1;
         end
       end
     end
+  end
+
+  // Eligibility from the state alone, and the oldest slot that a hit of the
+  // request in flight lets go next, by sequence number
+  slot_vec_t check_eligible;
+  slot_vec_t check_after_hit;
+  logic check_other_eligible;
+  logic check_hold;
+  logic check_older_found;
+  sb_idx_t check_next_slot;
+  always_comb begin
+    check_other_eligible = 1'b0;
+    check_older_found = 1'b0;
+    check_next_slot = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      check_eligible[i] = unperformed[i] && !slot_miss_q[i] && (block_q[i] & unperformed) == '0;
+      check_after_hit[i] = unperformed[i] && !slot_miss_q[i] && request_q.valid &&
+          i != 32'(request_slot) && slot_thread_q[i] == request_q.thread &&
+          (block_q[i] & unperformed & ~(slot_vec_t'(1) << request_slot)) == '0;
+      if (check_eligible[i] && !(request_q.valid && slot_thread_q[i] == request_q.thread)) begin
+        check_other_eligible = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < Slots; i++) begin
+      check_older_found = 1'b0;
+      for (int unsigned j = 0; j < Slots; j++) begin
+        if (check_after_hit[j] && slot_age(j) < slot_age(i)) check_older_found = 1'b1;
+      end
+      if (check_after_hit[i] && !check_older_found) check_next_slot = sb_idx_t'(i);
+    end
+    check_hold = st_done_i.valid &&
+        ((st_req_o.valid && st_rsp_i.status == CACHE_HIT) || |slot_done_held_q);
   end
 
   a_enq_room :
@@ -605,9 +716,51 @@ module nh_sb
       st_done_i.slot
   )] && slot_miss_q[ssel(
       st_done_i.slot
-  )] && !slot_done_held_q[ssel(
-      st_done_i.slot
   )]);
+
+  a_request_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    request_vec_q == (request_q.valid ? slot_vec_t'(1) << request_q.slot : '0));
+
+  a_request_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_q.valid |-> check_eligible[ssel(
+      request_q.slot
+  )]);
+
+  a_request_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    request_q.valid |-> request_q.thread == slot_thread_q[ssel(
+      request_q.slot
+  )] && request_q.paddr == {slot_dword_q[ssel(
+      request_q.slot
+  )], 3'b000} && request_q.mask == slot_mask_q[ssel(
+      request_q.slot
+  )] && request_q.data == slot_data_q[ssel(
+      request_q.slot
+  )]);
+
+  a_request_needs_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_eligible == '0 |-> !request_q.valid);
+
+  a_request_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (check_eligible & ~request_vec_q) != '0 && !check_hold |=> request_q.valid);
+
+  a_hit_followed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    request_q.valid && st_rsp_i.status == CACHE_HIT && !check_other_eligible && !check_hold &&
+        check_after_hit != '0 |=> request_q.valid && request_q.slot == $past(
+      check_next_slot
+  ));
+
+  a_held_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_done_held_q != '0 |-> $onehot(
+      slot_done_held_q
+  ) && !request_q.valid && (slot_done_held_q & ~(slot_valid_q & slot_performed_q)) == '0);
+
+  a_held_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_hold |=> slot_done_held_q != '0);
 
   a_one_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_vec));

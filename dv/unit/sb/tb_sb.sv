@@ -62,6 +62,7 @@ module tb_sb;
     bit region;
     longint commit_cycle;
     longint perform_cycle;
+    bit by_done;
     bit sent_miss;
     bit reported;
   } store_t;
@@ -121,6 +122,13 @@ module tb_sb;
     return stores[id].perform_cycle >= 0 && stores[id].perform_cycle < when;
   endfunction
 
+  // The request of this cycle was chosen in the last one, which already saw
+  // the answer of its own request but not a done of that cycle.
+  function automatic bit cleared_for_send(int id);
+    return stores[id].perform_cycle >= 0 &&
+        stores[id].perform_cycle < cycle - (stores[id].by_done ? 1 : 0);
+  endfunction
+
   function automatic byte_mask_t random_mask();
     int size;
     int offset;
@@ -150,24 +158,25 @@ module tb_sb;
     end
   endfunction
 
-  // Oldest store of a thread that the send rules have allowed for two cycles,
-  // or -1. The slack covers the entry and block-clear registers.
+  // Oldest store of a thread that must be on the port by now, or -1. A store
+  // committed in cycle C can go from C+2, one unblocked by a hit in H from
+  // H+1, and one unblocked by a done in D from D+2.
   function automatic int eligible_store(int thread);
     while (open_index[thread] < thread_stores[thread].size()) begin
-      if (!performed_before(thread_stores[thread][open_index[thread]], cycle - 1)) break;
+      if (!cleared_for_send(thread_stores[thread][open_index[thread]])) break;
       open_index[thread]++;
     end
     for (int k = open_index[thread]; k < thread_stores[thread].size(); k++) begin
       int id;
       bit blocked;
       id = thread_stores[thread][k];
-      if (stores[id].commit_cycle >= cycle - 2) return -1;
+      if (stores[id].commit_cycle >= cycle - 1) return -1;
       if (stores[id].perform_cycle >= 0 || stores[id].sent_miss) continue;
       blocked = 1'b0;
       for (int j = open_index[thread]; j < k; j++) begin
         int older;
         older = thread_stores[thread][j];
-        if (performed_before(older, cycle - 1)) continue;
+        if (cleared_for_send(older)) continue;
         if (!stores[id].region || !stores[older].region || overlaps(
                 stores[id].dword, stores[id].mask, stores[older].dword, stores[older].mask
             ))
@@ -186,7 +195,7 @@ module tb_sb;
       int older;
       older = thread_stores[thread][k];
       if (older == id) break;
-      if (!performed_before(older, cycle - 1))
+      if (!cleared_for_send(older))
         return $sformatf(", a region store behind unperformed older store %0d", older);
     end
     return "";
@@ -194,7 +203,7 @@ module tb_sb;
 
   // Round robin over threads with a store to send. A thread waits for at most
   // one send of every other thread, and the port idles only while a done
-  // report is held, which needs a done in this or the two cycles before.
+  // report is held, which needs a done in the cycle before.
   function automatic void check_port_turns();
     for (int t = 0; t < Threads; t++) begin
       int id;
@@ -206,7 +215,7 @@ module tb_sb;
       end
       port_checks++;
       if (st_req.valid) passed_sends[t]++;
-      else if (cycle - last_done > 2) idle_cycles[t]++;
+      else if (cycle - last_done > 1) idle_cycles[t]++;
       if (passed_sends[t] >= Threads || idle_cycles[t] > 0) begin
         string note;
         note = passed_note(id);
@@ -316,6 +325,7 @@ module tb_sb;
       entry.region = flag[thread] && !serial && applied[thread] != DRAIN_STRICT;
       entry.commit_cycle = cycle;
       entry.perform_cycle = -1;
+      entry.by_done = 1'b0;
       entry.sent_miss = 1'b0;
       entry.reported = 1'b0;
       stores.push_back(entry);
@@ -463,6 +473,7 @@ module tb_sb;
           st_done.slot = sb_idx_t'(misses[k].slot);
           last_done = cycle;
           stores[misses[k].id].perform_cycle = cycle;
+          stores[misses[k].id].by_done = 1'b1;
           write_memory(misses[k].id);
           misses.delete(k);
           break;
