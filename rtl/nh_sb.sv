@@ -431,8 +431,9 @@ module nh_sb
   logic free_two;
   logic [Threads-1:0] own_stay;
   logic [Threads-1:0] own_moved;
-  logic [Threads-1:0][Threads-1:0] evict_owner;
-  logic [Threads-1:0] head_released;
+  logic [Threads-1:0][Threads-1:0] own_if_store;
+  logic [Threads-1:0] free_if_store;
+  logic [Threads-1:0] drained_next;
   logic any_free_d;
   logic any_evict_d;
   logic [Threads-1:0] own_evict_d;
@@ -447,25 +448,30 @@ module nh_sb
       second[i] = slot_valid_q[i] && !head[i] && !(|(older_q[i] & ~head));
     end
     for (int unsigned t = 0; t < Threads; t++) begin
-      own_stay[t]  = |(stay_head & performed_next & slot_retain_q & thread_slots[t]);
+      own_stay[t] = |(stay_head & performed_next & slot_retain_q & thread_slots[t]);
       own_moved[t] = |(second & performed_next & slot_retain_q & thread_slots[t]);
-      for (int unsigned o = 0; o < Threads; o++) begin
-        evict_owner[t][o] = target_evicts[t] && target_owner[t] == thread_t'(o);
+      drained_next[t] = !(|(thread_slots[t] & ~performed_next));
+      free_if_store[t] = free_two || (|free_after && target_evicts[t]);
+      for (int unsigned u = 0; u < Threads; u++) begin
+        own_if_store[t][u] = target_evicts[u] && target_owner[u] == thread_t'(t) ?
+            own_moved[t] : own_stay[t];
       end
     end
   end
 
-  // The region end also comes from this cycle's commit, so it is applied
-  // last
+  // The store is taken here without its room check, which it passed
+  // upstream (see a_enq_room), so that only its valid bit and thread reach
+  // these flops. The region end also comes from this cycle's commit, so it is
+  // applied last.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      head_released[t] = enq_take && evict_owner[tsel(enq_thread)][t];
-      own_evict_d[t] = (head_released[t] ? own_moved[t] : own_stay[t]) && !retain_clear[t];
-      drained_d[t] = !(|(thread_slots[t] & ~performed_next)) &&
-          !(enq_take && enq_thread == thread_t'(t));
+      logic own_with_store;
+      own_with_store = own_if_store[t][tsel(enq_thread)];
+      own_evict_d[t] = (sb_enq_i.valid ? own_with_store : own_stay[t]) && !retain_clear[t];
+      drained_d[t]   = drained_next[t] && !(sb_enq_i.valid && enq_thread == thread_t'(t));
     end
     any_evict_d = |own_evict_d;
-    any_free_d  = free_two || (|free_after && !(enq_take && !target_evicts[tsel(enq_thread)]));
+    any_free_d  = sb_enq_i.valid ? free_if_store[tsel(enq_thread)] : |free_after;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
