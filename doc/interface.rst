@@ -191,7 +191,7 @@ Ports
    * - ``st_req_o``
      - out
      - ``st_req_t``
-     - store with SB slot, address, data and byte mask
+     - store with SB slot, address, data and byte mask, from a register
    * - ``st_rsp_i``
      - in
      - ``st_rsp_t``
@@ -411,9 +411,12 @@ Where requests meet
    * - A store moving from the SQ to the SB in a load's search cycle
      - The search finds it in the SQ. It is never missed by both.
    * - A store answered hit and a ``st_done_i`` in the same cycle
-     - Both stores have performed. The SB reports the hit to the LQ first and
-       the done one cycle later, and drives no store request while a done
-       report is held back.
+     - Both stores have performed and count as performed from the next cycle.
+       The SB reports the hit to the LQ first and the done one cycle later,
+       and drives no store request while a done report is held back. A done
+       that arrives while one is held is held in turn, so each such done
+       costs one request cycle, and requests resume after the first cycle
+       without a done.
    * - Invalidation in the cycle of a load's cache read (pipe cycle 3)
      - The load has the old data and counts as having read in that cycle. It
        is compared with the invalidation and marked if an older load, fence or
@@ -445,9 +448,8 @@ Where requests meet
        asks for it. Every commit of the thread is therefore reported before
        ``flush_o``, and none in the cycle of ``flush_o`` or the one after.
    * - A store's commit report and its request on ``st_req_o``
-     - The request, and a hit answer to it, can come in the cycle of the
-       store's commit report but never earlier. A receiver that sees both in
-       one cycle must take the commit report first.
+     - The request comes in the cycle after the store's commit report at the
+       earliest.
    * - An atomic write on ``atomic_wr_i`` and the commit report of its AMO or
        SC
      - The cache writes in the cycle of the atomic's result or the one after,
@@ -476,7 +478,9 @@ Where requests meet
        entry, normally the retried store, goes first, so the younger one is not
        sent ahead of it.
    * - A store done and a new store request in one cycle
-     - Both are taken. The done slot counts as performed from the next cycle.
+     - Both are taken. The done slot counts as performed from the next cycle,
+       and a store that waited on it can be requested from the cycle after
+       that.
    * - A miss return for a stale LQ index
      - Dropped: no PRF write and no wakeup. The stale bit clears, and a
        request held at that index can go from the next cycle.

@@ -637,8 +637,9 @@ thread, performed or not.
      - sent once no older entry of its thread is an unperformed sync entry or
        an unperformed entry whose bytes overlap it
    * - Store port
-     - one request per cycle. Threads take turns round robin, and the oldest
-       eligible entry of the chosen thread goes first
+     - one request per cycle, chosen in the cycle before and driven from a
+       register. Threads take turns round robin, and the oldest eligible entry
+       of the chosen thread goes first
    * - Answer
      - in the same cycle. Hit performs the store. Miss hands it to the cache,
        which performs it later and reports done by slot. Retry leaves it
@@ -660,10 +661,44 @@ thread, performed or not.
      - taken from the live configuration in every cycle that the thread
        starts outside a region, and in the cycle its region ends
 
-The send logic reads the state at the start of the cycle. So an entry that
-enters in cycle N can be sent in N+1, and a hit or a done in cycle N makes a
-younger sync entry eligible in N+1. A performed entry leaves at the end of the
-cycle after it performed.
+The request on ``st_req_o`` comes from a register, so the store sent in cycle
+N+1 is chosen in cycle N. The choice reads the slot state at the start of N and
+the answer to the request of N, which arrives late in N. It does not see a done
+of cycle N. This gives the following timing:
+
+* A store that enters the SB at the end of cycle N can be sent from N+2, the
+  cycle after its commit report.
+* A hit in cycle N lets the next eligible store, including one that waited only
+  for the store that hit, be sent in N+1. A run of hitting stores of one thread
+  therefore leaves one per cycle, in STRICT as in REGION, provided its SB cap
+  is at least 4. A store committed in cycle N leaves at the end of N+3 at the
+  earliest, so with a cap of 3 the thread commits three stores in four
+  cycles.
+* A miss in cycle N keeps the stores that wait on it waiting, and a retried
+  store can be sent again in N+1.
+* A done in cycle N counts as performed from N+1, and the stores it unblocks can
+  be sent from N+2.
+
+"Oldest eligible" in the rules above is meant as the choice sees it. Every
+performed entry, by a hit or by a done, leaves at the end of the cycle after it
+performed, unless it is retained or an older entry of its thread stays.
+
+To keep the answer off the long path, we prepare the choice from registered
+state for every answer. The thread of the request in flight comes last in the
+round robin, so if any other thread has an eligible entry, that pick does not
+depend on the answer. Otherwise we prepare three picks for the request's own
+thread: the oldest eligible entry if the request hits (stores that waited only
+for it included), if it misses (the request and the stores behind it left out),
+and if it is retried (the request itself included). The answer selects one of
+them, and the slot's address, mask and data are registered with it.
+
+The LQ is told of one perform per cycle (``perform_o``). When a hit and a done
+come in the same cycle, both slots count as performed from the next cycle, the
+hit is reported first and the done in the next cycle. The request chosen for
+that next cycle is dropped, so that no hit meets the held report, and it is
+chosen again for the cycle after. A done that comes while a report is held is
+itself held for one cycle in the same way, so no request goes out while a done
+report is held, and requests resume after the first cycle without a done.
 
 A committing store that finds no room (its thread at its cap, or the pool full)
 releases one retained entry. If the thread is at its cap, that is its own oldest
@@ -696,6 +731,17 @@ releasable, whether each thread's oldest entry is releasable, and whether each
 thread is drained. They equal what the slot state would give in the cycle they
 are used, so no answer changes timing. The room signal to commit is then only
 the cap compare and an OR of these flops.
+
+The committing store, the markers and the traps of the cycle arrive too late to
+build the next slot state from. A released entry is always the head of its
+thread, and a thread whose head is retained has no other entry leaving in that
+cycle. So for every thread we prepare both outcomes from the slot state and the
+answers of the cycle: whether the thread keeps a releasable head if its head is
+not released, and whether its second entry becomes a releasable head if it is.
+The store only picks between them, and a region end of the cycle clears the
+result. Whether a slot stays free comes from the number of slots that are free
+after the cycle's leaves (none, one, or two or more) and whether the store takes
+one of them.
 
 An example under DRAIN_REGION. Thread 0 commits ``begin; sd A; sd B; sd A';
 end; sd F``, where A misses and B hits. A is sent and answered miss. B, a region
