@@ -15,7 +15,10 @@ The timing changes that take this cycle's flush off the scheduler's binding,
 off the ROB room and off rename's kill checks, and that delay the free lists'
 commit pushes by a cycle, had the same review before their RTL was written
 (TM-1 to TM-8). The ROB room change was worked through eight cases without a
-fault.
+fault. The store buffer's registered store request, its room and drain
+summaries with the committing store added late, and the done that performs at
+once when it meets a hit had the same review before their RTL was written
+(SR-1 to SR-5).
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -355,3 +358,58 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The ``reg_state`` harness and its SVA twin count a register as awaiting
        release in the cycle after its commit.
      - make formal (reg_state, depth 16)
+   * - SR-1
+     - The request register's one-hot slot copy is loaded from the pick even
+       when a held done drops the request. In the next cycle the cache's
+       status has no meaning, and a model that keeps showing HIT would mark
+       the picked store performed without sending it, so it is lost.
+     - data corruption
+     - The one-hot copy is loaded with the dropped pick cleared, hit and miss
+       are taken only with a valid request, and ``a_request_onehot`` checks
+       that the copy is non-zero exactly when the request is valid.
+     - unit-sb (the testbench drives status HIT, the value zero, in every
+       cycle without a request, and dones meet hits)
+   * - SR-2
+     - The store-buffer pipeline model still sends from the state at the start
+       of the cycle, so it does not check the registered request, the
+       prepared hit, miss and retry picks, or the request dropped behind a
+       held done. With a missing store X, then B overlapping it and A not, a
+       done for X in N-1 makes the model send B in N where the RTL sends A.
+     - minor
+     - Not fixed in this change. The model has to gain the request register,
+       the three picks and the dropped request, and ``make model`` has not
+       been run with them.
+     - none yet
+   * - SR-3
+     - The proposed back-to-back assertions restated the request's valid
+       equation and could not fail. A hit pick coded like the miss pick
+       would send a hitting stream every second cycle and pass them.
+     - minor
+     - ``a_hit_followed`` is stated from the state and the answer: after a
+       hit, with no other thread eligible and no done report held, the next
+       request is the oldest store of the thread whose only unperformed
+       blocker was the request, found by sequence number. The testbench
+       expects a store unblocked by a hit in the next cycle. With the hit
+       pick coded as the miss pick, both fail on the first seed.
+     - unit-sb
+   * - SR-4
+     - The interface said that no request is driven in the one cycle after a
+       hit and a done meet. With dones in the following cycles the gap is
+       longer, and a checker written from that sentence would expect a
+       request too early.
+     - minor
+     - The interface keeps "no store request while a done report is held
+       back" and adds that each held done costs one request cycle and that
+       requests resume after the first cycle without a done.
+     - unit-sb (``a_held_report``, ``a_held_after_done``, and the testbench's
+       idle check, which allows an idle port only in the cycle after a done)
+   * - SR-5
+     - A store now stays in the SB one cycle longer (it enters at edge N, is
+       sent in N+2 and leaves at the end of N+3), so a hitting stream of one
+       thread needs an SB cap of 4 to commit a store per cycle. With a cap of
+       3 it commits three stores in four cycles.
+     - minor
+     - The specification states the cap of 4. The default caps (16, 8 and 4)
+       meet it. The entering store is not added to the choice, which would
+       put ``sb_enq_i`` on the request register's path.
+     - not measured (no test runs a hitting stream at a cap of 3 or 4)
