@@ -326,8 +326,8 @@ module nh_sb
   assign request_miss = request_q.valid && st_rsp_i.status == CACHE_MISS;
   assign st_req_o     = request_q;
 
-  // Picks from the slot state. The request in flight is not yet performed, so
-  // each slot is ready either if it hits or if it does not.
+  // Picks from the slot state. Whether the request in flight performs is
+  // only known late, so readiness is worked out both ways.
   always_comb begin
     for (int unsigned i = 0; i < Slots; i++) begin
       wait_blocked[i]   = |(block_q[i] & unperformed & ~request_vec_q);
