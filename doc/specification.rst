@@ -668,8 +668,8 @@ of cycle N. This gives the following timing:
 
 * A store that enters the SB at the end of cycle N can be sent from N+2, the
   cycle after its commit report.
-* A hit in cycle N lets the next eligible store, including one that waited only
-  for the store that hit, be sent in N+1. A run of hitting stores of one thread
+* After a hit in cycle N, the next eligible store, including one that waited
+  only for the store that hit, can be sent in N+1. A run of hitting stores of one thread
   therefore leaves one per cycle, in STRICT as in REGION, provided its SB cap
   is at least 4. A store committed in cycle N leaves at the end of N+3 at the
   earliest, so with a cap of 3 the thread commits three stores in four
@@ -695,8 +695,8 @@ them, and the slot's address, mask and data are registered with it.
 The LQ is told of one perform per cycle (``perform_o``). When a hit and a done
 come in the same cycle, both slots count as performed from the next cycle, the
 hit is reported first and the done in the next cycle. The request chosen for
-that next cycle is dropped, so that no hit meets the held report, and it is
-chosen again for the cycle after. A done that comes while a report is held is
+that next cycle is dropped, so that no hit meets the held report, and the
+choice is made again for the cycle after. A done that comes while a report is held is
 itself held for one cycle in the same way, so no request goes out while a done
 report is held, and requests resume after the first cycle without a done.
 
