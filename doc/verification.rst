@@ -1101,8 +1101,12 @@ a second draw of two rows from 1019 candidate lines added m31 (control) and m32
 when the LQ's flush-kill rework removed its line, and a third draw of two rows
 from 1043 candidate lines added m33 (control) and m34 (data), both killed by
 ``tb_rob`` on their first run. m21 (data, in ``nh_rename``) left when the
-thread select moved into ``nh_rename_group``. The table holds 30 rows, 15
-control and 15 data.
+thread select moved into ``nh_rename_group``. m14 (control, in ``nh_sb``)
+left when the store request became registered and its line was removed. A draw
+restricted to ``nh_sb`` gave one control and one data row from its 105
+candidate lines, and the control row was kept as m36, so that the table holds
+15 control rows. m36 was killed by ``tb_sb`` on its first run. The table holds
+30 rows, 15 control and 15 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone,
 killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 23.1
@@ -1160,7 +1164,7 @@ its line.
      - Killed by tb_sb. A thread with a store that the send rules allow may
        be passed over by at most one send of each other thread, and the
        mutant fails with "thread 0 passed over by 4 sends with store 41
-       ready".
+       ready". It left the table when the store request became registered.
    * - m15
      - ``nh_rob_entry`` resets every mispredict flag to 1
      - Waived. The flag is read only together with the done flag, and
