@@ -361,7 +361,7 @@ bind nh_sb nh_cover_sb #(
     .slot_valid_q    (slot_valid_q),
     .evict_vec       (evict_vec),
     .slot_done_held_q(slot_done_held_q),
-    .send_valid      (send_valid),
+    .send_valid      (st_req_o.valid),
     .store_status    (st_rsp_i.status),
     .store_done      (st_done_i.valid)
 );
