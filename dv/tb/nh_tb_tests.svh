@@ -797,6 +797,7 @@ endtask
 `include "nh_tb_stress_tests.svh"
 `include "nh_tb_cap_tests.svh"
 `include "nh_tb_timing_tests.svh"
+`include "nh_tb_flush_edge_tests.svh"
 
 task automatic run_test(string name);
   mix(50, 5, 2, 15, 10, 8, 2, 0, 0, 0, 0, 0, 0);
@@ -1014,6 +1015,10 @@ task automatic run_test(string name);
     "dispatch_flush_smt1": run_dispatch_flush_smt1();
     "dispatch_flush_smt4": run_dispatch_flush_smt4();
     "commit_release_flush": run_commit_release_flush();
+    "flush_after_commit_smt1": run_flush_after_commit(SMT1, 1500);
+    "flush_after_commit_smt4": run_flush_after_commit(SMT4, 500);
+    "cap_change_commit_flush": run_cap_change_commit_flush(60);
+    "flush_take_cycle": run_flush_take_cycle();
     default: nh_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -66,6 +66,12 @@ longint unsigned track_last_report[Threads];
 longint unsigned track_branch_flush[Threads];
 longint unsigned track_thread_flush[Threads];
 
+// A reconfiguration flush can meet commits made at its own edge, which are reported in the
+// next cycle. These uops stay live until then, and the ROB cap set by the test applies from
+// the flush on.
+int track_late[Threads];
+int track_cap_next[Threads];
+
 // Situations counted at the ports
 longint unsigned seen_flush_take_same[4];
 longint unsigned seen_thread_flush_take_same[4];
@@ -126,6 +132,8 @@ function automatic void track_start(smt_mode_e mode, int rob_cap[Threads], int s
     track_last_report[t] = 0;
     track_branch_flush[t] = 0;
     track_thread_flush[t] = 0;
+    track_late[t] = 0;
+    track_cap_next[t] = track_rob_cap[t];
     for (int c = 0; c < 2; c++) begin
       track_mapped[t][c] = 0;
       track_inflight[t][c] = 0;
@@ -461,6 +469,8 @@ function automatic void track_flush(int f);
       track_count[t]--;
     end
     track_tail[t] = track_next(t, i);
+  end else if (flush[f].reason == REASON_RECONFIG) begin
+    track_reconfig_flush(f);
   end else begin
     if (track_count[t] == 0 || i != track_head[t] || track_rob[i].pc != flush_tag[f]) begin
       nh_tb_log::error($sformatf(
@@ -487,6 +497,48 @@ function automatic void track_flush(int f);
   end
 endfunction
 
+function automatic void track_reconfig_flush(int f);
+  int t;
+  int i;
+  int ahead;
+  int k;
+  t = int'(flush[f].thread);
+  i = int'(flush[f].rob_idx);
+  ahead = 0;
+  k = track_head[t];
+  while (ahead < track_count[t] && k != i) begin
+    k = track_next(t, k);
+    ahead++;
+  end
+  if (k != i || ahead > CommitWidth) begin
+    nh_tb_log::error($sformatf(
+                     "reconfiguration flush of thread %0d names ROB %0d, head %0d holds %0d uops",
+                     t,
+                     i,
+                     track_head[t],
+                     track_count[t]
+                     ));
+    return;
+  end
+  if (ahead < track_count[t] && track_rob[i].pc != flush_tag[f])
+    nh_tb_log::error($sformatf(
+                     "reconfiguration flush of thread %0d carries tag %h, ROB %0d holds %h",
+                     t,
+                     flush_tag[f],
+                     i,
+                     track_rob[i].pc
+                     ));
+  track_thread_flush[t] = cycle;
+  track_late[t] = ahead;
+  for (int n = ahead; n < track_count[t]; n++) begin
+    track_kill(t, k);
+    k = track_next(t, k);
+  end
+  track_count[t] = ahead;
+  track_tail[t] = i;
+  track_rob_cap[t] = track_cap_next[t];
+endfunction
+
 always @(posedge clk) begin
   if (rst_n && track_on) begin
     int flushes;
@@ -500,13 +552,27 @@ always @(posedge clk) begin
         int t;
         t = int'(commit[s].thread);
         for (int f = 0; f < NumFlushes; f++)
-        if (flush[f].valid && flush[f].kind == FLUSH_THREAD && int'(flush[f].thread) == t)
+        if (flush[f].valid && flush[f].kind == FLUSH_THREAD && int'(flush[f].thread) == t &&
+            flush[f].reason != REASON_RECONFIG)
           nh_tb_log::error($sformatf(
                            "thread %0d commit reported in the cycle of its thread flush", t));
-        if (track_thread_flush[t] != 0 && cycle == track_thread_flush[t] + 1)
-          nh_tb_log::error($sformatf(
-                           "thread %0d commit reported in the cycle after its thread flush", t));
+        if (track_thread_flush[t] != 0 && cycle == track_thread_flush[t] + 1) begin
+          if (track_late[t] > 0) track_late[t]--;
+          else
+            nh_tb_log::error($sformatf(
+                             "thread %0d commit reported in the cycle after its thread flush", t));
+        end
         track_commit(s);
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      if (track_late[t] > 0 && cycle == track_thread_flush[t] + 1) begin
+        nh_tb_log::error($sformatf(
+                         "thread %0d: %0d uops ahead of its reconfiguration flush were not reported",
+                         t,
+                         track_late[t]
+                         ));
+        track_late[t] = 0;
       end
     end
 
