@@ -339,6 +339,36 @@ and that NH_CNT_SB_STALL never goes back.
        of a commit report of their thread, and each fill held exactly the
        quota (71 integer and 55 FP registers). Two seeds
      -
+   * - flush_after_commit_smt1
+     - SMT1. Runs of independent writes that commit back to back, each
+       followed by a trap, an order pair or a branch that is mispredicted 40%
+       of the time, and the mirror's checks. Counts the gap of every flush to
+       its thread's last commit (see below). Fails unless branch flushes came
+       at gaps 0, 1 and 2, and exception and order flushes at gaps 2 to 4.
+       Two seeds
+     - TM-6
+   * - flush_after_commit_smt4
+     - The same stimulus on all four threads of SMT4, with the same counts
+       and requirements. Two seeds
+     - TM-6
+   * - cap_change_commit_flush
+     - SMT4. Thread 3 runs divides that hold the head while its ROB fills with
+       independent writes, so that commit drains the ROB in bursts, and
+       threads 0 to 2 run random traffic. Sixty ROB cap changes of thread 3
+       alone (caps 8 to 48) are committed at random points, and the mirror
+       follows each reconfiguration flush and the new cap. Fails unless
+       reconfiguration flushes came at gaps 0, 1 and 2, and one at gap 0 met
+       the commit of a uop with a destination. Known issue (see below). Two
+       seeds
+     - TM-6
+   * - flush_take_cycle
+     - SMT2 with the front end offering without bubbles, slow branches and
+       traps on thread 0, and the stimulus of flush_after_commit on thread 1.
+       The mirror fails a take of a thread in the cycle of its flush. Fails
+       unless branch and thread flushes came while their thread offered a
+       group, and the thread offered and had a group taken in the cycle after
+       the flush. Two seeds
+     -
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
@@ -370,6 +400,68 @@ for uops that only one half serves), and no more registers of a class than its
 quota. The take of a cycle is counted only in the next cycle, because rename
 may use what the commits of its own cycle release, and those are reported a
 cycle later.
+
+The tests from flush_after_commit_smt1 on use the same mirror. A
+reconfiguration flush may name an entry up to four past the mirror's head,
+because the uops in between can have committed at the flush edge and are then
+reported in the next cycle. These uops stay live for exactly that cycle and
+must all be reported in it, so the rule against a commit report in the cycle
+of a thread flush or the one after is kept for flushes from the head only. The
+test sets the ROB cap that the mirror applies from the flush on.
+
+Flushes behind commits
+~~~~~~~~~~~~~~~~~~~~~~
+
+A flush on ``flush_o`` in cycle N is carried out at edge N, and a commit made
+at edge E is reported on ``commit_o`` in cycle E+1. We call N minus the
+thread's last commit edge at or before N the gap of the flush. The gap can
+only be known in cycle N+1, so the monitor counts each flush a cycle late.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Gap
+     - Last commit report of the thread
+     - Flushes that the specification allows
+   * - 0
+     - in N+1, the cycle after ``flush_o``
+     - branch flush (older uops commit at the flush edge), reconfiguration
+       flush (a thread flush in the cycle of a commit)
+   * - 1
+     - in N, together with ``flush_o``
+     - branch flush, reconfiguration flush
+   * - 2
+     - in N-1, the cycle before ``flush_o``
+     - every flush
+
+A flush from the ROB head (exception, order or snoop) cannot have gap 0 or 1,
+because the ROB stops the thread's commit from the cycle in which the head
+asks for the flush, and the mirror fails any such report. The interface does
+not bound the time from the request to ``flush_o``, so gap 2 is allowed but
+not required. For example, with ``add; lw`` where the ``lw`` is misaligned,
+the ``add`` commits at edge E and is reported in E+1. The earliest thread
+flush then comes in E+2.
+
+A reconfiguration flush is not asked for by the head. The specification has
+it move the tail to the head as it stands after the commits of the cycle, and
+has the free lists handle a thread flush in the cycle of a commit, which is
+the case of design review row TM-6. A branch flush can be met by commits of
+older uops at its edge and later.
+
+In ``flush_after_commit_smt1`` and ``flush_after_commit_smt4`` (seeds 72,
+172, 73 and 173) branch flushes came at every gap from 0 up. Exception and
+order flushes came at gap 4 at the earliest, 70 to 134 of each per run,
+and never at gaps 2 or 3. In ``cap_change_commit_flush`` (seeds 71 and 171)
+reconfiguration flushes also came at gap 4 at the earliest, 8 and 13 of 59
+per run, even with completed uops waiting at the head and commit slots free.
+The design therefore stops a thread's commit before a reconfiguration flush as
+it does before a head flush, and the TM-6 case never occurs at the ports. The
+test fails for that reason and is listed in ``dv/tests/known_issues.txt``.
+One of the sixty cap changes in each of these runs ended without any flush of
+thread 3 (its ROB had emptied). The specification says every affected thread
+is flushed, and the test records these changes as ``cap_changes_without_flush``
+without failing on them.
 
 Corner cases
 ~~~~~~~~~~~~
