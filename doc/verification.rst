@@ -454,7 +454,7 @@ In ``flush_after_commit_smt1`` and ``flush_after_commit_smt4`` (seeds 72,
 order flushes came at gap 4 at the earliest, 70 to 134 of each per run,
 and never at gaps 2 or 3. In ``cap_change_commit_flush`` (seeds 71 and 171)
 reconfiguration flushes also came at gap 4 at the earliest, 8 and 13 of 59
-per run, even with completed uops waiting at the head and commit slots free.
+per run, also with a completed uop at the head.
 The design therefore stops a thread's commit before a reconfiguration flush as
 it does before a head flush, and the TM-6 case never occurs at the ports. The
 test fails for that reason and is listed in ``dv/tests/known_issues.txt``.
