@@ -455,8 +455,9 @@ order flushes came at gap 4 at the earliest, 70 to 134 of each per run,
 and never at gaps 2 or 3. In ``cap_change_commit_flush`` (seeds 71 and 171)
 reconfiguration flushes also came at gap 4 at the earliest, 8 and 13 of 59
 per run, also with a completed uop at the head.
-The design therefore stops a thread's commit before a reconfiguration flush as
-it does before a head flush, and the TM-6 case never occurs at the ports. The
+Seen from the ports, the design stops a thread's commit before a
+reconfiguration flush as it does before a head flush, and the TM-6 case never
+occurs. The
 test fails for that reason and is listed in ``dv/tests/known_issues.txt``.
 One of the sixty cap changes in each of these runs ended without any flush of
 thread 3 (its ROB had emptied). The specification says every affected thread
