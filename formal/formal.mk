@@ -1,6 +1,6 @@
 # Formal property targets, included by the top Makefile
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_PROPS := reg_state commit_order store_conservation sb_order reconfig_bound
+FORMAL_PROPS := reg_state commit_order store_conservation sb_order reconfig_bound reconfig_stop
 FORMAL_RUN := formal/run_prop.sh
 # Properties run at once. Each takes up to two cores while its simulation builds.
 FORMAL_JOBS ?= 1

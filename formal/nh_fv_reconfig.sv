@@ -19,7 +19,7 @@ module nh_fv_reconfig
     // Free stimulus, shaped below into what the contract allows
     input logic                                            apb_go_i,
     input logic                                            apb_write_i,
-    input logic          [                       2:0]      apb_pick_i,
+    input logic          [                       3:0]      apb_pick_i,
     input logic          [                       3:0]      apb_data_i,
     input logic          [           CommitWidth-1:0]      commit_valid_i,
     input thread_t       [           CommitWidth-1:0]      commit_thread_i,
@@ -57,16 +57,24 @@ module nh_fv_reconfig
     APB_ACCESS
   } apb_phase_e;
 
-  function automatic apb_addr_t apb_addr_of(logic [2:0] pick);
+  function automatic apb_addr_t apb_addr_of(logic [3:0] pick);
     case (pick)
-      3'd0: return NH_SMT_MODE;
-      3'd1: return NH_COMMIT;
-      3'd2: return NH_THREAD_BASE + NH_DRAIN_OFS;
-      3'd3: return NH_THREAD_BASE + NH_THREAD_STRIDE + NH_DRAIN_OFS;
-      3'd4: return NH_THREAD_BASE + NH_CAP_SB_OFS;
-      3'd5: return NH_THREAD_BASE + NH_THREAD_STRIDE + NH_CAP_SB_OFS;
-      3'd6: return NH_THREAD_BASE + NH_THREAD_STRIDE + NH_CAP_ROB_OFS;
-      default: return NH_STATUS;
+      4'd0: return NH_SMT_MODE;
+      4'd1: return NH_COMMIT;
+      4'd2: return NH_THREAD_BASE + NH_DRAIN_OFS;
+      4'd3: return NH_THREAD_BASE + NH_THREAD_STRIDE + NH_DRAIN_OFS;
+      4'd4: return NH_THREAD_BASE + NH_CAP_SB_OFS;
+      4'd5: return NH_THREAD_BASE + NH_THREAD_STRIDE + NH_CAP_SB_OFS;
+      4'd6: return NH_THREAD_BASE + NH_THREAD_STRIDE + NH_CAP_ROB_OFS;
+      4'd7: return NH_STATUS;
+      4'd8: return NH_SCHED_POLICY;
+      4'd9: return NH_THREAD_BASE + NH_CAP_ROB_OFS;
+      4'd10: return NH_THREAD_BASE + NH_CAP_LQ_OFS;
+      4'd11: return NH_THREAD_BASE + NH_THREAD_STRIDE + NH_CAP_SQ_OFS;
+      4'd12: return NH_THREAD_BASE + NH_CAP_SCHED_OFS;
+      4'd13: return NH_THREAD_BASE + NH_THREAD_STRIDE + NH_CAP_SCHED_OFS;
+      4'd14: return NH_THREAD_BASE + NH_CAP_SQ_OFS;
+      default: return NH_THREAD_BASE + NH_THREAD_STRIDE + NH_CAP_LQ_OFS;
     endcase
   endfunction
 
@@ -91,7 +99,7 @@ module nh_fv_reconfig
 
   apb_phase_e apb_phase_q;
   logic apb_write_q;
-  logic [2:0] apb_pick_q;
+  logic [3:0] apb_pick_q;
   logic [3:0] apb_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -554,6 +562,178 @@ module nh_fv_reconfig
     if (busy && 32'(change_q) > change_budget) budget_ok = 1'b0;
   end
 
+  // Stopped threads of a change, from our own model of the shadow and live
+  // configuration kept at the APB port. A mode change stops every thread
+  // active before or after it, a cap change only an active thread whose
+  // applied cap changes, and a policy change nothing. A cap is compared as
+  // applied, after the default and the clamp, so writing a thread's default
+  // cap over 0 stops nothing.
+  localparam int unsigned MinCap = 4;
+  localparam int unsigned NumCapKinds = 5;
+
+  typedef cap_t [NumCapKinds-1:0] cap_set_t;
+
+  typedef struct packed {
+    smt_mode_e mode;
+    cap_set_t [Threads-1:0] caps;
+  } model_cfg_t;
+
+  // Partition or pool of each cap kind (ROB, LQ, SQ, scheduler, SB) and the
+  // default that a cap of 0 selects
+  function automatic int unsigned cap_high(int unsigned kind, int unsigned shift);
+    case (kind)
+      0: return Cfg.rob_entries >> shift;
+      1: return Cfg.lq_entries >> shift;
+      2: return Cfg.sq_entries >> shift;
+      3: return 2 * Cfg.sched_half_entries;
+      default: return Cfg.sb_entries;
+    endcase
+  endfunction
+
+  function automatic int unsigned cap_default(int unsigned kind, int unsigned shift);
+    return kind >= 3 ? cap_high(kind, shift) >> shift : cap_high(kind, shift);
+  endfunction
+
+  function automatic cap_t cap_applied(cap_t written, int unsigned kind, smt_mode_e mode);
+    int unsigned shift;
+    int unsigned high;
+    int unsigned low;
+    shift = mode == SMT2 ? 1 : 0;
+    high  = cap_high(kind, shift);
+    low   = kind == 4 ? 1 : (high < MinCap ? high : MinCap);
+    if (written == '0) return cap_t'(cap_default(kind, shift));
+    if (32'(written) < low) return cap_t'(low);
+    if (32'(written) > high) return cap_t'(high);
+    return written;
+  endfunction
+
+  function automatic logic [Threads-1:0] active_of(smt_mode_e mode);
+    return mode == SMT2 ? Threads'(2'b11) : Threads'(2'b01);
+  endfunction
+
+  function automatic model_cfg_t applied_of(model_cfg_t written);
+    model_cfg_t applied;
+    applied.mode = written.mode;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned kind = 0; kind < NumCapKinds; kind++) begin
+        applied.caps[t][kind] = cap_applied(written.caps[t][kind], kind, written.mode);
+      end
+    end
+    return applied;
+  endfunction
+
+  function automatic model_cfg_t model_of_live(nh_live_t cfg);
+    model_cfg_t model;
+    model.mode = cfg.smt_mode;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      model.caps[t] = {cfg.cap_sb[t], cfg.cap_sched[t], cfg.cap_sq[t], cfg.cap_lq[t], cfg.cap_rob[t]};
+    end
+    return model;
+  endfunction
+
+  function automatic model_cfg_t model_of_regs(nh_regcfg_t cfg);
+    model_cfg_t model;
+    model.mode = cfg.smt_mode;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      model.caps[t] = {cfg.cap_sb[t], cfg.cap_sched[t], cfg.cap_sq[t], cfg.cap_lq[t], cfg.cap_rob[t]};
+    end
+    return model;
+  endfunction
+
+  model_cfg_t written_q;
+  model_cfg_t applied_q;
+  logic commit_seen_q;
+  logic [Threads-1:0] stop_expect_q;
+
+  // Register and cap kind of the APB address, as the register map places them
+  logic apb_write_done;
+  logic [Threads-1:0][NumCapKinds-1:0] cap_hit;
+  logic mode_hit;
+
+  always_comb begin
+    apb_write_done = psel && penable && apb_write_q && pready;
+    mode_hit = paddr == NH_SMT_MODE;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned kind = 0; kind < NumCapKinds; kind++) begin
+        cap_hit[t][kind] = paddr == NH_THREAD_BASE + apb_addr_t'(t) * NH_THREAD_STRIDE +
+            apb_addr_t'(4 * kind);
+      end
+    end
+  end
+
+  // The change asked for at the cycle the controller sees NH_COMMIT
+  logic mode_change;
+  logic [Threads-1:0] cap_change;
+  logic [Threads-1:0] stop_expect;
+  model_cfg_t request;
+
+  always_comb begin
+    request = applied_of(written_q);
+    mode_change = request.mode != applied_q.mode;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      cap_change[t] = request.caps[t] != applied_q.caps[t];
+    end
+    stop_expect = mode_change ? (active_of(applied_q.mode) | active_of(request.mode)) :
+        (active_of(applied_q.mode) & cap_change);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q.mode <= SMT1;
+      written_q.caps <= '0;
+      applied_q <= applied_of('{mode: SMT1, caps: '0});
+      commit_seen_q <= 1'b0;
+      stop_expect_q <= '1;
+    end else begin
+      commit_seen_q <= commit_accepted;
+      if (commit_seen_q) begin
+        applied_q <= request;
+        stop_expect_q <= stop_expect;
+      end
+      // SMT4 is reserved at two threads
+      if (apb_write_done && mode_hit && apb_data_q[2:0] inside {3'd1, 3'd2}) begin
+        written_q.mode <= smt_mode_e'(apb_data_q[2:0]);
+      end
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned kind = 0; kind < NumCapKinds; kind++) begin
+          if (apb_write_done && cap_hit[t][kind]) written_q.caps[t][kind] <= cap_t'(apb_data_q);
+        end
+      end
+    end
+  end
+
+  // The reset build stops every thread until it ends
+  logic stop_ok;
+  assign stop_ok = thread_stop == (busy ? stop_expect_q : '0);
+
+  // Our model against the registers and the controller. Between the accepted
+  // NH_COMMIT and the end of the change the target is the new configuration,
+  // and outside the quiesce and apply steps the live one is too.
+  localparam logic [2:0] StApply = 3'd2;
+
+  logic model_ok;
+
+  always_comb begin
+    model_ok = 1'b1;
+    if (!(written_q.mode inside {SMT1, SMT2}) || !(applied_q.mode inside {SMT1, SMT2})) begin
+      model_ok = 1'b0;
+    end
+    if (model_of_regs(u_regs.shadow_q) != written_q) model_ok = 1'b0;
+    if (commit_seen_q != cfg_commit || (commit_seen_q && busy)) model_ok = 1'b0;
+    if (busy && model_of_live(u_reconfig.target_q) != applied_q) model_ok = 1'b0;
+    if (!(3'(u_reconfig.state_q) inside {StQuiesce, StApply}) &&
+        model_of_live(u_reconfig.live_q) != applied_q) begin
+      model_ok = 1'b0;
+    end
+    if (u_reconfig.live_q.active[Threads-1:0] != active_of(u_reconfig.live_q.smt_mode) ||
+        u_reconfig.target_q.active[Threads-1:0] != active_of(u_reconfig.target_q.smt_mode)) begin
+      model_ok = 1'b0;
+    end
+    if (busy && !u_reconfig.mode_change_q && u_reconfig.affected_q != stop_expect_q) begin
+      model_ok = 1'b0;
+    end
+  end
+
 `ifdef FORMAL
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -562,7 +742,11 @@ module nh_fv_reconfig
     assume (rst_ni == !init_q);
     // The invariants are proved on their own, then assumed by the bound proof
     if (rst_ni) begin
-`ifdef CHECK_RECONFIG_INVARIANTS
+`ifdef CHECK_RECONFIG_STOP
+      assert (control_ok);
+      assert (model_ok);
+      assert (stop_ok);
+`elsif CHECK_RECONFIG_INVARIANTS
       assert (control_ok);
       assert (rebuild_ok);
       assert (slots_ok);
@@ -582,6 +766,12 @@ module nh_fv_reconfig
 
   a_reconfig_helpers :
   assert property (@(posedge clk_i) disable iff (!rst_ni) helpers_ok);
+
+  a_reconfig_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_ok);
+
+  a_reconfig_stop_model :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) model_ok);
 
   a_reconfig_budgets :
   assert property (@(posedge clk_i) disable iff (!rst_ni) budget_ok);

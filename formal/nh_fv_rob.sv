@@ -377,6 +377,157 @@ module nh_fv_rob
     end
   end
 
+  // Strengthening invariants for the induction, over the ROB's own state and
+  // ours. At the proof size in SMT2 each partition is one bank row, so entry
+  // {t, b} is thread t's entry in bank b and its age is b minus the head bank.
+  // They hold from the second cycle, after the ROB has placed its pointers
+  // for SMT2.
+  localparam int unsigned Part = Entries / Threads;
+
+  typedef logic [1:0] bank_t;
+  typedef logic [EntryW:0] dist_t;
+
+  logic warm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) warm_q <= 1'b0;
+    else warm_q <= 1'b1;
+  end
+
+  function automatic bank_t age_of(int unsigned entry, rob_idx_t head);
+    return bank_t'(entry) - head[1:0];
+  endfunction
+
+  // Tag held in the payload RAM for an entry
+  function automatic tag_t payload_tag(int unsigned entry);
+    case (entry % GroupWidth)
+      0: return u_rob.u_window.g_bank[0].u_ram.g_model.mem_q[entry/GroupWidth].tag;
+      1: return u_rob.u_window.g_bank[1].u_ram.g_model.mem_q[entry/GroupWidth].tag;
+      2: return u_rob.u_window.g_bank[2].u_ram.g_model.mem_q[entry/GroupWidth].tag;
+      default: return u_rob.u_window.g_bank[3].u_ram.g_model.mem_q[entry/GroupWidth].tag;
+    endcase
+  endfunction
+
+  logic ptr_ok;
+  logic track_ok;
+  logic dispatch_ok;
+  logic flags_ok;
+  logic window_ok;
+
+  always_comb begin
+    ptr_ok = 1'b1;
+    track_ok = 1'b1;
+    dispatch_ok = 1'b1;
+    flags_ok = 1'b1;
+    window_ok = 1'b1;
+
+    // Geometry and pointers
+    if (u_rob.u_ptr.mode_shift_q != 2'd1 || u_rob.part_size != dist_t'(Part) ||
+        u_rob.thread_active != Threads'((1 << Threads) - 1) || 32'(u_rob.first_q) >= Threads) begin
+      ptr_ok = 1'b0;
+    end
+    for (int unsigned t = 0; t < Threads; t++) begin
+      automatic rob_idx_t head = u_rob.head_q[t];
+      automatic dist_t count = u_rob.count_q[t];
+      if (32'(u_rob.u_ptr.first_row_q[t]) != t || 32'(u_rob.u_ptr.last_row_q[t]) != t ||
+          32'(head >> 2) != t || 32'(u_rob.tail_q[t] >> 2) != t ||
+          32'(u_rob.head_row1[t]) != t || 32'(u_rob.head_row2[t]) != t ||
+          32'(u_rob.u_ptr.tail_row1_q[t]) != t) begin
+        ptr_ok = 1'b0;
+      end
+      if (count > dist_t'(Part) || u_rob.written_q[t] > count ||
+          u_rob.tail_q[t][1:0] != head[1:0] + count[1:0]) begin
+        ptr_ok = 1'b0;
+      end
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        if (u_rob.slot_bank[t][j] != GroupWidth'(1 << (head[1:0] + bank_t'(j)))) ptr_ok = 1'b0;
+      end
+      if (32'(avail_q[t]) + 32'(count) > Part) ptr_ok = 1'b0;
+
+      // Our numbering follows the pointers
+      if (alloc_seq_q[t] != commit_seq_q[t] + seq_t'(count)) track_ok = 1'b0;
+    end
+
+    // Live entries are exactly those between head and tail, numbered in order
+    for (int unsigned i = 0; i < Entries; i++) begin
+      automatic int unsigned t = i / Part;
+      automatic bank_t age = age_of(i, u_rob.head_q[t]);
+      automatic logic occupied = dist_t'(age) < u_rob.count_q[t];
+      if (live_q[i] != occupied) track_ok = 1'b0;
+      if (live_q[i] && (32'(owner_q[i]) != t || seq_q[i] != commit_seq_q[t] + seq_t'(age))) begin
+        track_ok = 1'b0;
+      end
+      if (dispatched_q[i] != (occupied && dist_t'(age) < u_rob.written_q[t])) dispatch_ok = 1'b0;
+      if (live_q[i] && completed_q[i] && !dispatched_q[i]) dispatch_ok = 1'b0;
+      if (live_q[i] && mispredict_q[i] && !(branch_q[i] && completed_q[i])) dispatch_ok = 1'b0;
+
+      // Completion and mispredict flags of the ROB match ours
+      if (live_q[i] && (u_rob.done_q[i] != completed_q[i] ||
+                        u_rob.mispredict_q[i] != mispredict_q[i])) begin
+        flags_ok = 1'b0;
+      end
+    end
+
+    // The D group is the last group allocated, right behind the written
+    // entries of its thread
+    if (!(d_valid_q inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111})) dispatch_ok = 1'b0;
+    if (d_valid_q != '0 && 32'(d_thread_q) >= Threads) dispatch_ok = 1'b0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      automatic dist_t unwritten = u_rob.count_q[t] - u_rob.written_q[t];
+      automatic dist_t group = (d_valid_q != '0 && 32'(d_thread_q) == t) ?
+          dist_t'($countones(d_valid_q)) : '0;
+      if (unwritten != group) dispatch_ok = 1'b0;
+    end
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      automatic int unsigned t = 32'(d_thread_q[0]);
+      automatic bank_t age = age_of(32'(d_idx_q[k][EntryW-1:0]), u_rob.head_q[t]);
+      if (d_valid_q[k] && (32'(d_idx_q[k]) / Part != t || dist_t'(age) != u_rob.written_q[t] +
+                           dist_t'(k) || d_seq_q[k] != commit_seq_q[t] + seq_t'(age))) begin
+        dispatch_ok = 1'b0;
+      end
+    end
+
+    // Head flags are those of the entries they stand for
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        automatic logic [EntryW-1:0] entry = u_rob.slot_idx[t][j][EntryW-1:0];
+        if (dist_t'(j) < u_rob.count_q[t] &&
+            (u_rob.slot_done[t][j] != u_rob.done_q[entry] ||
+             u_rob.slot_exc[t][j] != u_rob.exc_q[entry] ||
+             u_rob.slot_mispredict[t][j] != u_rob.mispredict_q[entry])) begin
+          flags_ok = 1'b0;
+        end
+      end
+    end
+
+    // The commit window holds, or is reading, written entries only, and a
+    // present slot carries the tag of its entry
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned b = 0; b < GroupWidth; b++) begin
+        automatic dist_t age = dist_t'(age_of(b, u_rob.head_q[t]));
+        if (u_rob.u_window.window_valid_q[t][b] && age >= u_rob.written_q[t]) window_ok = 1'b0;
+        if (u_rob.u_window.in_flight[t][b] &&
+            (age >= u_rob.written_q[t] || u_rob.u_window.window_valid_q[t][b])) begin
+          window_ok = 1'b0;
+        end
+      end
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        if (u_rob.slot_present[t][j] &&
+            u_rob.slot_payload[t][j].tag != {thread_t'(t), commit_seq_q[t] + seq_t'(j)}) begin
+          window_ok = 1'b0;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (dispatched_q[i] && payload_tag(i) != {owner_q[i], seq_q[i]}) window_ok = 1'b0;
+    end
+    for (int unsigned b = 0; b < GroupWidth; b++) begin
+      if (u_rob.u_window.read_valid_q[b] && 32'(u_rob.u_window.read_thread_q[b]) >= Threads) begin
+        window_ok = 1'b0;
+      end
+    end
+  end
+
 `ifdef FORMAL
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -385,11 +536,22 @@ module nh_fv_rob
     assume (rst_ni == !init_q);
     if (rst_ni) begin
       assert (order_ok);
+      if (warm_q) begin
+        assert (ptr_ok);
+        assert (track_ok);
+        assert (dispatch_ok);
+        assert (flags_ok);
+        assert (window_ok);
+      end
     end
   end
 `else
   a_commit_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+
+  a_commit_order_helpers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      warm_q |-> ptr_ok && track_ok && dispatch_ok && flags_ok && window_ok);
 `endif
 
 endmodule

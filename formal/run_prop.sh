@@ -13,7 +13,7 @@ case $prop in
   reg_state) harness=nh_fv_regs ;;
   commit_order) harness=nh_fv_rob ;;
   store_conservation | sb_order) harness=nh_fv_sb ;;
-  reconfig_bound) harness=nh_fv_reconfig ;;
+  reconfig_bound | reconfig_stop) harness=nh_fv_reconfig ;;
   *) echo "formal: unknown property $prop" >&2; exit 1 ;;
 esac
 

@@ -11,7 +11,7 @@ module nh_fv_reconfig_tb;
 
   logic                                 apb_go;
   logic                                 apb_write;
-  logic          [            2:0]      apb_pick;
+  logic          [            3:0]      apb_pick;
   logic          [            3:0]      apb_data;
   logic          [CommitWidth-1:0]      commit_valid;
   thread_t       [CommitWidth-1:0]      commit_thread;
@@ -66,10 +66,10 @@ module nh_fv_reconfig_tb;
   task automatic drive();
     apb_go = $urandom_range(0, 5) == 0;
     apb_write = $urandom_range(0, 3) != 0;
-    apb_pick = 3'($urandom);
-    if ($urandom_range(0, 2) == 0) apb_pick = 3'd1;
+    apb_pick = 4'($urandom);
+    if ($urandom_range(0, 2) == 0) apb_pick = 4'd1;
     apb_data = 4'($urandom);
-    if (apb_pick == 3'd0) apb_data = $urandom_range(0, 1) == 1 ? 4'd2 : 4'd1;
+    if (apb_pick == 4'd0) apb_data = $urandom_range(0, 1) == 1 ? 4'd2 : 4'd1;
     for (int c = 0; c < CommitWidth; c++) begin
       commit_valid[c]  = $urandom_range(0, 2) == 0;
       commit_thread[c] = thread_t'($urandom_range(0, Threads - 1));
@@ -103,6 +103,10 @@ module nh_fv_reconfig_tb;
   logic was_busy;
   int unsigned pending_changes;
   int unsigned longest;
+  int unsigned mode_changes;
+  int unsigned cap_changes;
+  int unsigned one_thread_stops;
+  int unsigned policy_changes;
 
   initial begin
     rst_n = 1'b0;
@@ -119,11 +123,21 @@ module nh_fv_reconfig_tb;
     was_busy = 1'b0;
     pending_changes = 0;
     longest = 0;
+    mode_changes = 0;
+    cap_changes = 0;
+    one_thread_stops = 0;
+    policy_changes = 0;
     for (int unsigned n = 0; n < Cycles; n++) begin
       @(posedge clk);
       if (u_fv.busy && 32'(u_fv.change_q) > longest) longest = 32'(u_fv.change_q);
       if (was_busy && !u_fv.busy) finished++;
       was_busy = u_fv.busy;
+      if (u_fv.commit_seen_q) begin
+        if (u_fv.mode_change) mode_changes++;
+        else if (u_fv.stop_expect != '0) cap_changes++;
+        else policy_changes++;
+        if ($countones(u_fv.stop_expect) == 1 && u_fv.applied_q.mode == SMT2) one_thread_stops++;
+      end
       if (u_fv.commit_accepted) begin
         changes++;
         if (|u_fv.pending_q) pending_changes++;
@@ -133,7 +147,12 @@ module nh_fv_reconfig_tb;
     $display(
         "reconfig harness: %0d changes, %0d finished, %0d with stores outstanding, longest count %0d",
         changes, finished, pending_changes, longest);
+    $display("reconfig harness: %0d mode, %0d cap, %0d policy-only changes, %0d stopping one thread",
+             mode_changes, cap_changes, policy_changes, one_thread_stops);
     if (finished < 10 || pending_changes < 5) $fatal(1, "reconfig harness: too few changes");
+    if (mode_changes < 3 || cap_changes < 3 || policy_changes < 3 || one_thread_stops < 3) begin
+      $fatal(1, "reconfig harness: too few changes of a kind");
+    end
     $display("PASS");
     $finish;
   end
