@@ -1,13 +1,15 @@
-# Per-thread commit order of the ROB (nh_rob alone, harness nh_fv_rob).
-# Bounded proof: BMC to depth 9 from reset. abc pdr and k-induction without
-# strengthening did not finish in ten minutes.
+# Per-thread commit order of the ROB (nh_rob alone, harness nh_fv_rob), in
+# SMT2 at the proof size. Unbounded proof by k-induction, strengthened by the
+# harness invariants on the ROB pointers, entry flags, payload RAM and commit
+# window, which are proved with it. bitwuzla closes the step in a few seconds,
+# where yices did not finish in ten minutes because of the payload RAM.
 
 [options]
-mode bmc
-depth 9
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -f rtl/nh_smt.f nh_fv_rob.sv --top nh_fv_rob
