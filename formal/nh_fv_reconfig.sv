@@ -626,7 +626,9 @@ module nh_fv_reconfig
     model_cfg_t model;
     model.mode = cfg.smt_mode;
     for (int unsigned t = 0; t < Threads; t++) begin
-      model.caps[t] = {cfg.cap_sb[t], cfg.cap_sched[t], cfg.cap_sq[t], cfg.cap_lq[t], cfg.cap_rob[t]};
+      model.caps[t] = {
+        cfg.cap_sb[t], cfg.cap_sched[t], cfg.cap_sq[t], cfg.cap_lq[t], cfg.cap_rob[t]
+      };
     end
     return model;
   endfunction
@@ -635,7 +637,9 @@ module nh_fv_reconfig
     model_cfg_t model;
     model.mode = cfg.smt_mode;
     for (int unsigned t = 0; t < Threads; t++) begin
-      model.caps[t] = {cfg.cap_sb[t], cfg.cap_sched[t], cfg.cap_sq[t], cfg.cap_lq[t], cfg.cap_rob[t]};
+      model.caps[t] = {
+        cfg.cap_sb[t], cfg.cap_sched[t], cfg.cap_sq[t], cfg.cap_lq[t], cfg.cap_rob[t]
+      };
     end
     return model;
   endfunction
@@ -712,6 +716,10 @@ module nh_fv_reconfig
   localparam logic [2:0] StApply = 3'd2;
 
   logic model_ok;
+  model_cfg_t live_model;
+  model_cfg_t target_model;
+  logic [Threads-1:0] live_active;
+  logic [Threads-1:0] target_active;
 
   always_comb begin
     model_ok = 1'b1;
@@ -720,15 +728,16 @@ module nh_fv_reconfig
     end
     if (model_of_regs(u_regs.shadow_q) != written_q) model_ok = 1'b0;
     if (commit_seen_q != cfg_commit || (commit_seen_q && busy)) model_ok = 1'b0;
-    if (busy && model_of_live(u_reconfig.target_q) != applied_q) model_ok = 1'b0;
-    if (!(3'(u_reconfig.state_q) inside {StQuiesce, StApply}) &&
-        model_of_live(u_reconfig.live_q) != applied_q) begin
+    live_model   = model_of_live(u_reconfig.live_q);
+    target_model = model_of_live(u_reconfig.target_q);
+    if (busy && target_model != applied_q) model_ok = 1'b0;
+    if (!(3'(u_reconfig.state_q) inside {StQuiesce, StApply}) && live_model != applied_q) begin
       model_ok = 1'b0;
     end
-    if (u_reconfig.live_q.active[Threads-1:0] != active_of(u_reconfig.live_q.smt_mode) ||
-        u_reconfig.target_q.active[Threads-1:0] != active_of(u_reconfig.target_q.smt_mode)) begin
-      model_ok = 1'b0;
-    end
+    live_active   = u_reconfig.live_q.active[Threads-1:0];
+    target_active = u_reconfig.target_q.active[Threads-1:0];
+    if (live_active != active_of(live_model.mode)) model_ok = 1'b0;
+    if (target_active != active_of(target_model.mode)) model_ok = 1'b0;
     if (busy && !u_reconfig.mode_change_q && u_reconfig.affected_q != stop_expect_q) begin
       model_ok = 1'b0;
     end

@@ -474,8 +474,8 @@ module nh_fv_rob
     if (d_valid_q != '0 && 32'(d_thread_q) >= Threads) dispatch_ok = 1'b0;
     for (int unsigned t = 0; t < Threads; t++) begin
       automatic dist_t unwritten = u_rob.count_q[t] - u_rob.written_q[t];
-      automatic dist_t group = (d_valid_q != '0 && 32'(d_thread_q) == t) ?
-          dist_t'($countones(d_valid_q)) : '0;
+      automatic dist_t group = dist_t'($countones(d_valid_q));
+      if (32'(d_thread_q) != t) group = '0;
       if (unwritten != group) dispatch_ok = 1'b0;
     end
     for (int unsigned k = 0; k < GroupWidth; k++) begin

@@ -147,8 +147,9 @@ module nh_fv_reconfig_tb;
     $display(
         "reconfig harness: %0d changes, %0d finished, %0d with stores outstanding, longest count %0d",
         changes, finished, pending_changes, longest);
-    $display("reconfig harness: %0d mode, %0d cap, %0d policy-only changes, %0d stopping one thread",
-             mode_changes, cap_changes, policy_changes, one_thread_stops);
+    $display(
+        "reconfig harness: %0d mode, %0d cap, %0d policy-only changes, %0d stopping one thread",
+        mode_changes, cap_changes, policy_changes, one_thread_stops);
     if (finished < 10 || pending_changes < 5) $fatal(1, "reconfig harness: too few changes");
     if (mode_changes < 3 || cap_changes < 3 || policy_changes < 3 || one_thread_stops < 3) begin
       $fatal(1, "reconfig harness: too few changes of a kind");
