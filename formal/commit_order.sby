@@ -1,8 +1,9 @@
 # Per-thread commit order of the ROB (nh_rob alone, harness nh_fv_rob), in
-# SMT2 at the proof size. Unbounded proof by k-induction, strengthened by the
-# harness invariants on the ROB pointers, entry flags, payload RAM and commit
-# window, which are proved with it. bitwuzla closes the step in a few seconds,
-# where yices did not finish in ten minutes because of the payload RAM.
+# SMT1 or SMT2 at the proof size, held from reset. Unbounded proof by
+# k-induction, strengthened by the harness invariants on the ROB pointers,
+# entry flags, payload RAM and commit window, which are proved with it.
+# bitwuzla closes the step, where yices did not finish in ten minutes because
+# of the payload RAM.
 
 [options]
 mode prove

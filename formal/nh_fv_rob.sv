@@ -13,6 +13,9 @@ module nh_fv_rob
     input logic clk_i,
     input logic rst_ni,
 
+    // SMT1 if set, else SMT2, held from reset
+    input logic smt1_i,
+
     // Free stimulus, shaped below into what the contract allows
     input logic                                alloc_valid_i,
     input thread_t                             alloc_thread_i,
@@ -135,7 +138,8 @@ module nh_fv_rob
   seq_t [GroupWidth-1:0] d_seq_q;
 
   // Environment, as the contract states it:
-  // - SMT2 with both threads active and ROB caps at the partition size
+  // - SMT1 or SMT2 with every thread of the mode active and ROB caps at the
+  //   partition size
   // - a group of one to four uops is allocated only within the rob_avail_o of
   //   the cycle before, never for a thread flushed in the same cycle (whose
   //   group still shows in uop_taken), and is dispatched in the next cycle at the indices answered (a flushed D group
@@ -151,10 +155,10 @@ module nh_fv_rob
 
   always_comb begin
     live = '0;
-    live.smt_mode = SMT2;
-    live.active = MaxThreads'((1 << Threads) - 1);
+    live.smt_mode = smt1_i ? SMT1 : SMT2;
+    live.active = smt1_i ? MaxThreads'(1) : MaxThreads'((1 << Threads) - 1);
     for (int unsigned t = 0; t < Threads; t++) begin
-      live.cap_rob[t] = cap_t'(Entries / Threads);
+      live.cap_rob[t] = smt1_i ? cap_t'(Entries) : cap_t'(Entries / Threads);
     end
 
     flush = '0;
@@ -378,14 +382,16 @@ module nh_fv_rob
   end
 
   // Strengthening invariants for the induction, over the ROB's own state and
-  // ours. At the proof size in SMT2 each partition is one bank row, so entry
-  // {t, b} is thread t's entry in bank b and its age is b minus the head bank.
-  // They hold from the second cycle, after the ROB has placed its pointers
-  // for SMT2.
-  localparam int unsigned Part = Entries / Threads;
+  // ours. A thread's partition is its bank row in SMT2 and both rows in SMT1,
+  // and the age of an entry is its distance from the head within the
+  // partition. Bank b of the commit window holds the thread's oldest entry in
+  // that bank, and a read in flight for it brings the next one. They hold from
+  // the second cycle, after the ROB has placed its pointers for the mode.
+  localparam int unsigned RowW = $clog2(Entries / GroupWidth);
 
   typedef logic [1:0] bank_t;
   typedef logic [EntryW:0] dist_t;
+  typedef logic [RowW-1:0] row_t;
 
   logic warm_q;
 
@@ -394,8 +400,22 @@ module nh_fv_rob
     else warm_q <= 1'b1;
   end
 
-  function automatic bank_t age_of(int unsigned entry, rob_idx_t head);
-    return bank_t'(entry) - head[1:0];
+  dist_t part;
+  logic [Threads-1:0] active;
+
+  assign part   = smt1_i ? dist_t'(Entries) : dist_t'(Entries / Threads);
+  assign active = smt1_i ? Threads'(1) : Threads'((1 << Threads) - 1);
+
+  function automatic int unsigned owner_of(int unsigned entry);
+    return smt1_i ? 0 : entry / (Entries / Threads);
+  endfunction
+
+  function automatic dist_t age_of(int unsigned entry, rob_idx_t head);
+    return dist_t'((EntryW'(entry) - head[EntryW-1:0]) & EntryW'(part - 1));
+  endfunction
+
+  function automatic row_t next_row(row_t row);
+    return smt1_i ? row + row_t'(1) : row;
   endfunction
 
   // Tag held in the payload RAM for an entry
@@ -422,27 +442,35 @@ module nh_fv_rob
     window_ok = 1'b1;
 
     // Geometry and pointers
-    if (u_rob.u_ptr.mode_shift_q != 2'd1 || u_rob.part_size != dist_t'(Part) ||
-        u_rob.thread_active != Threads'((1 << Threads) - 1) || 32'(u_rob.first_q) >= Threads) begin
+    if (u_rob.u_ptr.mode_shift_q != (smt1_i ? 2'd0 : 2'd1) || u_rob.part_size != part ||
+        u_rob.thread_active != active || 32'(u_rob.first_q) >= Threads) begin
       ptr_ok = 1'b0;
     end
     for (int unsigned t = 0; t < Threads; t++) begin
       automatic rob_idx_t head = u_rob.head_q[t];
       automatic dist_t count = u_rob.count_q[t];
-      if (32'(u_rob.u_ptr.first_row_q[t]) != t || 32'(u_rob.u_ptr.last_row_q[t]) != t ||
-          32'(head >> 2) != t || 32'(u_rob.tail_q[t] >> 2) != t ||
-          32'(u_rob.head_row1[t]) != t || 32'(u_rob.head_row2[t]) != t ||
-          32'(u_rob.u_ptr.tail_row1_q[t]) != t) begin
-        ptr_ok = 1'b0;
+      automatic row_t head_row = row_t'(head >> 2);
+      automatic row_t tail_row = row_t'(u_rob.tail_q[t] >> 2);
+      automatic dist_t tail_age = age_of(32'(u_rob.tail_q[t]), head);
+      if (!active[t]) begin
+        if (count != '0 || u_rob.written_q[t] != '0 || avail_q[t] != '0) ptr_ok = 1'b0;
+      end else begin
+        if (!smt1_i && (32'(head_row) != t || 32'(tail_row) != t)) ptr_ok = 1'b0;
+        if (head >= rob_idx_t'(Entries) || u_rob.tail_q[t] >= rob_idx_t'(Entries)) ptr_ok = 1'b0;
+        if (u_rob.u_ptr.first_row_q[t] != (smt1_i ? row_t'(0) : row_t'(t)) ||
+            u_rob.u_ptr.last_row_q[t] != (smt1_i ? row_t'(1) : row_t'(t))) begin
+          ptr_ok = 1'b0;
+        end
+        if (u_rob.head_row1[t] != next_row(head_row)) ptr_ok = 1'b0;
+        if (u_rob.head_row2[t] != next_row(next_row(head_row))) ptr_ok = 1'b0;
+        if (u_rob.u_ptr.tail_row1_q[t] != next_row(tail_row)) ptr_ok = 1'b0;
+        if (count > part || u_rob.written_q[t] > count) ptr_ok = 1'b0;
+        if (tail_age != (count & (part - dist_t'(1)))) ptr_ok = 1'b0;
+        for (int unsigned j = 0; j < GroupWidth; j++) begin
+          if (u_rob.slot_bank[t][j] != GroupWidth'(1 << (head[1:0] + bank_t'(j)))) ptr_ok = 1'b0;
+        end
+        if (32'(avail_q[t]) + 32'(count) > 32'(part)) ptr_ok = 1'b0;
       end
-      if (count > dist_t'(Part) || u_rob.written_q[t] > count ||
-          u_rob.tail_q[t][1:0] != head[1:0] + count[1:0]) begin
-        ptr_ok = 1'b0;
-      end
-      for (int unsigned j = 0; j < GroupWidth; j++) begin
-        if (u_rob.slot_bank[t][j] != GroupWidth'(1 << (head[1:0] + bank_t'(j)))) ptr_ok = 1'b0;
-      end
-      if (32'(avail_q[t]) + 32'(count) > Part) ptr_ok = 1'b0;
 
       // Our numbering follows the pointers
       if (alloc_seq_q[t] != commit_seq_q[t] + seq_t'(count)) track_ok = 1'b0;
@@ -450,14 +478,14 @@ module nh_fv_rob
 
     // Live entries are exactly those between head and tail, numbered in order
     for (int unsigned i = 0; i < Entries; i++) begin
-      automatic int unsigned t = i / Part;
-      automatic bank_t age = age_of(i, u_rob.head_q[t]);
-      automatic logic occupied = dist_t'(age) < u_rob.count_q[t];
+      automatic int unsigned t = owner_of(i);
+      automatic dist_t age = age_of(i, u_rob.head_q[t]);
+      automatic logic occupied = age < u_rob.count_q[t];
       if (live_q[i] != occupied) track_ok = 1'b0;
       if (live_q[i] && (32'(owner_q[i]) != t || seq_q[i] != commit_seq_q[t] + seq_t'(age))) begin
         track_ok = 1'b0;
       end
-      if (dispatched_q[i] != (occupied && dist_t'(age) < u_rob.written_q[t])) dispatch_ok = 1'b0;
+      if (dispatched_q[i] != (occupied && age < u_rob.written_q[t])) dispatch_ok = 1'b0;
       if (live_q[i] && completed_q[i] && !dispatched_q[i]) dispatch_ok = 1'b0;
       if (live_q[i] && mispredict_q[i] && !(branch_q[i] && completed_q[i])) dispatch_ok = 1'b0;
 
@@ -471,6 +499,7 @@ module nh_fv_rob
     // The D group is the last group allocated, right behind the written
     // entries of its thread
     if (!(d_valid_q inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111})) dispatch_ok = 1'b0;
+    if (d_valid_q != '0 && !active[d_thread_q[0]]) dispatch_ok = 1'b0;
     if (d_valid_q != '0 && 32'(d_thread_q) >= Threads) dispatch_ok = 1'b0;
     for (int unsigned t = 0; t < Threads; t++) begin
       automatic dist_t unwritten = u_rob.count_q[t] - u_rob.written_q[t];
@@ -480,9 +509,11 @@ module nh_fv_rob
     end
     for (int unsigned k = 0; k < GroupWidth; k++) begin
       automatic int unsigned t = 32'(d_thread_q[0]);
-      automatic bank_t age = age_of(32'(d_idx_q[k][EntryW-1:0]), u_rob.head_q[t]);
-      if (d_valid_q[k] && (32'(d_idx_q[k]) / Part != t || dist_t'(age) != u_rob.written_q[t] +
-                           dist_t'(k) || d_seq_q[k] != commit_seq_q[t] + seq_t'(age))) begin
+      automatic dist_t age = age_of(32'(d_idx_q[k][EntryW-1:0]), u_rob.head_q[t]);
+      automatic int unsigned owner = owner_of(32'(d_idx_q[k][EntryW-1:0]));
+      if (d_valid_q[k] && (owner != t || d_idx_q[k] >= rob_idx_t'(Entries) ||
+                           age != u_rob.written_q[t] + dist_t'(k) ||
+                           d_seq_q[k] != commit_seq_q[t] + seq_t'(age))) begin
         dispatch_ok = 1'b0;
       end
     end
@@ -500,26 +531,28 @@ module nh_fv_rob
       end
     end
 
-    // The commit window holds, or is reading, written entries only, and a
-    // present slot carries the tag of its entry
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned b = 0; b < GroupWidth; b++) begin
-        automatic dist_t age = dist_t'(age_of(b, u_rob.head_q[t]));
-        if (u_rob.u_window.window_valid_q[t][b] && age >= u_rob.written_q[t]) window_ok = 1'b0;
-        if (u_rob.u_window.in_flight[t][b] &&
-            (age >= u_rob.written_q[t] || u_rob.u_window.window_valid_q[t][b])) begin
-          window_ok = 1'b0;
-        end
-      end
-      for (int unsigned j = 0; j < GroupWidth; j++) begin
-        if (u_rob.slot_present[t][j] &&
-            u_rob.slot_payload[t][j].tag != {thread_t'(t), commit_seq_q[t] + seq_t'(j)}) begin
-          window_ok = 1'b0;
-        end
-      end
-    end
+    // Every dispatched entry holds its tag in the payload RAM. The window
+    // holds, or is reading, written entries only, each with its tag.
     for (int unsigned i = 0; i < Entries; i++) begin
       if (dispatched_q[i] && payload_tag(i) != {owner_q[i], seq_q[i]}) window_ok = 1'b0;
+    end
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned b = 0; b < GroupWidth; b++) begin
+        automatic logic  held = u_rob.u_window.window_valid_q[t][b];
+        automatic bank_t slot = bank_t'(b) - u_rob.head_q[t][1:0];
+        automatic dist_t age = dist_t'(slot);
+        automatic dist_t ahead = age + (held ? dist_t'(GroupWidth) : '0);
+        if (!active[t] && (held || u_rob.u_window.in_flight[t][b])) window_ok = 1'b0;
+        if (held && (age >= u_rob.written_q[t] || u_rob.u_window.window_q[t][b].tag !=
+                     {thread_t'(t), commit_seq_q[t] + seq_t'(age)})) begin
+          window_ok = 1'b0;
+        end
+        if (u_rob.u_window.in_flight[t][b] &&
+            (ahead >= u_rob.written_q[t] || u_rob.u_window.bank_rdata[b].tag !=
+             {thread_t'(t), commit_seq_q[t] + seq_t'(ahead)})) begin
+          window_ok = 1'b0;
+        end
+      end
     end
     for (int unsigned b = 0; b < GroupWidth; b++) begin
       if (u_rob.u_window.read_valid_q[b] && 32'(u_rob.u_window.read_thread_q[b]) >= Threads) begin
@@ -532,8 +565,12 @@ module nh_fv_rob
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
+  logic smt1_q;
+  always_ff @(posedge clk_i) smt1_q <= smt1_i;
+
   always_comb begin
     assume (rst_ni == !init_q);
+    if (!init_q) assume (smt1_i == smt1_q);
     if (rst_ni) begin
       assert (order_ok);
       if (warm_q) begin

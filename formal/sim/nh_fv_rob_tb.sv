@@ -6,6 +6,7 @@ module nh_fv_rob_tb;
 
   logic                                clk;
   logic                                rst_n;
+  logic                                smt1;
 
   logic                                alloc_valid;
   thread_t                             alloc_thread;
@@ -31,6 +32,7 @@ module nh_fv_rob_tb;
   ) u_fv (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .smt1_i           (smt1),
       .alloc_valid_i    (alloc_valid),
       .alloc_thread_i   (alloc_thread),
       .alloc_count_i    (alloc_count),
@@ -87,27 +89,31 @@ module nh_fv_rob_tb;
   int unsigned branch_flushes;
   int unsigned thread_flushes;
 
+  // One run in each mode, with a reset between them
   initial begin
-    rst_n = 1'b0;
-    drive();
-    repeat (3) @(posedge clk);
-    rst_n = 1'b1;
-    commits = 0;
-    branch_flushes = 0;
-    thread_flushes = 0;
-    for (int unsigned n = 0; n < Cycles; n++) begin
-      @(posedge clk);
-      for (int s = 0; s < CommitWidth; s++) begin
-        if (u_fv.commit[s].valid) commits++;
+    for (int mode = 0; mode < 2; mode++) begin
+      smt1  = mode == 1;
+      rst_n = 1'b0;
+      drive();
+      repeat (3) @(posedge clk);
+      #1 rst_n = 1'b1;
+      commits = 0;
+      branch_flushes = 0;
+      thread_flushes = 0;
+      for (int unsigned n = 0; n < Cycles; n++) begin
+        @(posedge clk);
+        for (int s = 0; s < CommitWidth; s++) begin
+          if (u_fv.commit[s].valid) commits++;
+        end
+        branch_flushes += $countones(u_fv.flush_branch_now);
+        thread_flushes += $countones(u_fv.flush_thread_now);
+        #1 drive();
       end
-      branch_flushes += $countones(u_fv.flush_branch_now);
-      thread_flushes += $countones(u_fv.flush_thread_now);
-      #1 drive();
-    end
-    $display("rob harness: %0d commits, %0d branch flushes, %0d thread flushes", commits,
-             branch_flushes, thread_flushes);
-    if (commits == 0 || branch_flushes == 0 || thread_flushes == 0) begin
-      $fatal(1, "rob harness: no commits or flushes");
+      $display("rob harness, %s: %0d commits, %0d branch flushes, %0d thread flushes",
+               smt1 ? "SMT1" : "SMT2", commits, branch_flushes, thread_flushes);
+      if (commits == 0 || branch_flushes == 0 || thread_flushes == 0) begin
+        $fatal(1, "rob harness: no commits or flushes");
+      end
     end
     $display("PASS");
     $finish;
