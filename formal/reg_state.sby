@@ -3,12 +3,12 @@
 #
 # Bounded proof: BMC to depth 16 from reset, about seven cycles of renaming,
 # commits and flushes after the 8-cycle reset build. Two laps of a thread's
-# 11-register SMT2 list are 22 pops of one class. A thread pops at most four
-# registers of a class per four cycles (R1, R2, D, then commit frees its four
-# ROB model entries for the next R1), so the 22nd pop lands in cycle 30 at the
-# earliest and two laps need a depth of 31. BMC to that depth does not fit the
-# CI budget: a cover search for 22 pops on this harness spent over a minute
-# per step from step 27 on, against 190 s of CPU for the whole run at depth
+# 11-register SMT2 list are 22 pops of one class, at most four per group.
+# Cover traces put a thread's first pop in cycle 12 and its next group's pops
+# in cycle 15, so the 22nd pop comes in cycle 27 at the earliest (a cover
+# search found none up to step 27) and two laps need a depth of 28. BMC to
+# that depth does not fit the CI budget: the cover search spent over five
+# minutes on step 28 alone, against 240 s of CPU for the whole run at depth
 # 16. k-induction fails its step from states in which the free lists, the
 # rename maps and checkpoints and the ROB model disagree, and the invariants
 # that tie them together have not been written.

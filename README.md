@@ -128,12 +128,13 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 
 The RV64 programs run on the design alone in SMT1 and in sets of two and four
 in SMT2 and SMT4, and every commit log matches Spike's (`make rv64-run`,
-16 runs). Of the five formal properties, `store_conservation`, `sb_order` and
+16 runs). Of the six formal properties, `store_conservation`, `sb_order`,
 `reconfig_bound` (a mode change committed at any cycle, with stores queued and
-misses pending) are proved unbounded, and `commit_order` (depth 9) and
-`reg_state` (depth 16) hold to bounded depths only (`make formal`). The Formal
-section of the Verification document gives the engines, depths and what each
-harness leaves out.
+misses pending), `reconfig_stop` (a change stops exactly the threads whose
+partition changes) and `commit_order` (SMT1 and SMT2) are proved unbounded,
+and `reg_state` holds to depth 16 only (`make formal`). The Formal section of
+the Verification document gives the engines, depths and what each harness
+leaves out.
 
 ### Synthesis at 360 MHz, slow corner
 
@@ -235,12 +236,11 @@ even at the proof size, and the proof-size whole block 170,112.
 | Unit-level setup misses | `nh_rob` (-499 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-381 ps, `live_i` to the room counts) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no scheduler endpoint fails and the ROB's commit path is part of the SB miss above. |
 | Coverage gaps | `make coverage` counts every line and 812 of 818 branches. One branch in each of nh_lq, nh_reconfig, nh_recover, nh_rename, nh_rob and nh_sched is never taken; which one was not read for every unit after this release's changes. The drain-policy changes held inside a region and taken at the region end are hit only by the unit testbenches. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
-| Proofs partly bounded | `commit_order` holds to depth 9 and `reg_state` to depth 16. A reused ROB entry first commits at cycle 13, so depth 9 does not reach one, and about 7 cycles of `reg_state` lie after the reset build. |
+| Register-state proof bounded | `reg_state` holds to depth 16, about 7 cycles after the reset build. Two laps of a free list need a depth of 28, which does not fit the CPU budget of `make formal`, and the invariants for an unbounded proof are not written. |
 | Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover clean at 360 MHz. nh_sb fails setup by 125.5 ps after global route on its unregistered store request (see Layout at 360 MHz), which needs an RTL change. The other six units exceed 40,000 cells, and at the proof size every unit but nh_sched is 11,000 to 19,000 cells, about an hour of layout each, none of which was run. nh_sched is 75,723 cells at the proof size and the proof-size block 170,112, beyond this machine's time and memory. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
 | Netlist test not on the final RTL | `make netlist-test` passes 14 tests on the whole-block netlist of the RTL before the timing changes of the scheduler, rename, ROB and free lists, built unit by unit, and `make netlist-reset` passes on the same netlist. Neither was run on the final RTL's netlist. nh_lq is built into the testbench model there, because behind the library wrapper that the other units use it gives stale load data in `random_smt4`, a fault of the wrapper that is not understood. |
 | Tightest flush after a commit not shown | The top-level tests never give a thread flush one or two cycles after its thread's last commit report (always three or more), and a commit and a thread flush of one thread in the same cycle, the case of review row TM-6, is not shown to occur. The free lists handle both by design and assert it. |
 | Scheduler room held for a cycle after a flush | A thread flushed while its group is in D has its room counted short by that group in the next cycle. No test result changed, but a take right after a flush can wait a cycle. |
 | LQ picks rotate rather than go by age | The re-send and wakeup picks rotate, so a ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. The wakeup bound of 63 cycles counts only cycles without returned miss data. |
 | SB slot freed a cycle late | A store done that arrives in the same cycle as a store request frees its slot one cycle later than the specification gives. `sb_stall_region` sees the block's stall counter one above its own count (2585 against 2584) and allows that one cycle per such done. |
-| Reconfiguration proof trusts the stop set | The `reconfig_bound` harness takes the stopped threads from the controller, so it does not check that a change stops the right threads. |
 | CI near half an hour | `.ci/run` on a clean clone of the final RTL took 22 minutes on 8 cores shared with a synthesis run, and its CPU time was not recorded, so the time on a 2-core machine is not known. The test build now compiles the file of test bodies alone at -O0, as the coverage build does, and builds in about 3 minutes instead of over 35. |
