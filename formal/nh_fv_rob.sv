@@ -390,7 +390,7 @@ module nh_fv_rob
   localparam int unsigned RowW = $clog2(Entries / GroupWidth);
 
   typedef logic [1:0] bank_t;
-  typedef logic [EntryW:0] dist_t;
+  typedef logic [RobIdxW:0] dist_t;
   typedef logic [RowW-1:0] row_t;
 
   logic warm_q;
@@ -411,7 +411,12 @@ module nh_fv_rob
   endfunction
 
   function automatic dist_t age_of(int unsigned entry, rob_idx_t head);
-    return dist_t'((EntryW'(entry) - head[EntryW-1:0]) & EntryW'(part - 1));
+    logic [EntryW-1:0] distance;
+    logic [EntryW-1:0] mask;
+    distance = EntryW'(entry) - head[EntryW-1:0];
+    mask = EntryW'(part - dist_t'(1));
+    distance = distance & mask;
+    return dist_t'(distance);
   endfunction
 
   function automatic row_t next_row(row_t row);
