@@ -548,28 +548,31 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
 Formal
 ------
 
-``make formal`` runs five properties at the proof size (``NhCfgProof``: two
+``make formal`` runs six properties at the proof size (``NhCfgProof``: two
 threads, 8-entry queues, 24 registers per class) and ``make formal PROP=name``
 runs one. Each property is written twice in its harness under ``formal/``: as
 an immediate assertion with its tracking logic for SymbiYosys, and as
 concurrent SVA that a Verilator testbench in ``formal/sim/`` runs on random
-stimulus for tens of thousands of cycles. A property passes only when both
+stimulus for tens of thousands of cycles. The strengthening invariants of the
+unbounded proofs run in Verilator as SVA too. A property passes only when both
 pass. Each testbench also checks that the stimulus reached the case the
 property is about (sends of both watched stores, branch and thread flushes,
-changes with stores outstanding) and fails if it did not.
+changes with stores outstanding, mode, cap and policy-only changes) and fails
+if it did not.
 
 The target reports one of three outcomes per property: ``proved unbounded``
 (sby in prove mode), ``bounded to depth N`` (sby in bmc mode, the accepted
-outcome for the properties listed so below), or ``FAIL``. A proof that
-errors, is undecided, or runs past ``FORMAL_TIMEOUT`` (1,200 seconds by
-default) is a failure, as is a testbench that fails an assertion, stops early
-or does not print its final ``PASS``. We checked this once with five broken
-copies of the harnesses, kept outside the repository: one with the expected
-commit sequence stepped by two, one with the mask comparison of a sent store
-inverted, one treating every store pair as sync, one expecting a quota one
-short, and one with a change bound of 20 cycles. Each Verilator run stopped
-at the first failing cycle with an assertion error and a nonzero exit, which
-the target reports as a failed simulation.
+outcome for ``reg_state`` only), or ``FAIL``. A proof that errors, is
+undecided (a failed induction step is reported as ``UNKNOWN``), or runs past
+``FORMAL_TIMEOUT`` (1,200 seconds by default) is a failure, as is a testbench
+that fails an assertion, stops early or does not print its final ``PASS``. We
+checked this once with five broken copies of the harnesses, kept outside the
+repository: one with the expected commit sequence stepped by two, one with the
+mask comparison of a sent store inverted, one treating every store pair as
+sync, one expecting a quota one short, and one with a change bound of 20
+cycles. Each Verilator run stopped at the first failing cycle with an
+assertion error and a nonzero exit, which the target reports as a failed
+simulation.
 
 .. list-table::
    :header-rows: 1
@@ -585,56 +588,124 @@ the target reports as a failed simulation.
        region flag and drain policy
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 49 s, 61 s
+     - 41 s, 54 s
    * - sb_order
      - the same harness
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 48 s, 56 s
+     - 39 s, 48 s
    * - reconfig_bound
      - ``nh_regs``, ``nh_reconfig``, ``nh_sb`` and ``nh_freelist``, APB
        master, cache store port, contract of the ROB, LQ and SQ
      - smtbmc bitwuzla
      - proved unbounded (invariants in one step, bound in 15)
-     - 64 s, 104 s
+     - 56 s, 120 s
+   * - reconfig_stop
+     - the same harness, with a model of the shadow and live configuration
+     - smtbmc bitwuzla
+     - proved unbounded (k-induction, depth 4)
+     - 55 s, 60 s
    * - commit_order
-     - ``nh_rob`` alone with per-thread sequence tags, branch and thread
-       flushes
-     - abc bmc3
-     - bounded to depth 9
-     - 66 s, 96 s
+     - ``nh_rob`` alone in SMT1 or SMT2 with per-thread sequence tags, branch
+       and thread flushes
+     - smtbmc bitwuzla
+     - proved unbounded (k-induction, depth 4)
+     - 111 s, 146 s
    * - reg_state
      - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
        in-order ROB model. A superseded register counts as awaiting release
        in the cycle after its commit, while the free list holds its push.
      - smtbmc yices
      - bounded to depth 16
-     - 142 s, 190 s
+     - 197 s, 257 s
 
 The times are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
-374 s of wall time and 507 s of CPU time. They include the Verilator builds,
-which take most of the CPU time. That run shared an 8-core machine with other
-jobs at a load average of about 16, so its wall times are longer than an idle
-machine needs. The CPU time is the better guide for a small CI machine.
-With ``FORMAL_JOBS=1`` at most two processes per property run at once (the
-proof and the simulation build), so two cores are enough.
+501 s of wall time and, by ``/usr/bin/time -v``, 689 s of CPU time (user and
+system), well inside the budget of 20 minutes of CPU. The proofs took about
+410 s of it by the logs of sby, and the Verilator builds and runs the rest.
+The longest proof is ``reg_state`` (180 s), then ``commit_order`` (101 s) and
+``reconfig_bound`` (89 s). That run shared an 8-core machine with other jobs,
+so its wall times are longer than an idle machine needs. With
+``FORMAL_JOBS=1`` at most two processes per property run at once (the proof
+and the simulation build), so two cores are enough.
+
+Commit order
+~~~~~~~~~~~~
+
+``nh_fv_rob`` numbers every allocated uop per thread and sends the number
+through the ROB as its front-end tag, so each commit slot must carry the next
+number of its thread. The solver picks SMT1 (thread 0 with all eight entries,
+two bank rows) or SMT2 (four entries, one row, per thread) at reset and keeps
+it. Plain k-induction fails on the order, because the step can start from a
+ROB whose pointers, flags, payload and window disagree with the harness. The
+harness therefore also asserts invariants, from the second cycle after reset,
+which are proved together with the order:
+
+* the ROB stays in the geometry of the mode, head and tail stay in the
+  thread's partition, the tail is the head plus the count, the kept rows and
+  slot banks match the head, the written count is at most the count, the room
+  last offered plus the count is at most the partition, and a thread outside
+  the mode is empty;
+* our live entries are exactly those from the head up to the count, each
+  numbered from the thread's next commit, and the allocation counter is the
+  commit counter plus the count;
+* the entries behind the written count are exactly the D group, and only
+  written entries are dispatched;
+* the ROB's done and mispredict flags of a live entry equal ours, and the head
+  flags equal the flags of the entries they stand for;
+* every dispatched entry holds its own tag in the payload RAM, and window
+  bank b holds the thread's oldest written entry in bank b while a read in
+  flight for it brings the next one, each with its tag.
+
+With these, k-induction closes at depth 4 with bitwuzla. yices had not
+finished the same step after ten minutes, which we put down to the payload
+RAM. Because the proof is unbounded, it covers the reuse of every entry. As a
+check that the proof can fail, leaving a consumed window entry valid in a copy
+of ``nh_rob_window`` makes the step fail.
+
+Stopped threads
+~~~~~~~~~~~~~~~
+
+``reconfig_stop`` checks that a change stops exactly the threads whose
+partition changes, and that no thread is stopped outside a change. The
+harness keeps its own copy of the shadow registers from the APB writes it
+makes and of the live configuration from each accepted NH_COMMIT, and applies
+the defaults and clamps of the register description to the caps itself. At the
+cycle in which the controller takes the commit it works out the stopped set:
+every thread active before or after a mode change, an active thread whose
+applied ROB, LQ, SQ, scheduler or SB cap changes, and none for a change of
+drain or scheduling policy alone. ``thread_stop_o`` must equal that set while
+busy and be empty otherwise, which includes the reset build, where every
+thread is stopped. A cap written with its default value changes nothing, and
+a cap change of a thread that is not active stops nothing, because it has no
+partition in use.
+
+The proof is by k-induction at depth 4 and is strengthened by invariants, proved with it, that our shadow
+copy equals the one in ``nh_regs``, that our configuration equals the
+controller's target during a change and its live configuration outside the
+quiesce and apply steps, that the active masks match the modes, and that the
+controller's affected set equals ours during a change that keeps the mode. As
+a check, stopping a capped thread whether or not it is active, in a copy of
+``nh_reconfig``, makes the step fail.
 
 Reconfiguration bound
 ~~~~~~~~~~~~~~~~~~~~~
 
 The harness (``nh_fv_reconfig``) wires ``nh_regs``, ``nh_reconfig``,
 ``nh_sb`` and ``nh_freelist`` as in ``nh_smt``. A free APB master writes the
-mode, drain policies, SB caps, a ROB cap and NH_COMMIT, back to back or with
-idle cycles, so the solver chooses the cycle of every change. Stores commit
+mode, the scheduling and drain policies, every cap of both threads and
+NH_COMMIT, back to back or with idle cycles, so the solver chooses the cycle of
+every change. Stores commit
 into the real SB, and the cache answers each request with hit, miss or retry
 and reports dones in any order, so a change can start with stores queued,
 misses pending and retries going on. The ROB, LQ and SQ are replaced by their
 contract: commits follow the interface rules, and a thread told to flush for
 quiesce is empty within 16 cycles.
 
-The monitor uses only the ports of the units. It restarts its count at an NH_COMMIT accepted on
-the APB port and in every cycle in which a stopped thread has a committed
-store that has not performed. The harness counts those stores itself, from
+The monitor uses only the ports of the units, and takes the stopped threads
+from ``thread_stop_o``, which ``reconfig_stop`` checks. It restarts its count
+at an NH_COMMIT accepted on the APB port and in every cycle in which a stopped
+thread has a committed store that has not performed. The harness counts those stores itself, from
 the store commits and the hits and dones on the cache port. Busy must drop before the
 count passes 256, the specification's bound. The specification gives no
 smaller figure for the proof size.
@@ -691,36 +762,32 @@ overlap. With these, both properties are proved by induction over one
 cycle. Dropping the overlap term from the SB's blocking rule in a copy of
 ``nh_sb`` makes ``sb_order`` fail at step 4.
 
-Bounded properties
-~~~~~~~~~~~~~~~~~~
+Register states
+~~~~~~~~~~~~~~~
 
-``commit_order`` and ``reg_state`` are proved to bounded depths only. Neither
-abc pdr nor k-induction finished on them within ten minutes. abc pdr reached
-frame 8 on ``commit_order`` and frame 13 on ``reg_state``. k-induction on
-``commit_order`` failed its step at every depth up to 12, and on
-``reg_state`` it had reached depth 8 when it was stopped. The
-strengthening used for the SB and the reconfiguration bound needs the
-internal state of the unit, and ``nh_rob`` and ``nh_rename`` are being
-restructured, so we have not written it for these two yet.
+``reg_state`` holds for every trace of 16 cycles from reset only. The reset
+build of the free lists takes the first eight cycles, which leaves about seven
+cycles of renaming, commits and flushes, and this is the weakest of the six
+results.
 
-* ``commit_order`` holds for every trace of nine cycles from reset. A thread's
-  ROB partition has four entries at the proof size. Cover traces show that
-  both threads can fill their partitions and commit all four uops within
-  those nine cycles. A thread's eighth allocation first appears in cycle 10
-  and its fifth commit, the first from a reused entry, in cycle 13, so the
-  depth does not reach the commit of a reused entry. A depth of 13 would
-  cover a full second turn of a partition, but with abc bmc3 the tenth step
-  alone took
-  more than nine minutes on the loaded machine, which does not fit the CI
-  budget. The per-thread sequence numbers are four bits wide and compared
-  modulo 16, so their wrap is not an issue.
-* ``reg_state`` holds for every trace of 16 cycles from reset. The reset build
-  of the free lists takes the first eight cycles, which leaves about seven
-  cycles of renaming, commits and flushes. Each thread owns 11 registers per
-  class, the ROB model holds four uops per thread and rename takes up to four
-  per cycle. Within that window a thread can use up its free list and get
-  registers back from commits and flushes, but a free list is not certain to
-  go all the way round. This is the weakest of the five results.
+Two full laps of a free list need a much deeper run. In SMT2 each thread owns
+11 registers per class, so two laps of its list are 22 pops of one class, and
+a group pops at most four. Cover traces put a thread's first pop in cycle 12
+and the pops of its next group in cycle 15, because its four ROB model entries
+must commit before it can take another group. The 22nd pop therefore comes in
+cycle 27 at the earliest, and a cover search for it found none up to step 27,
+so BMC needs a depth of at least 28. The search spent over five minutes on
+step 28 alone, where the whole run at depth 16 takes about four minutes of CPU
+including its simulation, so a depth of 28 does not fit the 20-minute CPU
+budget of ``make formal``. The SMT1 list of 23 registers is not in the
+harness.
+
+k-induction at depth 3 fails its step from states in which the free lists,
+the rename maps and checkpoints, and the ROB model disagree. An unbounded
+proof needs invariants that tie the list contents between head and tail, the
+speculative map, the checkpointed maps and heads, and the delayed commit push
+to the harness model, as the ROB and SB harnesses do for theirs. They have not
+been written.
 
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -729,15 +796,16 @@ Each harness lists its assumptions at its top.
 
 * ``nh_fv_sb`` uses two doublewords and four byte masks, and does not check
   forwarding.
-* ``nh_fv_rob`` runs SMT2 with fixed caps, and has no LQ redo or repartition.
-* ``nh_fv_regs`` replaces the ROB by an in-order model and has no mode-change
-  rebuild with continuing threads.
+* ``nh_fv_rob`` runs SMT1 or SMT2 with the caps at the partition size and no
+  mode change, and has no LQ redo, repartition or caps below the partition.
+* ``nh_fv_regs`` runs SMT2 only, replaces the ROB by an in-order model and has
+  no mode-change rebuild with continuing threads.
 * ``nh_fv_reconfig`` replaces the ROB, LQ, SQ and ``nh_recover`` by the
   contract above, sends no trap flush or forwarding request to the SB, and
   gives the free lists no renaming or commits, because every thread is idle
-  during a rebuild at two threads. The RMT reads return any register. The
-  monitor takes the stopped threads from ``thread_stop_o``, so it does not
-  check which threads a change affects. SMT4 does not exist at the proof size.
+  during a rebuild at two threads. The RMT reads return any register. Its APB
+  data is four bits wide, so caps above 15 are not written. SMT4 does not
+  exist at the proof size.
 
 Drain-rule models
 -----------------

@@ -1,4 +1,5 @@
-// Formal harness of reconfiguration: the change bound, from the APB port
+// Formal harness of reconfiguration: the change bound and the stopped
+// threads, from the APB port
 //
 // nh_regs, nh_reconfig, nh_sb and nh_freelist run as in nh_smt. A free APB
 // master writes the shadows and NH_COMMIT whenever it likes, stores commit into
@@ -6,7 +7,9 @@
 // interface allows. We count the cycles of a change from the later of the
 // accepted NH_COMMIT and the last store of a stopped thread performing, both
 // seen at the ports, and require busy to drop before the count passes
-// ChangeBound. The ROB, LQ and SQ are replaced by the contract stated below.
+// ChangeBound. We also check that a change stops exactly the threads whose
+// partition it changes. The ROB, LQ and SQ are replaced by the contract
+// stated below.
 module nh_fv_reconfig
   import nh_pkg::*;
 #(

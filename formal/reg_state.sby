@@ -8,7 +8,7 @@
 # in cycle 15, so the 22nd pop comes in cycle 27 at the earliest (a cover
 # search found none up to step 27) and two laps need a depth of 28. BMC to
 # that depth does not fit the CI budget: the cover search spent over five
-# minutes on step 28 alone, against 240 s of CPU for the whole run at depth
+# minutes on step 28 alone, against about 250 s of CPU for the whole run at depth
 # 16. k-induction fails its step from states in which the free lists, the
 # rename maps and checkpoints and the ROB model disagree, and the invariants
 # that tie them together have not been written.
