@@ -816,10 +816,12 @@ example, in SMT4 thread 1 owns rows 12 to 23. With its head at entry 94 (row 23,
 bank 2) the kept rows are 12 and 13, and three commits move the head to entry
 49 (row 12, bank 1).
 
-The partition geometry is registered from the live mode. The mode only changes
-while every thread is empty and stopped, and on the edge where a new geometry
-takes effect every thread's head and tail are placed at the first entry of its
-new partition. No pointer is outside its thread's partition in any cycle. The
+The partition geometry is registered from the live mode. The first and last
+rows of each thread's partition, and the rows that follow the first, are
+constants for every mode, and the mode only selects among them. The mode only
+changes while every thread is empty and stopped, and on the edge where a new
+geometry takes effect every thread's head and tail are placed at the first
+entry of its new partition. No pointer is outside its thread's partition in any cycle. The
 repartition pulse from nh_reconfig, which comes later, places them there again.
 
 The payload sits in four RAM banks of 48 rows. Commit reads it through a window

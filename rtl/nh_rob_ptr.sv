@@ -58,15 +58,43 @@ module nh_rob_ptr
   typedef logic [RowW-1:0] row_t;
   typedef logic [ThreadIdxW-1:0] thread_sel_t;
 
-  // Row k of a thread's partition, counted from its first row with wrap. Only
-  // constants are selected by the mode here. A thread outside the mode gets
-  // the first partition, which it never uses.
-  function automatic row_t part_row(logic [1:0] shift, int unsigned t, int unsigned k);
+  // Row k of a thread's partition in the mode of a constant shift, counted
+  // from its first row with wrap. A thread outside the mode gets the first
+  // partition, which it never uses. Every caller passes k below three
+  // partitions, so two wraps are enough.
+  function automatic int unsigned row_in_mode(int unsigned shift, int unsigned t, int unsigned k);
+    int unsigned used_shift;
     int unsigned rows_per_part;
-    int unsigned part;
-    rows_per_part = Rows >> shift;
-    part = (t < (1 << shift)) ? t : 0;
-    return row_t'(part * rows_per_part + (k % rows_per_part));
+    int unsigned offset;
+    used_shift = (shift > MaxShift) ? MaxShift : shift;
+    rows_per_part = Rows >> used_shift;
+    offset = k;
+    if (offset >= rows_per_part) offset = offset - rows_per_part;
+    if (offset >= rows_per_part) offset = offset - rows_per_part;
+    return ((t < (1 << used_shift)) ? t * rows_per_part : 0) + offset;
+  endfunction
+
+  function automatic int unsigned last_in_mode(int unsigned shift, int unsigned t);
+    int unsigned used_shift;
+    used_shift = (shift > MaxShift) ? MaxShift : shift;
+    return row_in_mode(used_shift, t, (Rows >> used_shift) - 1);
+  endfunction
+
+  // The mode only selects among constants here
+  function automatic row_t part_row(logic [1:0] shift, int unsigned t, int unsigned k);
+    case (shift)
+      2'd0: return row_t'(row_in_mode(0, t, k));
+      2'd1: return row_t'(row_in_mode(1, t, k));
+      default: return row_t'(row_in_mode(2, t, k));
+    endcase
+  endfunction
+
+  function automatic row_t last_row(logic [1:0] shift, int unsigned t);
+    case (shift)
+      2'd0: return row_t'(last_in_mode(0, t));
+      2'd1: return row_t'(last_in_mode(1, t));
+      default: return row_t'(last_in_mode(2, t));
+    endcase
   endfunction
 
   function automatic row_t row_inc(row_t row, row_t first, row_t last);
@@ -107,7 +135,7 @@ module nh_rob_ptr
       part_size_q  <= dist_t'(Entries);
       for (int unsigned t = 0; t < Threads; t++) begin
         first_row_q[t] <= part_row(2'd0, t, 0);
-        last_row_q[t]  <= part_row(2'd0, t, Rows - 1);
+        last_row_q[t]  <= last_row(2'd0, t);
       end
       thread_active_q <= '0;
     end else begin
@@ -115,7 +143,7 @@ module nh_rob_ptr
       part_size_q  <= dist_t'(Entries >> mode_shift_next);
       for (int unsigned t = 0; t < Threads; t++) begin
         first_row_q[t] <= part_row(mode_shift_next, t, 0);
-        last_row_q[t] <= part_row(mode_shift_next, t, (Rows >> mode_shift_next) - 1);
+        last_row_q[t] <= last_row(mode_shift_next, t);
         thread_active_q[t] <= live_i.active[t] && t < (1 << mode_shift_next);
       end
     end
