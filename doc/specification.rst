@@ -587,7 +587,7 @@ the miss-return register holds data. In any other cycle one waiting load is
 picked. A waiting head load goes first, chosen by a rotating thread pointer
 that then moves to the thread after the picked one, so a waiting head load is
 passed over in at most one such cycle per other thread with a waiting head
-load. Otherwise a second rotating pointer over the entries picks, and a load
+load. Otherwise a rotating pointer over the entries picks, and a load
 waits at most Entries - 1 cycles (63 at full size) in which the miss-return
 register is empty and no head load is picked. How long miss data keeps the
 port busy depends on the cache, so the LQ gives no bound in cycles for the
@@ -634,9 +634,10 @@ In a retry storm with no misses M is 0. A re-send counts from the retry answer
 of the request before it, so a test measures every re-send of the head load
 and not only the first.
 
-Assertions in ``nh_lq`` check the rotation bounds and the head load bounds of
-both picks in every simulation, the unit testbench and the top-level tests
-alike.
+Assertions in ``nh_lq`` check the rotation bounds and the head load picks in
+every simulation, the unit testbench and the top-level tests alike. The retry
+storm of the LQ and SQ unit testbench checks the head load bounds above at the
+ports.
 
 Flush kill on the load results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
