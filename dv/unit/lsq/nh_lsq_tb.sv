@@ -28,7 +28,9 @@
 // must be sent again within the re-send bound of the specification. The head
 // load of each thread, as our ROB model has it, must be sent again and later
 // complete within the tighter head load bounds, and the bound of the other
-// loads leaves out the cycles in which a head load was picked.
+// loads leaves out the cycles in which a head load was picked. Stores
+// perform in per-thread slots five cycles apart, so that in SMT4 the head
+// loads of several threads retry in step and more than two meet.
 module nh_lsq_tb
   import nh_pkg::*;
 #(
@@ -1429,7 +1431,7 @@ module nh_lsq_tb
       sb_q[t].push_back('{paddr: op.paddr, mask: mask, data: placed,
                         perform_at: cycle + 1 + ($urandom_range(3) == 0 ? $urandom_range(40) : 0),
                         leave_at: 0, performed: 1'b0});
-      if (mode == "retry_storm") sb_q[t][$].perform_at = cycle + StormPerformDelay;
+      if (mode == "retry_storm") sb_q[t][$].perform_at = storm_perform_cycle(t);
     end else if (sb_enq.valid) begin
       error("SB entry without a committed store");
     end
@@ -1498,6 +1500,18 @@ module nh_lsq_tb
         error($sformatf("pipe %0d outcome valid %0b, expected %0b", p, outcome[p].valid, expected));
     end
   endtask
+
+  // Storm stores perform in a slot of their own thread, five cycles apart
+  // from the next thread's, so the head loads that retry every five cycles
+  // after them come ready in the same cycles and more than two can meet
+  function automatic int storm_perform_cycle(int thread);
+    int frame;
+    int at;
+    frame = 5 * threads_used;
+    at = cycle + StormPerformDelay;
+    while (at % frame != 5 * thread) at++;
+    return at;
+  endfunction
 
   // LQ index of the oldest load of a thread not yet committed, or -1
   function automatic int oldest_load(int thread);
@@ -1781,6 +1795,7 @@ module nh_lsq_tb
       if (storm_gap_max <= 2 * ResendGapMax / 3) error("the re-sends never queued up");
       if (n_head_gaps == 0) error("no head load was sent again");
       if (n_head_wakes == 0) error("no head load completed after a re-send hit");
+      if (threads_used == 4 && head_gap_max < 5) error("no head load waited behind two others");
     end
     if (mode == "random" && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
                        n_resend == 0 || n_stale_drop == 0 || n_redo_flush == 0 ||
