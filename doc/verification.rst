@@ -535,14 +535,17 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        full while a load searches ahead of its youngest store's address
        (full size only), and wrap a partition inside a rename group ahead of
        a load or of a mispredicted branch, each required to occur. A retry
-       storm mode piles up to 63 loads behind a late byte store, makes them
-       ready at once while the cache answers retry for 2000 cycles. It checks
+       storm mode piles up to 63 loads behind a late byte store and makes
+       them ready at once while the cache answers retry for 2000 cycles. It checks
        each head load's re-send gap and its completion after a re-send hit
        against the specification's head load bounds, and every other re-send
        gap against the rotation bound less the cycles in which a head load
-       was picked. The LQ's own assertions (``a_resend_within_bound``,
-       ``a_wake_within_bound``, ``a_head_resend_first``,
-       ``a_head_wake_rotates``) check the picks in every simulation
+       was picked. Stores perform in per-thread slots five cycles apart, so
+       that in SMT4 more than two head loads come ready in one cycle, which
+       the test requires to happen. The LQ's own assertions
+       (``a_resend_within_bound``, ``a_wake_within_bound``,
+       ``a_head_resend_first``, ``a_head_wake_rotates``) check the picks in
+       every simulation
    * - unit-sb
      - nh_sb against a program-order model (sync and overlap order, nothing
        lost or duplicated, forwarding answers), and nh_regs with nh_reconfig

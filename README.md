@@ -240,7 +240,7 @@ even at the proof size, and the proof-size whole block 170,112.
 | Netlist test not on the final RTL | `make netlist-test` passes 14 tests on the whole-block netlist of the RTL before the timing changes of the scheduler, rename, ROB and free lists, built unit by unit, and `make netlist-reset` passes on the same netlist. Neither was run on the final RTL's netlist. nh_lq is built into the testbench model there, because behind the library wrapper that the other units use it gives stale load data in `random_smt4`, a fault of the wrapper that is not understood. |
 | Tightest flush after a commit not shown | The top-level tests never give a thread flush one or two cycles after its thread's last commit report (always three or more), and a commit and a thread flush of one thread in the same cycle, the case of review row TM-6, is not shown to occur. The free lists handle both by design and assert it. |
 | Scheduler room held for a cycle after a flush | A thread flushed while its group is in D has its room counted short by that group in the next cycle. No test result changed, but a take right after a flush can wait a cycle. |
-| LQ re-send wait of loads behind the heads | Each thread's head load goes first in the re-send and wakeup picks, with the bounds given in the specification and asserted in every simulation. The other loads keep the rotation bounds (31 re-send cycles, 63 wakeup cycles) only in cycles in which no head load is picked, so in a retry storm their wait at the ports is longer than the 36 cycles that rotation alone gives. The retry_storm runs of `make unit-lsq` see gaps from a retry answer to the next request of up to 38 cycles in SMT1, 41 in SMT2 and 48 in SMT4. |
+| LQ re-send wait of loads behind the heads | Each thread's head load goes first in the re-send and wakeup picks, with the bounds given in the specification and asserted in every simulation. The other loads keep the rotation bounds (31 re-send cycles, 63 wakeup cycles) only in cycles in which no head load is picked, so in a retry storm their wait at the ports is longer than the 36 cycles that rotation alone gives. The retry_storm runs of `make unit-lsq` see gaps from a retry answer to the next request of up to 38 cycles in SMT1, 41 in SMT2 and 47 in SMT4. |
 | SB slot freed a cycle late | A store done that arrives in the same cycle as a store request frees its slot one cycle later than the specification gives. `sb_stall_region` sees the block's stall counter one above its own count (2585 against 2584) and allows that one cycle per such done. |
 | Reconfiguration proof trusts the stop set | The `reconfig_bound` harness takes the stopped threads from the controller, so it does not check that a change stops the right threads. |
 | CI near half an hour | `.ci/run` on a clean clone of the final RTL took 22 minutes on 8 cores shared with a synthesis run, and its CPU time was not recorded, so the time on a 2-core machine is not known. The test build now compiles the file of test bodies alone at -O0, as the coverage build does, and builds in about 3 minutes instead of over 35. |
