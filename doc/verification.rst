@@ -208,8 +208,48 @@ and that NH_CNT_SB_STALL never goes back.
    * - sb_stall_region
      - The store kernel under STRICT and then REGION, SMT1. The testbench
        counts SB-full stall cycles from the ports and NH_CNT_SB_STALL(0) must
-       equal that count
+       equal that count exactly
      - DR-10
+   * - store_stream
+     - SMT1, 192 hitting stores to distinct lines inside one region, under
+       STRICT and then REGION. A store counts as due from the cycle after its
+       commit report, the earliest cycle in which the interface lets it be
+       requested. Fails on a cycle in which a store is due and ``st_req_o``
+       is idle, on a request before its store is due or out of program
+       order, on an answer other than hit, and unless every store got
+       exactly one request and some cycle had a store due. It prints the
+       number of hit requests and the longest run of them in consecutive
+       cycles, and then the SB-full stall cycles of the sb_stall_region
+       kernel under STRICT and REGION, with that test's counter check
+     - DR-10
+   * - head_load_wait_smt1, head_load_wait_smt4
+     - Every thread runs pairs of a load and an ALU uop that reads it (400
+       pairs in SMT1, 200 per thread in SMT4), with no stores and no misses,
+       while the cache answers 85% of load requests with retry for the first
+       3,000 cycles. The testbench follows each thread's loads in program
+       order from the takes and the commit reports. For a load that is the
+       oldest one not yet reported, it measures the cycles from each retry
+       answer to the load's next request, and from a hit answer to a re-send
+       to the issue of the dependent. The completion is not seen at the
+       ports, so the wakeup bound is checked at that issue, two cycles after
+       the wakeup by the rule for a replayed dependent, plus a cycle for each
+       miss data in between and for each cycle in which the dependent's port
+       issued an older uop. Fails above the specification's head load bounds
+       and unless both kinds of wait were measured. Two seeds each
+     -
+   * - drain_policy_region_end
+     - SMT2, thread 0 under REGION and thread 1 under REGION_RETAIN. Each
+       runs three regions, and each region holds two pairs of a store X that
+       misses for 150 cycles and a hitting store Y to another line. In the
+       first two regions a load that misses for 400 cycles sits between the
+       pairs. While both threads wait on it inside the first region, NH_DRAIN
+       of both is set to STRICT and NH_COMMIT is written, and inside the
+       second region the first policies are written back. Y must perform
+       before X in the first and third regions and after X in the second,
+       the pairs behind the load included, and the reference model takes
+       each change at the region end. Fails unless all four changes were
+       written while their thread was inside the region
+     -
    * - commit_gap
      - SMT2 with one thread's stores all missing for 150 cycles
      - DR-4
@@ -484,12 +524,9 @@ performed (a hit in its request cycle, or the done of a miss). A stall cycle is
 one in which the thread's oldest uop is a store whose address result has
 arrived, the thread's entries fill its SB cap or the 16 slots are all taken,
 and nothing of the thread commits. The test also reads NH_CNT_SB_STALL while
-the kernel runs. The counter must equal the port count, except that it may run
-ahead by one cycle for each store done that arrives in the same cycle as a
-store request. The specification gives such a done slot the same leave cycle as
-any other, but the block was seen to free it one cycle later (2585 against 2584
-stall cycles in the REGION run, with one such done). The allowance covers
-that case only, and the test prints how many such dones it saw.
+the kernel runs, and at the end the counter must equal the port count exactly.
+A store done that arrives in the same cycle as a store request gets the same
+leave cycle as any other, so the test prints how many such dones it saw.
 
 A mode change affects every thread active before or after it, so the
 mode-change tests have no unaffected thread. The commit gap is therefore

@@ -13,7 +13,8 @@
 //   ref.errors(), ref.final_check()
 //
 // Optional settings: set_fault_range(lo, hi), set_shared_range(lo, hi),
-// set_strict(thread, strict), region_reset(thread), set_cycle(cycle).
+// set_strict(thread, strict), set_strict_next(thread, strict), region_reset(thread),
+// set_cycle(cycle).
 //
 // Conventions shared with the testbench:
 //   - has_dst is set only for a renamed destination, so never for integer x0.
@@ -32,6 +33,8 @@
 //     not strict) may perform before an older region-mode store unless their
 //     bytes overlap. Every other store performs after every older store of
 //     its thread.
+//   - set_strict_next is a drain-policy change written while the thread runs. It
+//     is taken at once outside a region and otherwise held until the region ends.
 //   - Loads in the shared range take the value the testbench committed, for
 //     tests whose threads race on data. Their order is the memory-order
 //     checker's job. SC may always fail, and succeed only with a reservation.
@@ -235,6 +238,8 @@ package nh_ref_pkg;
     bit lost[MaxRefThreads];
     bit region[MaxRefThreads];
     bit strict[MaxRefThreads];
+    bit strict_next[MaxRefThreads];
+    bit strict_held[MaxRefThreads];
     bit resv_valid[MaxRefThreads];
     longint unsigned resv_addr[MaxRefThreads];
     longint unsigned commits[MaxRefThreads];
@@ -267,6 +272,8 @@ package nh_ref_pkg;
         lost[t] = 0;
         region[t] = 0;
         strict[t] = 0;
+        strict_next[t] = 0;
+        strict_held[t] = 0;
         resv_valid[t] = 0;
         resv_addr[t] = 0;
         commits[t] = 0;
@@ -300,6 +307,18 @@ package nh_ref_pkg;
 
     function void set_strict(int thread, bit enable);
       strict[thread] = enable;
+    endfunction
+
+    function void set_strict_next(int thread, bit enable);
+      strict_next[thread] = enable;
+      strict_held[thread] = 1;
+      take_policy(thread);
+    endfunction
+
+    function void take_policy(int thread);
+      if (region[thread] || !strict_held[thread]) return;
+      strict[thread] = strict_next[thread];
+      strict_held[thread] = 0;
     endfunction
 
     // A thread restarted by reconfiguration starts outside any region
@@ -468,6 +487,7 @@ package nh_ref_pkg;
       int fault;
 
       r = '{default: 0};
+      take_policy(thread);
       r.pc = pc[thread];
       insn = 32'(read_mem(pc[thread], 4));
       r.insn = insn;

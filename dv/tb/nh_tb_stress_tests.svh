@@ -239,16 +239,13 @@ task automatic store_kernel_stalls(drain_e policy, output longint unsigned stall
   $display("%s: %0d store dones came in a cycle with a store request", policy.name(),
            done_with_request);
 
-  // Both count the cycles in which the oldest uop is a completed store that finds no slot.
-  // A done that meets a store request was seen to free its slot one cycle later than the
-  // leave rule gives, so the counter may run ahead by one cycle for each such done.
-  if (longint'(value) < stalls || longint'(value) > stalls + done_with_request)
+  // Both count the cycles in which the oldest uop is a completed store that finds no slot
+  if (longint'(value) != stalls)
     nh_tb_log::error($sformatf(
-                     "%s: NH_CNT_SB_STALL(0) reads %0d, the ports show %0d (%0d allowed above)",
+                     "%s: NH_CNT_SB_STALL(0) reads %0d, the ports show %0d",
                      policy.name(),
                      value,
-                     stalls,
-                     done_with_request
+                     stalls
                      ));
 endtask
 

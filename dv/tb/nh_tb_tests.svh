@@ -797,6 +797,7 @@ endtask
 `include "nh_tb_stress_tests.svh"
 `include "nh_tb_cap_tests.svh"
 `include "nh_tb_timing_tests.svh"
+`include "nh_tb_store_tests.svh"
 
 task automatic run_test(string name);
   mix(50, 5, 2, 15, 10, 8, 2, 0, 0, 0, 0, 0, 0);
@@ -1014,6 +1015,10 @@ task automatic run_test(string name);
     "dispatch_flush_smt1": run_dispatch_flush_smt1();
     "dispatch_flush_smt4": run_dispatch_flush_smt4();
     "commit_release_flush": run_commit_release_flush();
+    "store_stream": run_store_stream();
+    "head_load_wait_smt1": run_head_load_wait(SMT1, 400, 3000);
+    "head_load_wait_smt4": run_head_load_wait(SMT4, 200, 3000);
+    "drain_policy_region_end": run_drain_policy_region_end();
     default: nh_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

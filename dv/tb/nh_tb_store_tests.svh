@@ -1,0 +1,584 @@
+// Store stream, head load wait and drain-policy tests, included in nh_tb_top
+
+// Back-to-back store requests
+//
+// The request for a store can come from the cycle after its commit report on (interface,
+// "Where requests meet"), so that is when the store counts as waiting for the port.
+localparam int StoreRequestDelay = 1;
+localparam longint unsigned StreamBase = 64'h0030_0000;
+
+typedef struct {
+  longint unsigned cycle;
+  longint unsigned addr;
+} stream_store_t;
+
+bit stream_watch_on;
+stream_store_t stream_waiting[$];
+longint unsigned stream_stores;
+longint unsigned stream_hits;
+longint unsigned stream_run;
+longint unsigned stream_longest;
+longint unsigned stream_due;
+longint unsigned stream_deep;
+longint unsigned stream_idle;
+longint unsigned stream_early;
+
+always @(posedge clk) begin
+  if (rst_n && stream_watch_on) begin
+    bit due;
+
+    // Commit reports of this cycle first, so a request in the report cycle is seen as early
+    for (int s = 0; s < CommitWidth; s++) begin
+      if (commit[s].valid && commit[s].is_store) begin
+        stream_waiting.push_back('{cycle: cycle, addr: mem_st_addr[commit[s].sq_idx] & ~64'd7});
+        stream_stores++;
+      end
+    end
+
+    due = stream_waiting.size() > 0 &&
+        stream_waiting[0].cycle + longint'(StoreRequestDelay) <= cycle;
+    if (due) stream_due++;
+    if (due && stream_waiting.size() > 1 &&
+        stream_waiting[1].cycle + longint'(StoreRequestDelay) <= cycle)
+      stream_deep++;
+
+    if (st_req.valid) begin
+      if (st_rsp.status != CACHE_HIT)
+        nh_tb_log::error($sformatf("store stream: request answered %s", st_rsp.status.name()));
+      if (stream_waiting.size() == 0) begin
+        nh_tb_log::error("store stream: request with no committed store waiting");
+      end else begin
+        if (stream_waiting[0].cycle + longint'(StoreRequestDelay) > cycle) begin
+          stream_early++;
+          if (stream_early <= 3)
+            $display("store stream: store to %h requested in cycle %0d, its report came in %0d",
+                     stream_waiting[0].addr, cycle, stream_waiting[0].cycle);
+        end
+        if ((64'(st_req.paddr) & ~64'd7) != stream_waiting[0].addr)
+          nh_tb_log::error($sformatf("store stream: request to %h, the oldest waiting store is %h",
+                                     st_req.paddr, stream_waiting[0].addr));
+        void'(stream_waiting.pop_front());
+      end
+      stream_hits++;
+      stream_run++;
+      if (stream_run > stream_longest) stream_longest = stream_run;
+    end else begin
+      stream_run = 0;
+      if (due) begin
+        stream_idle++;
+        if (stream_idle <= 3)
+          $display("store stream: no request in cycle %0d, the store to %h was reported in %0d",
+                   cycle, stream_waiting[0].addr, stream_waiting[0].cycle);
+      end
+    end
+  end
+end
+
+task automatic restart_block();
+  ref_model = null;
+  tso = null;
+  u_fe.stop_all();
+  apply_reset(3);
+  nh_tb_mem::clear();
+  clear_run();
+endtask
+
+// One long run of hitting stores to distinct lines, six pages of 32 lines
+task automatic store_stream_run(drain_e policy, int stores);
+  bit used[Threads];
+  if (policy != DRAIN_STRICT) begin
+    set_drain(0, policy);
+    config_commit();
+  end
+  gen[0].start(0);
+  for (int page = 0; page < 6; page++)
+    gen[0].emit(enc_u(int'(StreamBase >> 12) + page, 18 + page, 'h37));
+  gen[0].emit(InsnMarkerBegin);
+  for (int s = 0; s < stores; s++) begin
+    emit_sd(0, 1 + s % 16, 64 * (s % 32), 18 + (s / 32) % 6);
+    emit_addi(0, 1 + s % 16, 1 + s % 16, 3);
+  end
+  gen[0].emit(InsnMarkerEnd);
+  gen[0].finish();
+  for (int t = 0; t < Threads; t++) used[t] = t == 0;
+
+  stream_waiting.delete();
+  stream_stores = 0;
+  stream_hits = 0;
+  stream_run = 0;
+  stream_longest = 0;
+  stream_due = 0;
+  stream_deep = 0;
+  stream_idle = 0;
+  stream_early = 0;
+  stream_watch_on = 1;
+  start_programs(used);
+  wait_programs(100000);
+  stream_watch_on = 0;
+  finish_check();
+
+  $display("%s: %0d stores, %0d hit requests, longest run %0d, %0d cycles with a store due",
+           policy.name(), stream_stores, stream_hits, stream_longest, stream_due);
+  $display("%s: %0d cycles with two stores due, %0d due cycles without a request, %0d early",
+           policy.name(), stream_deep, stream_idle, stream_early);
+  measure($sformatf("store_stream_longest_%s", policy.name()), real'(stream_longest));
+  if (stream_stores != longint'(stores))
+    nh_tb_log::error($sformatf("store stream: %0d stores committed, %0d expected", stream_stores,
+                               stores));
+  if (stream_hits != stream_stores)
+    nh_tb_log::error($sformatf("store stream: %0d hit requests for %0d stores", stream_hits,
+                               stream_stores));
+  if (stream_due == 0) nh_tb_log::error("store stream: no cycle had a store due");
+  if (stream_early > 0)
+    nh_tb_log::error($sformatf("store stream: %0d requests came in the cycle of their commit report",
+                               stream_early));
+  if (stream_idle > 0)
+    nh_tb_log::error($sformatf("store stream: %0d cycles with a store due carried no request",
+                               stream_idle));
+endtask
+
+task automatic run_store_stream();
+  longint unsigned strict_stalls;
+  longint unsigned region_stalls;
+  store_stream_run(DRAIN_STRICT, 192);
+  restart_block();
+  store_stream_run(DRAIN_REGION, 192);
+
+  // SB-full stalls of the store kernel, for comparison
+  restart_block();
+  store_kernel_stalls(DRAIN_STRICT, strict_stalls);
+  restart_block();
+  store_kernel_stalls(DRAIN_REGION, region_stalls);
+  measure("sb_full_stalls_strict", real'(strict_stalls));
+  measure("sb_full_stalls_region", real'(region_stalls));
+endtask
+
+// Head load waits
+//
+// Bounds for the oldest uncommitted load of a thread, from the specification's section
+// "Re-send and wakeup picks" (head load bounds at the ports), counted from the cycle of its
+// answer on ld_rsp_i. Index 0 is SMT1, 1 is SMT2 and 2 is SMT4. The completion is not seen at
+// the ports, so the wakeup is measured at the issue of the load's dependent, which the
+// section "Scheduling, wakeup and replay" puts no more than two cycles after the wakeup when
+// it is the oldest ready uop on its port.
+localparam int HeadResendBound[3] = '{4, 4, 5};
+localparam int HeadCompleteBound[3] = '{1, 2, 4};
+localparam int WakeupToIssue = 2;
+
+typedef struct {
+  bit open;
+  lq_idx_t lq_idx;
+  longint unsigned pc;
+  longint unsigned answer;
+  int fills;
+} head_wait_t;
+
+bit head_watch_on;
+int head_mode;
+longint unsigned head_loads[Threads][$];
+bit head_lost[Threads];
+longint unsigned head_lq_pc[64];
+int head_lq_requests[64];
+longint unsigned head_uop_seq[Threads][longint unsigned];
+longint unsigned head_issue_at[Threads][longint unsigned];
+longint unsigned head_take_seq;
+head_wait_t head_resend[Threads];
+head_wait_t head_wakeup[Threads];
+nh_ld_req_t head_req_last[NumLoadPipes];
+longint unsigned head_port_seq[NumIssuePorts][longint unsigned];
+longint unsigned head_resend_cases;
+longint unsigned head_wakeup_cases;
+longint unsigned head_resend_max[Threads];
+longint unsigned head_wakeup_max[Threads];
+longint unsigned head_over;
+
+// Cycles in the wait in which the port issued a uop taken before the dependent
+function automatic int older_issues(int port, longint unsigned from_cycle,
+                                    longint unsigned to_cycle, longint unsigned seq);
+  int count;
+  count = 0;
+  for (longint unsigned c = from_cycle; c < to_cycle; c++)
+  if (head_port_seq[port].exists(c) && head_port_seq[port][c] < seq) count++;
+  return count;
+endfunction
+
+function automatic void head_fail(string what, int thread, head_wait_t w, longint unsigned waited,
+                                  longint unsigned allowed);
+  head_over++;
+  if (head_over <= 5)
+    nh_tb_log::error($sformatf(
+                     "head load: thread %0d load at %h (LQ %0d) answered in cycle %0d waited %0d cycles for its %s, bound %0d",
+                     thread,
+                     w.pc,
+                     w.lq_idx,
+                     w.answer,
+                     waited,
+                     what,
+                     allowed
+                     ));
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || !head_watch_on) begin
+    for (int t = 0; t < Threads; t++) begin
+      head_loads[t].delete();
+      head_resend[t].open = 0;
+      head_wakeup[t].open = 0;
+    end
+    for (int p = 0; p < NumLoadPipes; p++) head_req_last[p] = '0;
+  end else begin
+    // Commit reports, so the head is the oldest load not yet reported
+    for (int s = 0; s < CommitWidth; s++) begin
+      if (commit[s].valid && commit[s].is_load) begin
+        int t;
+        t = int'(commit[s].thread);
+        if (head_loads[t].size() == 0 || head_loads[t][0] != commit_tag[s]) begin
+          if (!head_lost[t])
+            nh_tb_log::error($sformatf("head load: thread %0d committed load %h out of order", t,
+                                       commit_tag[s]));
+          head_lost[t] = 1;
+        end else begin
+          void'(head_loads[t].pop_front());
+        end
+      end
+    end
+
+    // Requests close re-send waits
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      if (ld_req[p].valid) begin
+        int t;
+        t = int'(ld_req[p].thread);
+        head_lq_requests[ld_req[p].lq_idx]++;
+        if (head_resend[t].open && head_resend[t].lq_idx == ld_req[p].lq_idx) begin
+          longint unsigned waited;
+          waited = cycle - head_resend[t].answer;
+          head_resend_cases++;
+          if (waited > head_resend_max[t]) head_resend_max[t] = waited;
+          if (waited > longint'(HeadResendBound[head_mode]))
+            head_fail("re-send", t, head_resend[t], waited, HeadResendBound[head_mode]);
+          head_resend[t].open = 0;
+        end
+      end
+    end
+
+    // Issues close wakeup waits
+    for (int p = 0; p < NumIssuePorts; p++) begin
+      if (issue[p].valid) begin
+        int t;
+        longint unsigned pc;
+        t  = int'(issue[p].thread);
+        pc = issue_payload[p].pc;
+        head_issue_at[t][pc] = cycle;
+        if (head_uop_seq[t].exists(pc)) head_port_seq[p][cycle] = head_uop_seq[t][pc];
+        if (head_wakeup[t].open && pc == head_wakeup[t].pc + 4) begin
+          longint unsigned waited;
+          longint unsigned allowed;
+          waited = cycle - head_wakeup[t].answer;
+          allowed = longint'(HeadCompleteBound[head_mode] + WakeupToIssue + head_wakeup[t].fills +
+                             older_issues(p, head_wakeup[t].answer + 1, cycle, head_uop_seq[t][pc]));
+          head_wakeup_cases++;
+          if (waited > head_wakeup_max[t]) head_wakeup_max[t] = waited;
+          if (waited > allowed) head_fail("wakeup", t, head_wakeup[t], waited, allowed);
+          head_wakeup[t].open = 0;
+        end
+        if (p == ISSUE_LD0 || p == ISSUE_LD1) begin
+          head_lq_pc[issue[p].lq_idx] = pc;
+          head_lq_requests[issue[p].lq_idx] = 0;
+        end
+      end
+    end
+
+    // Answers to the head load open new waits
+    for (int p = 0; p < NumLoadPipes; p++) begin
+      if (ld_rsp[p].valid && head_req_last[p].valid) begin
+        int t;
+        lq_idx_t idx;
+        longint unsigned pc;
+        t = int'(head_req_last[p].thread);
+        idx = head_req_last[p].lq_idx;
+        pc = head_lq_pc[idx];
+        if (!head_lost[t] && head_loads[t].size() > 0 && head_loads[t][0] == pc) begin
+          head_wait_t w;
+          w.open = 1;
+          w.lq_idx = idx;
+          w.pc = pc;
+          w.answer = cycle;
+          w.fills = 0;
+          if (ld_rsp[p].status == CACHE_RETRY) head_resend[t] = w;
+          if (ld_rsp[p].status == CACHE_HIT && head_lq_requests[idx] > 1 &&
+              !head_issue_at[t].exists(pc + 4))
+            head_wakeup[t] = w;
+        end
+      end
+    end
+    for (int p = 0; p < NumLoadPipes; p++) head_req_last[p] = ld_req[p];
+
+    // Miss data on the fill port holds the miss-return register in the next cycle
+    if (ld_fill.valid) begin
+      for (int t = 0; t < Threads; t++) if (head_wakeup[t].open) head_wakeup[t].fills++;
+    end
+
+    // Loads taken, in program order
+    if (fe_take_valid) begin
+      for (int i = 0; i < int'(fe_take_count); i++) begin
+        head_uop_seq[fe_take_thread][fe_tag[fe_take_thread][i]] = head_take_seq++;
+        if (fe_uop[fe_take_thread][i].op == OP_LOAD)
+          head_loads[fe_take_thread].push_back(fe_tag[fe_take_thread][i]);
+      end
+    end
+
+    // A thread flush kills every uop not committed, the loads and waits with them
+    for (int f = 0; f < NumFlushes; f++) begin
+      if (flush[f].valid) begin
+        int t;
+        t = int'(flush[f].thread);
+        if (flush[f].kind == FLUSH_BRANCH) head_lost[t] = 1;
+        head_loads[t].delete();
+        head_resend[t].open = 0;
+        head_wakeup[t].open = 0;
+      end
+    end
+  end
+end
+
+// Pairs of a load and one dependent per thread under a retry storm, no misses and no stores
+task automatic run_head_load_wait(smt_mode_e mode, int pairs, int storm_cycles);
+  bit used[Threads];
+  int active_threads;
+  set_mode(mode);
+  head_mode = mode == SMT1 ? 0 : mode == SMT2 ? 1 : 2;
+  active_threads = mode == SMT1 ? 1 : mode == SMT2 ? 2 : 4;
+  for (int t = 0; t < Threads; t++) begin
+    used[t] = t < active_threads;
+    if (!used[t]) continue;
+    gen[t].start(t);
+    for (int k = 0; k < pairs; k++) begin
+      int offset;
+      offset = 8 * ((k * 7 + t) % 256);
+      emit_ld(t, 1 + k % 12, offset, RegBase);
+      emit_addi(t, 13 + k % 12, 1 + k % 12, k % 64);
+    end
+    gen[t].finish();
+  end
+
+  for (int t = 0; t < Threads; t++) begin
+    head_lost[t] = 0;
+    head_resend_max[t] = 0;
+    head_wakeup_max[t] = 0;
+    head_uop_seq[t].delete();
+    head_issue_at[t].delete();
+  end
+  for (int p = 0; p < NumIssuePorts; p++) head_port_seq[p].delete();
+  head_take_seq = 0;
+  head_resend_cases = 0;
+  head_wakeup_cases = 0;
+  head_over = 0;
+  head_watch_on = 1;
+
+  nh_tb_knobs::ld_retry_pct = 85;
+  start_programs(used);
+  repeat (storm_cycles) @(posedge clk);
+  nh_tb_knobs::ld_retry_pct = 0;
+  wait_programs(200000);
+  head_watch_on = 0;
+  finish_check();
+
+  for (int t = 0; t < active_threads; t++) begin
+    if (head_lost[t]) nh_tb_log::error($sformatf("head load: lost track of thread %0d", t));
+    measure($sformatf("head_resend_wait_t%0d", t), real'(head_resend_max[t]));
+    measure($sformatf("head_wakeup_wait_t%0d", t), real'(head_wakeup_max[t]));
+  end
+  $display("head load: %0d re-sends and %0d wakeups measured, %0d above the bound",
+           head_resend_cases, head_wakeup_cases, head_over);
+  if (head_resend_cases == 0) nh_tb_log::error("head load: no re-send of a head load measured");
+  if (head_wakeup_cases == 0) nh_tb_log::error("head load: no wakeup of a head load measured");
+  if (head_over > 5)
+    nh_tb_log::error($sformatf("head load: %0d waits above the bound in all", head_over));
+endtask
+
+// Drain-policy change held inside a region
+//
+// Each thread runs three regions. In A and C it is under its starting policy and in B under
+// STRICT. Every change is written while the thread waits inside a region on a long load
+// miss, so the stores after that load still commit under the old policy. Each region has
+// two pairs of a missing store X and a hitting store Y to other lines.
+localparam int PolicyRegions = 3;
+localparam int PolicyPairs = 2;
+
+longint unsigned policy_begin_pc[Threads][PolicyRegions];
+longint unsigned policy_end_pc[Threads][PolicyRegions];
+longint unsigned policy_wait_pc[Threads][PolicyRegions];
+longint unsigned policy_x[Threads][PolicyRegions][PolicyPairs];
+longint unsigned policy_y[Threads][PolicyRegions][PolicyPairs];
+longint unsigned policy_reported[Threads][longint unsigned];
+longint unsigned policy_performed[longint unsigned];
+longint unsigned policy_slot_addr[16];
+int policy_held;
+bit policy_watch_on;
+
+always @(posedge clk) begin
+  if (rst_n && policy_watch_on) begin
+    for (int s = 0; s < CommitWidth; s++)
+    if (commit[s].valid) policy_reported[commit[s].thread][commit_tag[s]] = cycle;
+    if (st_req.valid && st_rsp.status == CACHE_HIT)
+      policy_performed[64'(st_req.paddr) & ~64'd7] = cycle;
+    if (st_req.valid && st_rsp.status == CACHE_MISS)
+      policy_slot_addr[st_req.slot] = 64'(st_req.paddr) & ~64'd7;
+    if (st_done.valid)
+      policy_performed[policy_slot_addr[st_done.slot]] = cycle;
+  end
+end
+
+function automatic bit policy_seen(int thread, longint unsigned pc);
+  return policy_reported[thread].exists(pc);
+endfunction
+
+// Write the new policies once every used thread waits inside the given region
+task automatic policy_change_in_region(int region, drain_e policy[Threads], bit used[Threads]);
+  bit ready;
+  longint unsigned limit;
+  limit = cycle + 5000;
+  do begin
+    @(posedge clk);
+    ready = 1;
+    for (int t = 0; t < Threads; t++)
+    if (used[t] && !policy_seen(t, policy_wait_pc[t][region])) ready = 0;
+  end while (!ready && cycle < limit);
+  if (!ready) begin
+    nh_tb_log::error($sformatf("region %0d: the first stores did not commit", region));
+    return;
+  end
+
+  for (int t = 0; t < Threads; t++) if (used[t]) set_drain(t, policy[t]);
+  config_commit();
+  for (int t = 0; t < Threads; t++) begin
+    if (!used[t]) continue;
+    ref_model.set_strict_next(t, policy[t] == DRAIN_STRICT);
+    tso.set_drain(t, int'(policy[t]));
+    if (policy_seen(t, policy_begin_pc[t][region]) && !policy_seen(t, policy_end_pc[t][region]))
+      policy_held++;
+    else
+      nh_tb_log::error($sformatf(
+                       "thread %0d was not inside region %0d when the change was done", t, region));
+  end
+endtask
+
+task automatic run_drain_policy_region_end();
+  bit used[Threads];
+  drain_e start_policy[Threads];
+  drain_e strict_policy[Threads];
+  int relaxed;
+  int ordered;
+  set_mode(SMT2);
+  start_policy[0] = DRAIN_REGION;
+  start_policy[1] = DRAIN_REGION_RETAIN;
+  for (int t = 0; t < Threads; t++) begin
+    used[t] = t < 2;
+    strict_policy[t] = DRAIN_STRICT;
+    if (used[t]) set_drain(t, start_policy[t]);
+  end
+  config_commit();
+
+  // Programs
+  nh_tb_knobs::st_miss_lat  = 150;
+  nh_tb_knobs::miss_lat_min = 400;
+  nh_tb_knobs::miss_lat_max = 400;
+  u_cache.steer_stores = 1;
+  for (int t = 0; t < 2; t++) begin
+    gen[t].start(t);
+    emit_addi(t, 8, RegBase, 0);
+    for (int r = 0; r < PolicyRegions; r++) begin
+      int line;
+      policy_begin_pc[t][r] = next_pc(t);
+      gen[t].emit(InsnMarkerBegin);
+      for (int k = 0; k < PolicyPairs; k++) begin
+        line = 8 * r + 2 * k;
+        policy_x[t][r][k] = gen[t].data_base + 64'(64 * line);
+        policy_y[t][r][k] = gen[t].data_base + 64'(64 * (line + 1));
+        u_cache.store_miss_mask[policy_x[t][r][k]] = 8'hFF;
+        emit_addi(t, 5, 5, 1);
+        emit_sd(t, 5, 64 * line, RegBase);
+        emit_addi(t, 5, 5, 1);
+        if (k == 0) policy_wait_pc[t][r] = next_pc(t);
+        emit_sd(t, 5, 64 * (line + 1), RegBase);
+
+        // The load that holds the thread inside the region while the change is written. Its
+        // base waits on the load before, so that it is sent only once the thread is here.
+        if (k == 0 && r < PolicyRegions - 1) begin
+          miss_addr[gen[t].data_base+64'h700+64'(64*r)] = 1;
+          emit_ld(t, 6, 'h700 + 64 * r, 8);
+          gen[t].emit(enc_i(0, 6, 7, 9, 'h13));
+          emit_add(t, 8, 9, RegBase);
+          emit_add(t, 5, 5, 6);
+        end
+      end
+      policy_end_pc[t][r] = next_pc(t);
+      gen[t].emit(InsnMarkerEnd);
+      for (int d = 0; d < 4; d++) emit_addi(t, 7 + d, 7 + d, d + 1);
+    end
+    gen[t].finish();
+  end
+
+  foreach (policy_reported[t]) policy_reported[t].delete();
+  policy_performed.delete();
+  policy_watch_on = 1;
+  policy_held = 0;
+  start_steering();
+  start_programs(used);
+  policy_change_in_region(0, strict_policy, used);
+  policy_change_in_region(1, start_policy, used);
+  wait_programs(100000);
+  policy_watch_on = 0;
+  finish_check();
+
+  // Order of X and Y on each side of every region end
+  relaxed = 0;
+  ordered = 0;
+  for (int t = 0; t < 2; t++) begin
+    for (int r = 0; r < PolicyRegions; r++) begin
+      for (int k = 0; k < PolicyPairs; k++) begin
+        longint unsigned x;
+        longint unsigned y;
+        if (!policy_performed.exists(policy_x[t][r][k]) ||
+            !policy_performed.exists(policy_y[t][r][k])) begin
+          nh_tb_log::error($sformatf("thread %0d region %0d pair %0d: a store never performed", t,
+                                     r, k));
+          continue;
+        end
+        x = policy_performed[policy_x[t][r][k]];
+        y = policy_performed[policy_y[t][r][k]];
+
+        // Region B runs under STRICT, so Y waits for the done of X. Under REGION and
+        // REGION_RETAIN, Y is eligible at once and goes long before X's 150-cycle miss ends.
+        if (r == 1) begin
+          if (y <= x)
+            nh_tb_log::error($sformatf(
+                             "thread %0d region %0d pair %0d: Y performed in cycle %0d before X in %0d under STRICT",
+                             t,
+                             r,
+                             k,
+                             y,
+                             x
+                             ));
+          else ordered++;
+        end else begin
+          if (y >= x)
+            nh_tb_log::error($sformatf(
+                             "thread %0d region %0d pair %0d: Y performed in cycle %0d after X in %0d under %s",
+                             t,
+                             r,
+                             k,
+                             y,
+                             x,
+                             start_policy[t].name()
+                             ));
+          else relaxed++;
+        end
+      end
+    end
+  end
+  $display("drain policy: %0d changes held inside a region, %0d pairs in order, %0d passed",
+           policy_held, ordered, relaxed);
+  if (policy_held != 4)
+    nh_tb_log::error($sformatf("%0d of 4 policy changes were written inside a region", policy_held));
+endtask
