@@ -51,12 +51,19 @@ always @(posedge clk) begin
         if (stream_waiting[0].cycle + longint'(StoreRequestDelay) > cycle) begin
           stream_early++;
           if (stream_early <= 3)
-            $display("store stream: store to %h requested in cycle %0d, its report came in %0d",
-                     stream_waiting[0].addr, cycle, stream_waiting[0].cycle);
+            $display(
+                "store stream: store to %h requested in cycle %0d, its report came in %0d",
+                stream_waiting[0].addr,
+                cycle,
+                stream_waiting[0].cycle
+            );
         end
         if ((64'(st_req.paddr) & ~64'd7) != stream_waiting[0].addr)
-          nh_tb_log::error($sformatf("store stream: request to %h, the oldest waiting store is %h",
-                                     st_req.paddr, stream_waiting[0].addr));
+          nh_tb_log::error($sformatf(
+                           "store stream: request to %h, the oldest waiting store is %h",
+                           st_req.paddr,
+                           stream_waiting[0].addr
+                           ));
         void'(stream_waiting.pop_front());
       end
       stream_hits++;
@@ -67,8 +74,12 @@ always @(posedge clk) begin
       if (due) begin
         stream_idle++;
         if (stream_idle <= 3)
-          $display("store stream: no request in cycle %0d, the store to %h was reported in %0d",
-                   cycle, stream_waiting[0].addr, stream_waiting[0].cycle);
+          $display(
+              "store stream: no request in cycle %0d, the store to %h was reported in %0d",
+              cycle,
+              stream_waiting[0].addr,
+              stream_waiting[0].cycle
+          );
       end
     end
   end
@@ -123,18 +134,19 @@ task automatic store_stream_run(drain_e policy, int stores);
            policy.name(), stream_deep, stream_idle, stream_early);
   measure($sformatf("store_stream_longest_%s", policy.name()), real'(stream_longest));
   if (stream_stores != longint'(stores))
-    nh_tb_log::error($sformatf("store stream: %0d stores committed, %0d expected", stream_stores,
-                               stores));
+    nh_tb_log::error($sformatf(
+                     "store stream: %0d stores committed, %0d expected", stream_stores, stores));
   if (stream_hits != stream_stores)
-    nh_tb_log::error($sformatf("store stream: %0d hit requests for %0d stores", stream_hits,
-                               stream_stores));
+    nh_tb_log::error($sformatf(
+                     "store stream: %0d hit requests for %0d stores", stream_hits, stream_stores));
   if (stream_due == 0) nh_tb_log::error("store stream: no cycle had a store due");
   if (stream_early > 0)
-    nh_tb_log::error($sformatf("store stream: %0d requests came in the cycle of their commit report",
-                               stream_early));
+    nh_tb_log::error(
+        $sformatf(
+        "store stream: %0d requests came in the cycle of their commit report", stream_early));
   if (stream_idle > 0)
-    nh_tb_log::error($sformatf("store stream: %0d cycles with a store due carried no request",
-                               stream_idle));
+    nh_tb_log::error($sformatf(
+                     "store stream: %0d cycles with a store due carried no request", stream_idle));
 endtask
 
 task automatic run_store_stream();
@@ -234,8 +246,9 @@ always @(posedge clk) begin
         t = int'(commit[s].thread);
         if (head_loads[t].size() == 0 || head_loads[t][0] != commit_tag[s]) begin
           if (!head_lost[t])
-            nh_tb_log::error($sformatf("head load: thread %0d committed load %h out of order", t,
-                                       commit_tag[s]));
+            nh_tb_log::error(
+                $sformatf("head load: thread %0d committed load %h out of order", t, commit_tag[s]
+                ));
           head_lost[t] = 1;
         end else begin
           void'(head_loads[t].pop_front());
@@ -266,7 +279,7 @@ always @(posedge clk) begin
       if (issue[p].valid) begin
         int t;
         longint unsigned pc;
-        t  = int'(issue[p].thread);
+        t = int'(issue[p].thread);
         pc = issue_payload[p].pc;
         head_issue_at[t][pc] = cycle;
         if (head_uop_seq[t].exists(pc)) head_port_seq[p][cycle] = head_uop_seq[t][pc];
@@ -275,7 +288,8 @@ always @(posedge clk) begin
           longint unsigned allowed;
           waited = cycle - head_wakeup[t].answer;
           allowed = longint'(HeadCompleteBound[head_mode] + WakeupToIssue + head_wakeup[t].fills +
-                             older_issues(p, head_wakeup[t].answer + 1, cycle, head_uop_seq[t][pc]));
+                             older_issues(p, head_wakeup[t].answer + 1, cycle, head_uop_seq[t][pc]))
+              ;
           head_wakeup_cases++;
           if (waited > head_wakeup_max[t]) head_wakeup_max[t] = waited;
           if (waited > allowed) head_fail("wakeup", t, head_wakeup[t], waited, allowed);
@@ -294,9 +308,9 @@ always @(posedge clk) begin
         int t;
         lq_idx_t idx;
         longint unsigned pc;
-        t = int'(head_req_last[p].thread);
+        t   = int'(head_req_last[p].thread);
         idx = head_req_last[p].lq_idx;
-        pc = head_lq_pc[idx];
+        pc  = head_lq_pc[idx];
         if (!head_lost[t] && head_loads[t].size() > 0 && head_loads[t][0] == pc) begin
           head_wait_t w;
           w.open = 1;
@@ -306,7 +320,9 @@ always @(posedge clk) begin
           w.fills = 0;
           if (ld_rsp[p].status == CACHE_RETRY) head_resend[t] = w;
           if (ld_rsp[p].status == CACHE_HIT && head_lq_requests[idx] > 1 &&
-              !head_issue_at[t].exists(pc + 4))
+              !head_issue_at[t].exists(
+                  pc + 4
+              ))
             head_wakeup[t] = w;
         end
       end
@@ -421,11 +437,10 @@ always @(posedge clk) begin
     for (int s = 0; s < CommitWidth; s++)
     if (commit[s].valid) policy_reported[commit[s].thread][commit_tag[s]] = cycle;
     if (st_req.valid && st_rsp.status == CACHE_HIT)
-      policy_performed[64'(st_req.paddr) & ~64'd7] = cycle;
+      policy_performed[64'(st_req.paddr)&~64'd7] = cycle;
     if (st_req.valid && st_rsp.status == CACHE_MISS)
       policy_slot_addr[st_req.slot] = 64'(st_req.paddr) & ~64'd7;
-    if (st_done.valid)
-      policy_performed[policy_slot_addr[st_done.slot]] = cycle;
+    if (st_done.valid) policy_performed[policy_slot_addr[st_done.slot]] = cycle;
   end
 end
 
@@ -480,7 +495,7 @@ task automatic run_drain_policy_region_end();
   config_commit();
 
   // Programs
-  nh_tb_knobs::st_miss_lat  = 150;
+  nh_tb_knobs::st_miss_lat = 150;
   nh_tb_knobs::miss_lat_min = 400;
   nh_tb_knobs::miss_lat_max = 400;
   u_cache.steer_stores = 1;
@@ -539,10 +554,13 @@ task automatic run_drain_policy_region_end();
       for (int k = 0; k < PolicyPairs; k++) begin
         longint unsigned x;
         longint unsigned y;
-        if (!policy_performed.exists(policy_x[t][r][k]) ||
-            !policy_performed.exists(policy_y[t][r][k])) begin
-          nh_tb_log::error($sformatf("thread %0d region %0d pair %0d: a store never performed", t,
-                                     r, k));
+        if (!policy_performed.exists(
+                policy_x[t][r][k]
+            ) || !policy_performed.exists(
+                policy_y[t][r][k]
+            )) begin
+          nh_tb_log::error($sformatf(
+                           "thread %0d region %0d pair %0d: a store never performed", t, r, k));
           continue;
         end
         x = policy_performed[policy_x[t][r][k]];
@@ -580,5 +598,6 @@ task automatic run_drain_policy_region_end();
   $display("drain policy: %0d changes held inside a region, %0d pairs in order, %0d passed",
            policy_held, ordered, relaxed);
   if (policy_held != 4)
-    nh_tb_log::error($sformatf("%0d of 4 policy changes were written inside a region", policy_held));
+    nh_tb_log::error($sformatf("%0d of 4 policy changes were written inside a region", policy_held
+                     ));
 endtask

@@ -241,12 +241,9 @@ task automatic store_kernel_stalls(drain_e policy, output longint unsigned stall
 
   // Both count the cycles in which the oldest uop is a completed store that finds no slot
   if (longint'(value) != stalls)
-    nh_tb_log::error($sformatf(
-                     "%s: NH_CNT_SB_STALL(0) reads %0d, the ports show %0d",
-                     policy.name(),
-                     value,
-                     stalls
-                     ));
+    nh_tb_log::error(
+        $sformatf(
+        "%s: NH_CNT_SB_STALL(0) reads %0d, the ports show %0d", policy.name(), value, stalls));
 endtask
 
 // SB-full stall cycles of the store kernel under STRICT and then REGION, against the target
