@@ -1283,3 +1283,9 @@ given work that never misses (``commit_gap`` and the cap change of
 straight-line code without retained entries, which is what the store kernel
 is, and stops with an error on a branch flush. Slot-grant denials come from the
 block and are only counted, since the testbench cannot deny a grant.
+
+A thread commits at most one store per cycle, so in ``store_stream`` no more
+than one store is due at a time, and the stream is checked against the commit
+rate rather than with a backlog in the SB. The head load wakeup of
+``head_load_wait_smt1`` and ``head_load_wait_smt4`` is checked at the issue of
+the dependent, because the ports do not show the completion.
