@@ -798,6 +798,7 @@ endtask
 `include "nh_tb_cap_tests.svh"
 `include "nh_tb_timing_tests.svh"
 `include "nh_tb_flush_edge_tests.svh"
+`include "nh_tb_store_tests.svh"
 
 task automatic run_test(string name);
   mix(50, 5, 2, 15, 10, 8, 2, 0, 0, 0, 0, 0, 0);
@@ -1019,6 +1020,10 @@ task automatic run_test(string name);
     "flush_after_commit_smt4": run_flush_after_commit(SMT4, 500);
     "cap_change_commit_flush": run_cap_change_commit_flush(60);
     "flush_take_cycle": run_flush_take_cycle();
+    "store_stream": run_store_stream();
+    "head_load_wait_smt1": run_head_load_wait(SMT1, 400, 3000);
+    "head_load_wait_smt4": run_head_load_wait(SMT4, 200, 3000);
+    "drain_policy_region_end": run_drain_policy_region_end();
     default: nh_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
