@@ -817,6 +817,13 @@ module tb_rob;
         i--;
       end
     end
+
+    // An idle result still carries a thread, and at proof size it can name a
+    // thread the block does not have. The thread counts up so that both branch
+    // ports see every value.
+    for (int unsigned p = 0; p < NumExecPorts; p++) begin
+      if (!next_exec[p].valid) next_exec[p].thread = thread_t'(cycle + p);
+    end
     exec_result <= next_exec;
     lq_complete <= next_lq;
     sq_complete <= next_sq;
