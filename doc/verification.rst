@@ -778,9 +778,13 @@ stays at ``-O1``.
 
 Verilator puts no coverage point on a continuous assignment or on a function
 of ``nh_pkg``, so those lines are not in the figures, and ``nh_smt.sv`` (only
-instances and assignments) has none. Every exclusion is a line of
-``dv/coverage/exclusions.txt`` with its reason, and one that matches no line
-fails the target.
+instances and assignments) has none. Verilator also counts the two arms of a
+``?:`` as a branch. Every exclusion is a line of
+``dv/coverage/exclusions.txt`` with its reason. A rule names a file glob, a
+pattern for its first line and one for its last line (or ``-`` for a single
+line), and every point on a matching line is dropped. A one-line rule
+therefore drops both arms of the branch on that line and nothing else. A rule
+that matches no line fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -797,12 +801,15 @@ fails the target.
    * - One-line ``if (...) return`` statements
      - Verilator 5.052 never counts the taken arm of an ``if`` that returns
        from a function, which we confirmed on a small case
+   * - Five branch lines in ``nh_lq``, ``nh_reconfig``, ``nh_rename_map``,
+       ``nh_rob_ptr`` and ``nh_sched``
+     - Unreachable by design, as argued under the next table
 
-The figures below were measured by ``make coverage`` inside ``.ci/run`` on a
-clean clone of the final RTL. The run took the test list and the unit runs,
-all of which passed, and excluded 307 points under the four rules above (281
-assertion-only, 8 constant-function, 2 recovery-arm and 16 one-line-return
-points).
+``make coverage`` on the RTL before the LQ head-load priority and the
+scheduler room rework passed with every test and unit run, and gave the
+figures below. They were taken before the last five rules were added. The run
+excluded 345 points (319 assertion-only, 8 constant-function, 2 recovery-arm
+and 16 one-line-return points).
 
 .. list-table::
    :header-rows: 1
@@ -812,20 +819,20 @@ points).
      - Lines
      - Branches
    * - nh_rename
-     - 241 of 241 (100%)
-     - 99 of 100 (99.0%)
+     - 242 of 242 (100%)
+     - 95 of 96 (99.0%)
    * - nh_freelist
-     - 185 of 185 (100%)
-     - 70 of 70 (100%)
+     - 218 of 218 (100%)
+     - 72 of 72 (100%)
    * - nh_rob
-     - 413 of 413 (100%)
-     - 115 of 116 (99.1%)
+     - 439 of 439 (100%)
+     - 123 of 124 (99.2%)
    * - nh_recover
-     - 79 of 79 (100%)
-     - 27 of 28 (96.4%)
+     - 85 of 85 (100%)
+     - 29 of 30 (96.7%)
    * - nh_sched
-     - 481 of 484 (99.4%)
-     - 163 of 164 (99.4%)
+     - 483 of 483 (100%)
+     - 177 of 178 (99.4%)
    * - nh_replay
      - 35 of 35 (100%)
      - 14 of 14 (100%)
@@ -848,23 +855,79 @@ points).
      - 14 of 14 (100%)
      - 6 of 6 (100%)
    * - Total
-     - 2083 of 2086 (99.9%)
-     - 788 of 794 (99.2%)
+     - 2151 of 2151 (100%)
+     - 810 of 816 (99.3%)
 
 Line coverage says little here, because Verilator counts whole blocks and
-every ``always_comb`` block runs in every cycle. The branches tell more. These
-are never taken:
+every ``always_comb`` block runs in every cycle. The branches tell more. The
+six arms that were never taken are these (line numbers as measured):
 
-* a second load of a group that finds scheduler half B full and half A free
-  (``nh_sched_bind``, the three missed lines);
-* a re-send that meets an address result in the same cycle (``nh_lq``);
-* a commit whose destination is ``x0`` in the committed map
-  (``nh_rename_map``);
-* a load wakeup whose shadow is poisoned in its own cycle (``nh_sched``);
-* a cap pool smaller than the minimum cap of 4 (``nh_reconfig``), a branch
-  result from a thread above the configured count (``nh_recover``) and a mode
-  shift above the partition count (``nh_rob_ptr``), which the full and proof
-  sizes cannot reach.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Branch
+     - Taken when
+     - Verdict
+   * - ``nh_lq.sv:542``, the taken arm of ``if (resend_bounce[p])``
+     - an address result arrives on a load pipe in the cycle that a re-send
+       enters cycle 2 of the same pipe
+     - Unreachable, excluded
+   * - ``nh_reconfig.sv:78``, the first arm of
+       ``high < cap_t'(MinCap) ? high : cap_t'(MinCap)``
+     - a cap pool is smaller than the minimum cap of 4
+     - Unreachable, excluded
+   * - ``nh_recover.sv:142``, the second arm of ``br_known[p] ? ... : '0``
+     - a branch port carries a thread number at or above the configured
+       thread count
+     - Reachable at proof size only, now taken in ``tb_rob``
+   * - ``nh_rename_map.sv:136``, the implicit ``else`` of
+       ``else if (commit_i[s].dst_areg.idx != '0)``
+     - a commit carries a valid integer destination of ``x0``
+     - Unreachable, excluded
+   * - ``nh_rob_ptr.sv:98``, the taken arm of
+       ``if (32'(mode_shift_next) > MaxShift)``
+     - the live mode has more threads than the ROB was built for
+     - Unreachable, excluded
+   * - ``nh_sched.sv:531``, the taken arm of
+       ``if (|(ld_wakeup_i.shadow & shadow_poison_i))``
+     - the LQ's non-speculative load wakeup carries a shadow bit that is
+       poisoned in the same cycle
+     - Unreachable, excluded
+
+The arguments for the five exclusions are short.
+
+* A re-send that the LQ picks in cycle S reserves its pipe, and the scheduler
+  selects no load on that pipe in S. A load's address result comes one cycle
+  after its issue, which is two cycles after its select, so nothing can arrive
+  in S+2 when the re-send reaches cycle 2.
+* Every pool that ``pick_cap`` clamps holds at least 4 entries. At full size
+  the smallest is the SQ partition in SMT4 (12 entries). At proof size SMT4 is
+  refused, and the smallest are the ROB, LQ and SQ partitions in SMT2 (4
+  entries each).
+* Rename gives no register to an ``x0`` destination (its integer lanes leave
+  ``x0`` out, and ``a_x0_no_dst`` checks it), and the ROB returns the valid
+  bit of the destination as rename dispatched it.
+* A write of SMT4 to NH_SMT_MODE is refused unless four threads are built, and
+  the full size has four, so the mode shift never exceeds what the ROB was
+  built for.
+* ``nh_lq`` is the only driver of the load wakeup, and it drives the shadow
+  bits to zero, because a fill or a store-wait wakeup is never speculative.
+
+The ``nh_recover`` arm guards the head lookup of a branch port. At full size
+the thread field has two bits and four threads are built, so the arm cannot be
+taken. At proof size it is taken by an idle result whose thread field names
+thread 2 or 3, because an idle port still drives that field. ``tb_rob`` now
+gives every idle result a thread number that counts up with the cycle, and the
+proof-size coverage build of ``tb_rob`` took the arm on seeds 1 to 3 (60,089
+times on seed 1) with every run passing. No top-level test is owed for it,
+because the top level is built at full size.
+
+With the five new rules, ``dv/coverage/report.py`` over the merged data of
+that run together with those three ``tb_rob`` runs gives 2150 of 2150 lines
+and 806 of 806 branches, and passes. The rules drop 11 more points, including
+the line point of ``nh_reconfig.sv:78``, which was hit. We did not run the whole of
+``make coverage`` again after the change.
 
 The test ``cap_sq_sched`` writes NH_CAP_SQ(0) and NH_CAP_SCHED(0) in SMT1 with
 a value inside the pool, 1 or 2, 200 and 0, reads each back, and fills the SQ
