@@ -1064,7 +1064,13 @@ A test takes about 1.5 times the CPU time on the coverage build that it takes
 on the test build (1.57 s against 1.12 s for ``random_smt4``), so the builds
 are nearly all of the cost. Since ``make coverage`` gives the verdicts of
 ``make test`` and ``make unit`` from its own builds, CI can run it in their
-place and build the testbenches once.
+place and build the testbenches once. Note that ``rv64-run`` in
+``make refcheck`` runs on the test build, so the top-level build is saved only
+if it runs on the coverage build as well.
+
+The ``make sim-build`` row was measured while the test build still compiled
+the test bodies at ``-O1``. It now splits them out at ``-O0`` as the coverage
+build does, and we have not timed it since.
 
 Mutants
 -------
