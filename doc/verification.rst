@@ -895,7 +895,7 @@ six arms that were never taken are these (line numbers as measured):
        poisoned in the same cycle
      - Unreachable, excluded
 
-The arguments for the five exclusions are short.
+Each of the five exclusions rests on one of these arguments:
 
 * A re-send that the LQ picks in cycle S reserves its pipe, and the scheduler
   selects no load on that pipe in S. A load's address result comes one cycle
@@ -912,7 +912,8 @@ The arguments for the five exclusions are short.
   the full size has four, so the mode shift never exceeds what the ROB was
   built for.
 * ``nh_lq`` is the only driver of the load wakeup, and it drives the shadow
-  bits to zero, because a fill or a store-wait wakeup is never speculative.
+  bits to zero, because the wakeup it sends (after a fill, or one held back
+from pipe cycle 4) is never speculative.
 
 The ``nh_recover`` arm guards the head lookup of a branch port. At full size
 the thread field has two bits and four threads are built, so the arm cannot be
@@ -926,8 +927,8 @@ because the top level is built at full size.
 With the five new rules, ``dv/coverage/report.py`` over the merged data of
 that run together with those three ``tb_rob`` runs gives 2150 of 2150 lines
 and 806 of 806 branches, and passes. The rules drop 11 more points, including
-the line point of ``nh_reconfig.sv:78``, which was hit. We did not run the whole of
-``make coverage`` again after the change.
+the line point of ``nh_reconfig.sv:78``, which was hit. We did not run the
+whole of ``make coverage`` again after the change.
 
 The test ``cap_sq_sched`` writes NH_CAP_SQ(0) and NH_CAP_SCHED(0) in SMT1 with
 a value inside the pool, 1 or 2, 200 and 0, reads each back, and fills the SQ
