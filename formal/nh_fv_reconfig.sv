@@ -489,8 +489,16 @@ module nh_fv_reconfig
         slots_ok = 1'b0;
       end
       if (miss_held_q[i] && miss_thread_q[i] != u_sb.slot_thread_q[i]) slots_ok = 1'b0;
-      if (u_sb.slot_done_held_q[i] && !(u_sb.slot_valid_q[i] && u_sb.slot_miss_q[i] &&
-                                        !u_sb.slot_performed_q[i])) begin
+      if (u_sb.slot_done_held_q[i] && !(u_sb.slot_valid_q[i] && u_sb.slot_performed_q[i] &&
+                                        !u_sb.slot_miss_q[i])) begin
+        slots_ok = 1'b0;
+      end
+      if (u_sb.request_vec_q[i] != (u_sb.request_q.valid && 32'(u_sb.request_q.slot) == i)) begin
+        slots_ok = 1'b0;
+      end
+      if (u_sb.request_vec_q[i] && !(u_sb.slot_valid_q[i] && !u_sb.slot_performed_q[i] &&
+                                     !u_sb.slot_miss_q[i] && (u_sb.block_q[i] & u_sb.unperformed) == '0 &&
+                                     u_sb.request_q.thread == u_sb.slot_thread_q[i])) begin
         slots_ok = 1'b0;
       end
       // Age order: within a thread, of any two entries exactly one is older
@@ -507,6 +515,9 @@ module nh_fv_reconfig
         end
       end
     end
+    if (u_sb.request_q.valid && u_sb.request_vec_q == '0) slots_ok = 1'b0;
+    if ($countones(u_sb.slot_done_held_q) > 1) slots_ok = 1'b0;
+    if (u_sb.slot_done_held_q != '0 && u_sb.request_q.valid) slots_ok = 1'b0;
     for (int unsigned t = 0; t < Threads; t++) begin
       if (32'(u_reconfig.quiet_q[t]) > u_reconfig.QuietCycles) control_ok = 1'b0;
       if (3'(u_reconfig.qstate_q[t]) != QIdle && !thread_stop[t]) control_ok = 1'b0;

@@ -390,9 +390,24 @@ module nh_fv_sb
 
       // Misses held by the cache
       if (miss_valid_q[i] != (open_slot[i] && u_sb.slot_miss_q[i])) inv_ok = 1'b0;
-      if (u_sb.slot_done_held_q[i] && !(u_sb.slot_valid_q[i] && u_sb.slot_miss_q[i] &&
-                                        !u_sb.slot_performed_q[i])) begin
+      if (u_sb.slot_done_held_q[i] && !(u_sb.slot_valid_q[i] && u_sb.slot_performed_q[i] &&
+                                        !u_sb.slot_miss_q[i])) begin
         inv_ok = 1'b0;
+      end
+
+      // Request in flight names one waiting slot and carries its fields
+      if (u_sb.request_vec_q[i] != (u_sb.request_q.valid && 32'(u_sb.request_q.slot) == i)) begin
+        inv_ok = 1'b0;
+      end
+      if (u_sb.request_vec_q[i]) begin
+        if (!open_slot[i] || u_sb.slot_miss_q[i] || (u_sb.block_q[i] & u_sb.unperformed) != '0) begin
+          inv_ok = 1'b0;
+        end
+        if (u_sb.request_q.thread != u_sb.slot_thread_q[i] ||
+            u_sb.request_q.paddr != {u_sb.slot_dword_q[i], 3'b000} ||
+            u_sb.request_q.mask != u_sb.slot_mask_q[i] || u_sb.request_q.data != u_sb.slot_data_q[i]) begin
+          inv_ok = 1'b0;
+        end
       end
 
       // Age order, and the blocking of B by an older unperformed A
@@ -421,6 +436,12 @@ module nh_fv_sb
         end
       end
     end
+
+    if (u_sb.request_q.valid && u_sb.request_vec_q == '0) inv_ok = 1'b0;
+
+    // At most one held report, and no request beside it
+    if ($countones(u_sb.slot_done_held_q) > 1) inv_ok = 1'b0;
+    if (u_sb.slot_done_held_q != '0 && u_sb.request_q.valid) inv_ok = 1'b0;
 
     // Room and drain summaries that the SB holds in flops
     if (u_sb.any_free_q != |u_sb.free_slots || u_sb.any_evict_q != |u_sb.evictable) inv_ok = 1'b0;

@@ -62,14 +62,25 @@ module nh_fv_reconfig_tb;
   // early as well as run into the environment bounds. Misses are long and
   // retries come in bursts, to keep stores outstanding across a change.
   int unsigned miss_phase;
+  int unsigned apb_phase;
+
+  // Some stretches write only policies, or only SMT2 and the caps of thread
+  // 0, between commits. Fully random writes change a cap or the mode before
+  // almost every commit, and then policy-only and one-thread changes are too
+  // rare for the quota on some seeds.
+  localparam logic [3:0] PolicyPicks[3] = '{4'd2, 4'd3, 4'd8};
+  localparam logic [3:0] ThreadZeroPicks[6] = '{4'd0, 4'd4, 4'd9, 4'd10, 4'd12, 4'd14};
 
   task automatic drive();
     apb_go = $urandom_range(0, 5) == 0;
     apb_write = $urandom_range(0, 3) != 0;
     apb_pick = 4'($urandom);
+    apb_phase = (apb_phase + 1) % 3000;
+    if (apb_phase < 500) apb_pick = PolicyPicks[$urandom_range(0, 2)];
+    else if (apb_phase < 1000) apb_pick = ThreadZeroPicks[$urandom_range(0, 5)];
     if ($urandom_range(0, 2) == 0) apb_pick = 4'd1;
     apb_data = 4'($urandom);
-    if (apb_pick == 4'd0) apb_data = $urandom_range(0, 1) == 1 ? 4'd2 : 4'd1;
+    if (apb_pick == 4'd0) apb_data = $urandom_range(0, 1) == 1 || apb_phase < 1000 ? 4'd2 : 4'd1;
     for (int c = 0; c < CommitWidth; c++) begin
       commit_valid[c]  = $urandom_range(0, 2) == 0;
       commit_thread[c] = thread_t'($urandom_range(0, Threads - 1));
@@ -115,6 +126,7 @@ module nh_fv_reconfig_tb;
     lq_empty = '0;
     sq_empty = '0;
     miss_phase = 0;
+    apb_phase = 0;
     drive();
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
