@@ -856,7 +856,10 @@ at least 257 busy cycles, so we prove the bound by induction. The file
   threads inside a quiesce, the rebuild wait matches a running free-list
   rebuild, the SB holds exactly the unperformed stores and cache misses
   counted at its ports, its room and drain summaries match its slots, and its
-  age order is a strict order within each thread.
+  age order is a strict order within each thread. The store request in
+  flight names exactly one valid, unperformed slot of its thread with no miss
+  and nothing unperformed in its block row, and at most one performed slot
+  holds its perform report, never beside a request.
 * ``bound`` assumes them and proves the bound together with a budget for the
   count in each quiesce step. A thread still committing has a count no larger
   than its quiet counter plus 12, a flushing thread no larger than 30 plus its
@@ -894,8 +897,12 @@ cache's misses match the SB's; the room and drain summaries that the SB keeps
 in flops match its slots; our model of the region flag and drain policy
 matches the SB's; the age order is strict within a thread; and a younger B of
 A's thread is blocked by A exactly when one of them is sync or their bytes
-overlap. With these, both properties are proved by induction over one
-cycle. Dropping the overlap term from the SB's blocking rule in a copy of
+overlap. Two more cover the store request register and the held perform
+report. The request names exactly one open slot with no miss and nothing
+unperformed in its block row, and carries that slot's thread, address, mask
+and data. At most one slot holds its perform report after a done, that slot
+has already performed, and no request is out while it is held. With these,
+both properties are proved by induction over one cycle. Dropping the overlap term from the SB's blocking rule in a copy of
 ``nh_sb`` makes ``sb_order`` fail at step 4.
 
 Register states
