@@ -91,6 +91,7 @@ module nh_fv_regs
   logic [GroupCntW-1:0] fe_take_count;
   cap_t [Threads-1:0] rob_avail;
   cap_t [Threads-1:0] big_avail;
+  logic [Threads-1:0][GroupWidth-1:0] big_room;
   logic [Threads-1:0][PregW-1:0] avail_int;
   logic [Threads-1:0][PregW-1:0] avail_fp;
   logic fl_rd_valid;
@@ -121,6 +122,7 @@ module nh_fv_regs
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       big_avail[t] = cap_t'(2 * GroupWidth);
+      big_room[t] = '1;
       for (int unsigned k = 0; k < GroupWidth; k++) begin
         fe_payload[t][k] = '0;
         fe_tag[t][k] = '0;
@@ -148,8 +150,8 @@ module nh_fv_regs
       .rob_avail_i     (rob_avail),
       .lq_avail_i      (big_avail),
       .sq_avail_i      (big_avail),
-      .sched_avail_a_i (big_avail),
-      .sched_avail_b_i (big_avail),
+      .sched_room_a_i  (big_room),
+      .sched_room_i    (big_room),
       .fl_avail_int_i  (avail_int),
       .fl_avail_fp_i   (avail_fp),
       .fl_rd_valid_o   (fl_rd_valid),

@@ -32,13 +32,13 @@ module nh_rename
     output logic     [  GroupCntW-1:0]                 fe_take_count_o,
 
     // Resources free for each thread's next group, net of this cycle's R2 allocation
-    input cap_t [Cfg.threads-1:0]            rob_avail_i,
-    input cap_t [Cfg.threads-1:0]            lq_avail_i,
-    input cap_t [Cfg.threads-1:0]            sq_avail_i,
-    input cap_t [Cfg.threads-1:0]            sched_avail_a_i,
-    input cap_t [Cfg.threads-1:0]            sched_avail_b_i,
-    input logic [Cfg.threads-1:0][PregW-1:0] fl_avail_int_i,
-    input logic [Cfg.threads-1:0][PregW-1:0] fl_avail_fp_i,
+    input cap_t [Cfg.threads-1:0]                 rob_avail_i,
+    input cap_t [Cfg.threads-1:0]                 lq_avail_i,
+    input cap_t [Cfg.threads-1:0]                 sq_avail_i,
+    input logic [Cfg.threads-1:0][GroupWidth-1:0] sched_room_a_i,
+    input logic [Cfg.threads-1:0][GroupWidth-1:0] sched_room_i,
+    input logic [Cfg.threads-1:0][     PregW-1:0] fl_avail_int_i,
+    input logic [Cfg.threads-1:0][     PregW-1:0] fl_avail_fp_i,
 
     // Free lists: read in R1, registers returned in R2, pop in R2
     output logic                     fl_rd_valid_o,
@@ -246,8 +246,8 @@ module nh_rename
       .rob_avail_i     (rob_avail_i),
       .lq_avail_i      (lq_avail_i),
       .sq_avail_i      (sq_avail_i),
-      .sched_avail_a_i (sched_avail_a_i),
-      .sched_avail_b_i (sched_avail_b_i),
+      .sched_room_a_i  (sched_room_a_i),
+      .sched_room_i    (sched_room_i),
       .fl_avail_int_i  (fl_avail_int_i),
       .fl_avail_fp_i   (fl_avail_fp_i),
       .ckpt_ok_i       (ckpt_ok),

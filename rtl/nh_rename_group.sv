@@ -21,14 +21,14 @@ module nh_rename_group
     input nh_uop_t [Threads-1:0][GroupWidth-1:0] uop_i,
     input logic    [Threads-1:0]                 offered_i,
 
-    input cap_t [Threads-1:0]            rob_avail_i,
-    input cap_t [Threads-1:0]            lq_avail_i,
-    input cap_t [Threads-1:0]            sq_avail_i,
-    input cap_t [Threads-1:0]            sched_avail_a_i,
-    input cap_t [Threads-1:0]            sched_avail_b_i,
-    input logic [Threads-1:0][PregW-1:0] fl_avail_int_i,
-    input logic [Threads-1:0][PregW-1:0] fl_avail_fp_i,
-    input logic [Threads-1:0]            ckpt_ok_i,
+    input cap_t [Threads-1:0]                 rob_avail_i,
+    input cap_t [Threads-1:0]                 lq_avail_i,
+    input cap_t [Threads-1:0]                 sq_avail_i,
+    input logic [Threads-1:0][GroupWidth-1:0] sched_room_a_i,
+    input logic [Threads-1:0][GroupWidth-1:0] sched_room_i,
+    input logic [Threads-1:0][     PregW-1:0] fl_avail_int_i,
+    input logic [Threads-1:0][     PregW-1:0] fl_avail_fp_i,
+    input logic [Threads-1:0]                 ckpt_ok_i,
 
     // ahead_i[t][u]: thread t goes before thread u when both are eligible
     input logic [Threads-1:0][Threads-1:0] ahead_i,
@@ -74,18 +74,6 @@ module nh_rename_group
   function automatic lanes_t threshold(int unsigned avail);
     lanes_t therm;
     for (int unsigned k = 1; k <= GroupWidth; k++) therm[k-1] = avail >= k;
-    return therm;
-  endfunction
-
-  // Half A and B together, without an adder
-  function automatic lanes_t threshold_sum(int unsigned a, int unsigned b);
-    lanes_t therm;
-    for (int unsigned k = 1; k <= GroupWidth; k++) begin
-      therm[k-1] = 1'b0;
-      for (int unsigned i = 0; i <= k; i++) begin
-        if (a >= i && b >= k - i) therm[k-1] = 1'b1;
-      end
-    end
     return therm;
   endfunction
 
@@ -152,8 +140,8 @@ module nh_rename_group
       room_rob[t] = threshold(32'(rob_avail_i[t]));
       room_lq[t] = threshold(32'(lq_avail_i[t]));
       room_sq[t] = threshold(32'(sq_avail_i[t]));
-      room_sched_a[t] = threshold(32'(sched_avail_a_i[t]));
-      room_sched[t] = threshold_sum(32'(sched_avail_a_i[t]), 32'(sched_avail_b_i[t]));
+      room_sched_a[t] = sched_room_a_i[t];
+      room_sched[t] = sched_room_i[t];
       room_int[t] = threshold(32'(fl_avail_int_i[t]));
       room_fp[t] = threshold(32'(fl_avail_fp_i[t]));
     end
@@ -255,8 +243,8 @@ module nh_rename_group
       queues = 32'(take_count_o[t]) <= 32'(rob_avail_i[t]) &&
           32'(nh_group_count(take_o[t] & lane_load[t])) <= 32'(lq_avail_i[t]) &&
           32'(nh_group_count(take_o[t] & lane_store[t])) <= 32'(sq_avail_i[t]);
-      sched = sched_a <= 32'(sched_avail_a_i[t]) &&
-          sched_all <= 32'(sched_avail_a_i[t]) + 32'(sched_avail_b_i[t]);
+      sched = sched_a <= 32'(nh_group_count(sched_room_a_i[t])) &&
+          sched_all <= 32'(nh_group_count(sched_room_i[t]));
       regs = 32'(nh_group_count(pop_int_o[t])) <= 32'(fl_avail_int_i[t]) &&
           32'(nh_group_count(pop_fp_o[t])) <= 32'(fl_avail_fp_i[t]);
       fits_plain[t] = queues && sched && regs && (!ckpt_o[t] || ckpt_ok_i[t]);

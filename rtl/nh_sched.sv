@@ -20,13 +20,13 @@ module nh_sched
     input nh_live_t live_i,
     input logic     repartition_i,
 
-    input  nh_alloc_t                     alloc_i,
+    input  nh_alloc_t                                     alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output cap_t        [Cfg.threads-1:0] sched_avail_a_o,
-    output cap_t        [Cfg.threads-1:0] sched_avail_b_o,
-    input  nh_ren_uop_t [ GroupWidth-1:0] disp_uop_i,
-    input  logic        [ GroupWidth-1:0] disp_raw_valid_i,
-    input  payload_t                      disp_payload_i  [GroupWidth],
+    output logic        [Cfg.threads-1:0][GroupWidth-1:0] sched_room_a_o,
+    output logic        [Cfg.threads-1:0][GroupWidth-1:0] sched_room_o,
+    input  nh_ren_uop_t [ GroupWidth-1:0]                 disp_uop_i,
+    input  logic        [ GroupWidth-1:0]                 disp_raw_valid_i,
+    input  payload_t                                      disp_payload_i  [GroupWidth],
 
     output nh_issue_t [NumIssuePorts-1:0] issue_o,
     output payload_t                      issue_payload_o[NumIssuePorts],
@@ -608,22 +608,22 @@ module nh_sched
   nh_sched_room #(
       .Cfg(Cfg)
   ) u_room (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .live_i         (live_i),
-      .alloc_i        (alloc_i),
-      .half_thread_i  (half_thread),
-      .waiting_i      (waiting),
-      .placed_count_i (placed_count_d),
-      .half_limit_o   (half_limit),
-      .port_count_o   (port_count_q),
-      .thread_count_o (thread_count_q),
-      .placed_count_o (placed_count_q),
-      .sched_avail_a_o(sched_avail_a_o),
-      .sched_avail_b_o(sched_avail_b_o),
-      .alloc_valid_o  (alloc_valid_q),
-      .alloc_sched_o  (alloc_sched_q),
-      .alloc_a_only_o (alloc_a_only_q)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .live_i        (live_i),
+      .alloc_i       (alloc_i),
+      .half_thread_i (half_thread),
+      .waiting_i     (waiting),
+      .placed_count_i(placed_count_d),
+      .half_limit_o  (half_limit),
+      .port_count_o  (port_count_q),
+      .thread_count_o(thread_count_q),
+      .placed_count_o(placed_count_q),
+      .sched_room_a_o(sched_room_a_o),
+      .sched_room_o  (sched_room_o),
+      .alloc_valid_o (alloc_valid_q),
+      .alloc_sched_o (alloc_sched_q),
+      .alloc_a_only_o(alloc_a_only_q)
   );
 
 `ifndef SYNTHESIS
@@ -671,6 +671,92 @@ module nh_sched
   ) == nh_group_count(
       alloc_sched_q
   )));
+
+  // Room of every thread in every cycle, so also in the one after a flush.
+  // It is worked out at full width from the entries, the D group and the R2
+  // group of this cycle, with a new mode or cap seen one cycle late.
+  logic check_primed_q;
+  smt_mode_e check_mode_q;
+  cap_t [Threads-1:0] check_cap_q;
+  logic [Threads-1:0] room_exact;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_primed_q <= 1'b0;
+      check_mode_q   <= SMT1;
+      check_cap_q    <= '0;
+    end else begin
+      check_primed_q <= 1'b1;
+      check_mode_q   <= live_i.smt_mode;
+      check_cap_q    <= live_i.cap_sched[Threads-1:0];
+    end
+  end
+
+  always_comb begin
+    int limit;
+    limit = int'(Entries >> nh_mode_shift(live_i.smt_mode));
+    for (int unsigned t = 0; t < Threads; t++) begin
+      int held_a;
+      int held_b;
+      int d_all;
+      int d_any;
+      int r_all;
+      int r_any;
+      int room_a;
+      int room_b;
+      int room_thread;
+      int room_all;
+      int avail_a;
+      logic fresh;
+      logic [GroupWidth-1:0] expect_a;
+      logic [GroupWidth-1:0] expect_all;
+      held_a = 0;
+      held_b = 0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        held_a += int'(half_thread[0][i][t]);
+        held_b += int'(half_thread[1][i][t]);
+      end
+      d_all = 0;
+      d_any = 0;
+      r_all = 0;
+      r_any = 0;
+      for (int unsigned u = 0; u < GroupWidth; u++) begin
+        logic enters;
+        logic a_only;
+        enters = disp_raw_valid_i[u] && disp_uop_i[u].thread == thread_t'(t) &&
+            !disp_uop_i[u].fe_exc && disp_uop_i[u].op != OP_MARKER;
+        a_only = disp_uop_i[u].op == OP_FENCE || disp_uop_i[u].port == PORT_BRANCH ||
+            disp_uop_i[u].port == PORT_STORE;
+        d_all += int'(enters);
+        d_any += int'(enters && !a_only);
+        if (alloc_i.thread == thread_t'(t)) begin
+          r_all += int'(alloc_i.to_sched[u]);
+          r_any += int'(alloc_i.to_sched[u] && !alloc_i.half_a_only[u]);
+        end
+      end
+      room_a = limit - held_a - d_all - r_all;
+      room_b = limit - held_b - d_any - r_any;
+      room_thread = int'(live_i.cap_sched[t]) - held_a - held_b - d_all - r_all;
+      if (room_a < 0) room_a = 0;
+      if (room_b < 0) room_b = 0;
+      if (room_thread < 0) room_thread = 0;
+      if (room_b >= int'(GroupWidth))
+        room_all = (room_thread < room_a + room_b) ? room_thread : room_a + room_b;
+      else room_all = (room_thread < room_b) ? room_thread : room_b;
+      avail_a = (room_a < room_all) ? room_a : room_all;
+      fresh = check_primed_q && check_mode_q == live_i.smt_mode &&
+          check_cap_q[t] == live_i.cap_sched[t] && live_i.active[t];
+      for (int unsigned k = 1; k <= GroupWidth; k++) begin
+        expect_a[k-1]   = fresh && avail_a >= int'(k);
+        expect_all[k-1] = fresh && room_all >= int'(k);
+      end
+      room_exact[t] = sched_room_a_o[t] == expect_a && sched_room_o[t] == expect_all;
+    end
+  end
+
+  a_room_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &room_exact)
+  else $error("scheduler room differs from the entries and groups of this cycle");
 
   // Threads left out by a repartition hold no entries
   logic [Threads-1:0] thread_present;

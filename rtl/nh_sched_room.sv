@@ -1,15 +1,11 @@
 // Scheduler occupancy counts and the room each thread has for its next group
 //
-// Rename only asks whether a group of up to four uops fits, so the room is
-// worked out saturated at twice a group. Everything but the group now in R2
-// is summed a cycle ahead and registered, and the R2 group is taken off with
-// a small subtract. The R2 group and the uops placed from D are counted even
-// when a flush kills them in this cycle, which keeps the flush off the path
-// to rename. Their thread is not offered in that cycle, and in the next one
-// its room still counts every entry the flush removed, so the killed uops
-// only make that one answer a little more cautious. The registered rooms were
-// made with the last cycle's limits, so in the first cycle after reset and
-// after any change of the half limit or a scheduler cap we offer no room.
+// Rename only asks whether the first k uops of a group fit, for k up to four,
+// so we answer with two thermometers per thread: one for the half-A-only uops
+// and one for all scheduled uops. The D group is taken off a cycle ahead into
+// registered bounds. In the cycle itself we count the thread's valid entries
+// while the R2 group comes off the bounds, and one compare per k gives each
+// bit, so the room is exact in every cycle, including the one after a flush.
 module nh_sched_room
   import nh_pkg::*;
 #(
@@ -35,8 +31,8 @@ module nh_sched_room
     output logic [NumIssuePorts-1:0][CountW-1:0] port_count_o,
     output logic [Threads-1:0][1:0][CountW-1:0] thread_count_o,
     output logic [Threads-1:0][1:0][CountW-1:0] placed_count_o,
-    output cap_t [Threads-1:0] sched_avail_a_o,
-    output cap_t [Threads-1:0] sched_avail_b_o,
+    output logic [Threads-1:0][GroupWidth-1:0] sched_room_a_o,
+    output logic [Threads-1:0][GroupWidth-1:0] sched_room_o,
 
     // R2 group of the last cycle, for the dispatch checks
     output logic                  alloc_valid_o,
@@ -44,29 +40,36 @@ module nh_sched_room
     output logic [GroupWidth-1:0] alloc_a_only_o
 );
 
-  // Rooms saturate at two groups, which keeps every answer up to one group
-  // exact after a group of up to four is taken off
-  localparam int unsigned RoomMax = 2 * GroupWidth;
-  localparam int unsigned RoomW = $clog2(RoomMax + 1);
+  localparam int unsigned TotalW = CountW + 1;
+  localparam int unsigned BoundW = CapW;
+  localparam int unsigned MarginW = BoundW + 1;
 
-  typedef logic [RoomW-1:0] room_t;
+  typedef logic [BoundW-1:0] bound_t;
+  typedef logic [MarginW-1:0] margin_t;
 
-  typedef struct packed {
-    room_t avail_a;
-    room_t avail_b;
-  } answer_t;
-
-  localparam int unsigned AnswerW = $bits(answer_t);
-
-  // What is left of total after used, saturated
-  function automatic room_t room_left(int unsigned total, int unsigned used);
-    int unsigned left;
-    left = (used < total) ? total - used : 0;
-    return (left >= RoomMax) ? room_t'(RoomMax) : room_t'(left);
+  // Balanced adder tree, so the count settles in about log2 plus width
+  // adder delays instead of one per entry
+  function automatic logic [CountW-1:0] count_ones(logic [Entries-1:0] bits);
+    logic [Entries-1:0][CountW-1:0] node;
+    for (int unsigned i = 0; i < Entries; i++) node[i] = CountW'(bits[i]);
+    for (int unsigned stride = 1; stride < Entries; stride = stride * 2) begin
+      for (int unsigned i = 0; i + stride < Entries; i = i + 2 * stride) begin
+        node[i] = node[i] + node[i+stride];
+      end
+    end
+    return node[0];
   endfunction
 
-  function automatic room_t room_min(room_t a, room_t b);
-    return (a < b) ? a : b;
+  function automatic bound_t bound_left(int unsigned total, int unsigned used);
+    return (used < total) ? bound_t'(total - used) : '0;
+  endfunction
+
+  // Room for at least k more, given the bound less this cycle's R2 uops
+  function automatic logic room_for(logic [TotalW-1:0] held, bound_t bound,
+                                    logic [GroupCntW-1:0] r2_uops, logic [GroupCntW-1:0] k);
+    margin_t margin;
+    margin = margin_t'(bound) - margin_t'(r2_uops) - margin_t'(k);
+    return !margin[MarginW-1] && margin_t'(held) <= margin;
   endfunction
 
   logic [Threads-1:0][1:0][CountW-1:0] thread_count_d;
@@ -75,25 +78,23 @@ module nh_sched_room
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_d;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_q;
   logic alloc_valid_q;
-  thread_t alloc_thread_q;
   logic [GroupWidth-1:0] alloc_sched_q;
   logic [GroupWidth-1:0] alloc_a_only_q;
   int unsigned half_limit;
 
-  // R2 group counts, without and with this cycle's flush
-  logic [GroupWidth-1:0] now_sched;
-  logic [GroupWidth-1:0] now_a_only;
-  logic [GroupCntW-1:0] now_a_count;
-  logic [GroupCntW-1:0] now_any_count;
   logic [GroupWidth-1:0] live_sched;
   logic [GroupWidth-1:0] live_a_only;
+  logic [GroupCntW-1:0] live_all_count;
+  logic [GroupCntW-1:0] live_any_count;
+  logic [GroupCntW-1:0] now_all_count;
+  logic [GroupCntW-1:0] now_any_count;
 
-  room_t [Threads-1:0] room_a_d;
-  room_t [Threads-1:0] room_b_d;
-  room_t [Threads-1:0] room_thread_d;
-  room_t [Threads-1:0] room_a_q;
-  room_t [Threads-1:0] room_b_q;
-  room_t [Threads-1:0] room_thread_q;
+  bound_t [Threads-1:0] bound_a_d;
+  bound_t [Threads-1:0] bound_b_d;
+  bound_t [Threads-1:0] bound_thread_d;
+  bound_t [Threads-1:0] bound_a_q;
+  bound_t [Threads-1:0] bound_b_q;
+  bound_t [Threads-1:0] bound_thread_q;
   logic primed_q;
   logic [CountW-1:0] half_limit_q;
   cap_t [Threads-1:0] cap_q;
@@ -102,49 +103,45 @@ module nh_sched_room
   assign half_limit   = Entries >> nh_mode_shift(live_i.smt_mode);
   assign half_limit_o = CountW'(half_limit);
 
+  // Group counts at the worst split. Every uop that is not half-A-only may
+  // land in either half, so it is charged to both.
   always_comb begin
-    now_sched = alloc_i.to_sched;
-    now_a_only = now_sched & alloc_i.half_a_only;
-    now_a_count = nh_group_count(now_a_only);
-    now_any_count = nh_group_count(now_sched & ~alloc_i.half_a_only);
     live_sched = alloc_i.uop_valid & alloc_i.to_sched;
     live_a_only = live_sched & alloc_i.half_a_only;
+    live_all_count = nh_group_count(live_sched);
+    live_any_count = nh_group_count(live_sched & ~alloc_i.half_a_only);
+    now_all_count = nh_group_count(alloc_i.to_sched);
+    now_any_count = nh_group_count(alloc_i.to_sched & ~alloc_i.half_a_only);
   end
 
-  // Occupancy
+  // Occupancy of this cycle
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       for (int unsigned h = 0; h < 2; h++) begin
-        thread_count_d[t][h] = '0;
-        for (int unsigned i = 0; i < Entries; i++) begin
-          thread_count_d[t][h] += CountW'(half_thread_i[h][i][t]);
-        end
+        logic [Entries-1:0] mine;
+        for (int unsigned i = 0; i < Entries; i++) mine[i] = half_thread_i[h][i][t];
+        thread_count_d[t][h] = count_ones(mine);
       end
     end
     for (int unsigned p = 0; p < NumIssuePorts; p++) begin
-      port_count_d[p] = '0;
-      for (int unsigned i = 0; i < Entries; i++) port_count_d[p] += CountW'(waiting_i[p][i]);
+      port_count_d[p] = count_ones(waiting_i[p]);
     end
   end
 
-  // Room of the next cycle before its R2 group. Groups at R2 and D are
-  // counted at their worst split, so a later check never depends on where
-  // dispatch puts their flexible uops.
+  // Bounds of the next cycle, with this R2 group as its D group
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      int unsigned used_a;
-      int unsigned used_b;
-      int unsigned any_count;
-      used_a = 32'(thread_count_d[t][0]) + 32'(placed_count_i[t][0]);
-      used_b = 32'(thread_count_d[t][1]) + 32'(placed_count_i[t][1]);
-      any_count = 0;
+      int unsigned d_all;
+      int unsigned d_any;
+      d_all = 0;
+      d_any = 0;
       if (alloc_i.valid && alloc_i.thread == thread_t'(t)) begin
-        used_a += 32'(nh_group_count(live_a_only));
-        any_count += 32'(nh_group_count(live_sched & ~alloc_i.half_a_only));
+        d_all = 32'(live_all_count);
+        d_any = 32'(live_any_count);
       end
-      room_a_d[t] = room_left(half_limit, used_a + any_count);
-      room_b_d[t] = room_left(half_limit, used_b + any_count);
-      room_thread_d[t] = room_left(32'(live_i.cap_sched[t]), used_a + used_b + any_count);
+      bound_a_d[t] = bound_left(half_limit, d_all);
+      bound_b_d[t] = bound_left(half_limit, d_any);
+      bound_thread_d[t] = bound_left(32'(live_i.cap_sched[t]), d_all);
     end
   end
 
@@ -154,12 +151,11 @@ module nh_sched_room
       placed_count_q <= '0;
       port_count_q   <= '0;
       alloc_valid_q  <= 1'b0;
-      alloc_thread_q <= '0;
       alloc_sched_q  <= '0;
       alloc_a_only_q <= '0;
-      room_a_q       <= '0;
-      room_b_q       <= '0;
-      room_thread_q  <= '0;
+      bound_a_q      <= '0;
+      bound_b_q      <= '0;
+      bound_thread_q <= '0;
       primed_q       <= 1'b0;
       half_limit_q   <= '0;
       cap_q          <= '0;
@@ -168,69 +164,55 @@ module nh_sched_room
       placed_count_q <= placed_count_i;
       port_count_q   <= port_count_d;
       alloc_valid_q  <= alloc_i.valid;
-      alloc_thread_q <= alloc_i.thread;
       alloc_sched_q  <= live_sched;
       alloc_a_only_q <= live_a_only;
-      room_a_q       <= room_a_d;
-      room_b_q       <= room_b_d;
-      room_thread_q  <= room_thread_d;
+      bound_a_q      <= bound_a_d;
+      bound_b_q      <= bound_b_d;
+      bound_thread_q <= bound_thread_d;
       primed_q       <= 1'b1;
       half_limit_q   <= CountW'(half_limit);
       cap_q          <= live_i.cap_sched[Threads-1:0];
     end
   end
 
+  // The bounds were made with the last cycle's limits
   assign rooms_stale = !primed_q || half_limit_q != CountW'(half_limit) ||
       cap_q != live_i.cap_sched[Threads-1:0];
 
-  // Room for the next group, net of the R2 group. A group that may hold a
-  // B-only uop is let in only when it fits in B as a whole.
-  function automatic logic [AnswerW-1:0] room_answer(room_t room_a_held, room_t room_b_held,
-                                                     room_t room_thread_held, int unsigned take_a,
-                                                     int unsigned take_any);
-    room_t   room_a;
-    room_t   room_b;
-    room_t   room_thread;
-    room_t   limit;
-    answer_t answer;
-    room_a = room_left(32'(room_a_held), take_a + take_any);
-    room_b = room_left(32'(room_b_held), take_any);
-    room_thread = room_left(32'(room_thread_held), take_a + take_any);
-    if (32'(room_b) >= GroupWidth)
-      limit = room_min(room_thread, room_left(32'(room_a) + 32'(room_b), 0));
-    else limit = room_min(room_thread, room_b);
-    answer.avail_a = room_min(room_a, limit);
-    answer.avail_b = limit - answer.avail_a;
-    return AnswerW'(answer);
-  endfunction
-
-  // Every split the R2 group can take is answered from the registered rooms,
-  // so alloc_i only selects one answer on its way to the outputs. The splits
-  // are exclusive and are merged with an OR rather than a priority chain.
+  // Room thermometers. With k at most a group, the half-B and thread checks
+  // together give the room for all uops, because a group that fits in B as a
+  // whole is the only kind we let in while B is short.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      logic [AnswerW-1:0] merged;
-      answer_t answer;
-      logic mine;
-      mine   = alloc_i.thread == thread_t'(t);
-      merged = '0;
-      for (int unsigned take_a = 0; take_a <= GroupWidth; take_a++) begin
-        for (int unsigned take_any = 0; take_a + take_any <= GroupWidth; take_any++) begin
-          logic chosen;
-          chosen = mine ? (32'(now_a_count) == take_a && 32'(now_any_count) == take_any) :
-              (take_a == 0 && take_any == 0);
-          merged |= {AnswerW{chosen}} & room_answer(
-              room_a_q[t], room_b_q[t], room_thread_q[t], take_a, take_any
-          );
-        end
+      logic [GroupCntW-1:0] r2_all;
+      logic [GroupCntW-1:0] r2_any;
+      logic [TotalW-1:0] held_a;
+      logic [TotalW-1:0] held_b;
+      logic [TotalW-1:0] held_thread;
+      r2_all = '0;
+      r2_any = '0;
+      if (alloc_i.thread == thread_t'(t)) begin
+        r2_all = now_all_count;
+        r2_any = now_any_count;
       end
-      answer = answer_t'(merged);
-      if (live_i.active[t] && !rooms_stale) begin
-        sched_avail_a_o[t] = cap_t'(answer.avail_a);
-        sched_avail_b_o[t] = cap_t'(answer.avail_b);
-      end else begin
-        sched_avail_a_o[t] = '0;
-        sched_avail_b_o[t] = '0;
+      held_a = TotalW'(thread_count_d[t][0]);
+      held_b = TotalW'(thread_count_d[t][1]);
+      held_thread = held_a + held_b;
+
+      for (int unsigned k = 1; k <= GroupWidth; k++) begin
+        logic fits_a;
+        logic fits_b;
+        logic fits_thread;
+        fits_a = room_for(held_a, bound_a_q[t], r2_all, GroupCntW'(k));
+        fits_b = room_for(held_b, bound_b_q[t], r2_any, GroupCntW'(k));
+        fits_thread = room_for(held_thread, bound_thread_q[t], r2_all, GroupCntW'(k));
+        sched_room_o[t][k-1] = fits_b && fits_thread;
+        sched_room_a_o[t][k-1] = fits_a && fits_b && fits_thread;
+      end
+
+      if (!live_i.active[t] || rooms_stale) begin
+        sched_room_o[t]   = '0;
+        sched_room_a_o[t] = '0;
       end
     end
   end
@@ -243,59 +225,16 @@ module nh_sched_room
   assign alloc_a_only_o = alloc_a_only_q;
 
 `ifndef SYNTHESIS
-  // The saturated rooms answer every question about one group exactly as
-  // the full counts do
-  logic [Threads-1:0] room_agrees;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      int unsigned used_a;
-      int unsigned used_b;
-      int unsigned any_count;
-      int unsigned full_a;
-      int unsigned full_b;
-      int unsigned full_thread;
-      int unsigned full_limit;
-      int unsigned full_avail_a;
-      used_a = 32'(thread_count_q[t][0]) + 32'(placed_count_q[t][0]);
-      used_b = 32'(thread_count_q[t][1]) + 32'(placed_count_q[t][1]);
-      any_count = 0;
-      if (alloc_valid_q && alloc_thread_q == thread_t'(t)) begin
-        used_a += 32'(nh_group_count(alloc_a_only_q));
-        any_count += 32'(nh_group_count(alloc_sched_q & ~alloc_a_only_q));
-      end
-      if (alloc_i.thread == thread_t'(t)) begin
-        used_a += 32'(now_a_count);
-        any_count += 32'(now_any_count);
-      end
-      full_a = (used_a + any_count < half_limit) ? half_limit - used_a - any_count : 0;
-      full_b = (used_b + any_count < half_limit) ? half_limit - used_b - any_count : 0;
-      full_thread = (used_a + used_b + any_count < 32'(live_i.cap_sched[t])) ?
-          32'(live_i.cap_sched[t]) - used_a - used_b - any_count : 0;
-      if (full_b >= GroupWidth)
-        full_limit = (full_thread < full_a + full_b) ? full_thread : full_a + full_b;
-      else full_limit = (full_thread < full_b) ? full_thread : full_b;
-      full_avail_a = (full_a < full_limit) ? full_a : full_limit;
-      if (!live_i.active[t]) begin
-        full_limit   = 0;
-        full_avail_a = 0;
-      end
-      room_agrees[t] = 1'b1;
-      if (rooms_stale) begin
-        full_limit   = 0;
-        full_avail_a = 0;
-      end
-      for (int unsigned k = 1; k <= GroupWidth; k++) begin
-        if ((full_avail_a >= k) != (32'(sched_avail_a_o[t]) >= k)) room_agrees[t] = 1'b0;
-        if ((full_limit >= k) != (32'(sched_avail_a_o[t]) + 32'(sched_avail_b_o[t]) >= k))
-          room_agrees[t] = 1'b0;
-      end
+  // Thermometers, and the A-only room never above the whole room
+  for (genvar t = 0; t < Threads; t++) begin : gen_room_check
+    for (genvar k = 1; k < GroupWidth; k++) begin : gen_step
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (!sched_room_o[t][k] || sched_room_o[t][k-1]) &&
+          (!sched_room_a_o[t][k] || sched_room_a_o[t][k-1]));
     end
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (sched_room_a_o[t] & ~sched_room_o[t]) == '0);
   end
-
-  a_room_agrees :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &room_agrees)
-  else $error("saturated scheduler room disagrees with the full count");
 `endif
 
 endmodule

@@ -106,8 +106,8 @@ module nh_smt
   cap_t [Threads-1:0] rob_avail;
   cap_t [Threads-1:0] lq_avail;
   cap_t [Threads-1:0] sq_avail;
-  cap_t [Threads-1:0] sched_avail_a;
-  cap_t [Threads-1:0] sched_avail_b;
+  logic [Threads-1:0][GroupWidth-1:0] sched_room_a;
+  logic [Threads-1:0][GroupWidth-1:0] sched_room;
   nh_ren_uop_t [GroupWidth-1:0] disp_uop;
   logic [GroupWidth-1:0] disp_raw_valid;
   payload_t disp_payload[GroupWidth];
@@ -279,8 +279,8 @@ module nh_smt
       .rob_avail_i     (rob_avail),
       .lq_avail_i      (lq_avail),
       .sq_avail_i      (sq_avail),
-      .sched_avail_a_i (sched_avail_a),
-      .sched_avail_b_i (sched_avail_b),
+      .sched_room_a_i  (sched_room_a),
+      .sched_room_i    (sched_room),
       .fl_avail_int_i  (fl_avail_int),
       .fl_avail_fp_i   (fl_avail_fp),
       .fl_rd_valid_o   (fl_rd_valid),
@@ -403,8 +403,8 @@ module nh_smt
       .live_i          (live),
       .repartition_i   (repartition),
       .alloc_i         (alloc),
-      .sched_avail_a_o (sched_avail_a),
-      .sched_avail_b_o (sched_avail_b),
+      .sched_room_a_o  (sched_room_a),
+      .sched_room_o    (sched_room),
       .disp_uop_i      (disp_uop),
       .disp_raw_valid_i(disp_raw_valid),
       .disp_payload_i  (disp_payload),

@@ -59,6 +59,8 @@ module tb_rename
   cap_t [Threads-1:0] sq_avail;
   cap_t [Threads-1:0] sched_avail_a;
   cap_t [Threads-1:0] sched_avail_b;
+  logic [Threads-1:0][GroupWidth-1:0] sched_room_a;
+  logic [Threads-1:0][GroupWidth-1:0] sched_room;
   logic [Threads-1:0][PregW-1:0] fl_avail_int;
   logic [Threads-1:0][PregW-1:0] fl_avail_fp;
   logic fl_rd_valid;
@@ -127,8 +129,8 @@ module tb_rename
       .rob_avail_i     (rob_avail),
       .lq_avail_i      (lq_avail),
       .sq_avail_i      (sq_avail),
-      .sched_avail_a_i (sched_avail_a),
-      .sched_avail_b_i (sched_avail_b),
+      .sched_room_a_i  (sched_room_a),
+      .sched_room_i    (sched_room),
       .fl_avail_int_i  (fl_avail_int),
       .fl_avail_fp_i   (fl_avail_fp),
       .fl_rd_valid_o   (fl_rd_valid),
@@ -482,6 +484,17 @@ module tb_rename
     rob[t].push_back(entry);
     dispatched++;
   endfunction
+
+  // The scheduler shows its room as thermometers: k uops fit in half A, and
+  // k uops fit in A and B together
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int k = 1; k <= GroupWidth; k++) begin
+        sched_room_a[t][k-1] = int'(sched_avail_a[t]) >= k;
+        sched_room[t][k-1] = int'(sched_avail_a[t]) + int'(sched_avail_b[t]) >= k;
+      end
+    end
+  end
 
   // Take check: the rename pick must fit the room it was shown
   function automatic void check_take();

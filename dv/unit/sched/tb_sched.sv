@@ -17,8 +17,8 @@ module tb_sched;
   // DUT ports
   nh_live_t live;
   nh_alloc_t alloc;
-  cap_t [Cfg.threads-1:0] avail_a;
-  cap_t [Cfg.threads-1:0] avail_b;
+  logic [Cfg.threads-1:0][GroupWidth-1:0] room_a;
+  logic [Cfg.threads-1:0][GroupWidth-1:0] room_all;
   nh_ren_uop_t [GroupWidth-1:0] disp;
   nh_ren_uop_t [GroupWidth-1:0] disp_out;
   logic [GroupWidth-1:0] disp_raw_valid;
@@ -57,8 +57,8 @@ module tb_sched;
       .live_i          (live),
       .repartition_i   (1'b0),
       .alloc_i         (alloc),
-      .sched_avail_a_o (avail_a),
-      .sched_avail_b_o (avail_b),
+      .sched_room_a_o  (room_a),
+      .sched_room_o    (room_all),
       .disp_uop_i      (disp_out),
       .disp_raw_valid_i(disp_raw_valid),
       .disp_payload_i  (disp_payload),
@@ -105,6 +105,7 @@ module tb_sched;
   int chain_percent;
   int reserve_percent;
   int flush_gap;
+  int room_cap;
   int errors;
 
   // Register state: cycle at the end of which a register was written
@@ -302,7 +303,7 @@ module tb_sched;
         a_only++;
       end
     end
-    return a_only <= int'(avail_a[0]) && total <= int'(avail_a[0]) + int'(avail_b[0]);
+    return a_only <= int'(nh_group_count(room_a[0])) && total <= int'(nh_group_count(room_all[0]));
   endfunction
 
   nh_ren_uop_t [GroupWidth-1:0] pending_group;
@@ -605,9 +606,69 @@ module tb_sched;
     end
   end
 
+  // Room of the room test. The cap is small enough that the halves never
+  // bind, so the room is the cap less the thread's entries, its D group and
+  // its R2 group. With no loads no entry waits for a shadow, and an entry
+  // leaves in the cycle its issue shows. In the flush cycle itself a killed
+  // issue hides that its entry has left, so that cycle is not checked.
+  int room_held;
+  int room_checked;
+  int room_after_flush;
+  logic room_flushed;
+  logic room_primed;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      room_held = 0;
+      room_primed = 1'b0;
+      room_flushed = 1'b0;
+    end else if (room_cap != 0) begin
+      int issued;
+      int d_group;
+      int r2_group;
+      int written;
+      int held;
+      int room;
+      logic flushing;
+      flushing = flush[0].valid || flush[1].valid;
+      issued = 0;
+      d_group = 0;
+      r2_group = 0;
+      written = 0;
+      for (int p = 0; p < NumIssuePorts; p++) if (issue[p].valid) issued++;
+      for (int u = 0; u < GroupWidth; u++) begin
+        if (disp_raw_valid[u]) d_group++;
+        if (alloc.to_sched[u]) r2_group++;
+        if (disp_out[u].valid) written++;
+      end
+      held = room_held - issued;
+      if (room_primed && !flushing) begin
+        room = room_cap - held - d_group - r2_group;
+        if (room < 0) begin
+          fail($sformatf("%0d entries and groups held over a cap of %0d",
+                         held + d_group + r2_group, room_cap));
+        end
+        for (int k = 1; k <= GroupWidth; k++) begin
+          if (room_all[0][k-1] != (room >= k) || room_a[0][k-1] != (room >= k)) begin
+            fail($sformatf("room for %0d shown as %b/%b, expected %0d free", k,
+                           room_all[0][k-1], room_a[0][k-1], room));
+          end
+        end
+        room_checked++;
+        if (room_flushed) room_after_flush++;
+      end
+      room_flushed = flushing;
+      room_held = flushing ? 0 : held + written;
+      room_primed = 1'b1;
+    end
+  end
+
   initial begin
     int timeout;
     errors = 0;
+    room_cap = 0;
+    room_checked = 0;
+    room_after_flush = 0;
     cycle  = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -650,6 +711,12 @@ module tb_sched;
       chain_percent = 0;
     end else if (test_name == "flush") begin
       flush_gap = 150;
+    end else if (test_name == "room") begin
+      groups_to_send = 1500;
+      load_percent = 0;
+      miss_percent = 0;
+      flush_gap = 60;
+      room_cap = 20;
     end else if (test_name != "random") begin
       $fatal(1, "unknown test %s", test_name);
     end
@@ -658,6 +725,7 @@ module tb_sched;
     live.smt_mode = SMT1;
     live.active = 4'b0001;
     live.cap_sched = '{default: cap_t'(64)};
+    if (room_cap != 0) live.cap_sched[0] = cap_t'(room_cap);
     resolve = '0;
     sb_drained = '1;
     rob_head = '0;
@@ -695,6 +763,11 @@ module tb_sched;
     if (test_name == "flush") begin
       $display("flush: %0d uops killed at dispatch", killed_at_dispatch);
       if (killed_at_dispatch == 0) fail("no uop was killed at dispatch");
+    end
+    if (test_name == "room") begin
+      $display("room: checked in %0d cycles, %0d of them right after a flush", room_checked,
+               room_after_flush);
+      if (room_checked < 1000 || room_after_flush < 10) fail("room checked too rarely");
     end
     if (test_name == "chain") begin
       for (int i = 1; i < groups_to_send * GroupWidth; i++) begin
