@@ -15,7 +15,9 @@ The timing changes that take this cycle's flush off the scheduler's binding,
 off the ROB room and off rename's kill checks, and that delay the free lists'
 commit pushes by a cycle, had the same review before their RTL was written
 (TM-1 to TM-8). The ROB room change was worked through eight cases without a
-fault.
+fault. The scheduler room that rename now reads as per-thread bits, worked out
+from the entries of the cycle, registered bounds for the D group and the R2
+group, had the same review before its RTL was written (RT-1 and RT-2).
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -355,3 +357,24 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The ``reg_state`` harness and its SVA twin count a register as awaiting
        release in the cycle after its commit.
      - make formal (reg_state, depth 16)
+   * - RT-1
+     - The room ports change from counts to bits for k = 1 to 4, and the rename
+       and scheduler unit testbenches connect them by name. They no longer
+       elaborate, and a count left on a bit port would make the rename stimulus
+       meaningless.
+     - minor
+     - Both unit testbenches were changed with the ports. The rename testbench
+       turns its random counts into the bits. The scheduler testbench gained a
+       room test (cap 20, no loads, a thread flush about every 60 cycles) that
+       checks both bits in every cycle against the cap less its own count of
+       entries, D group and R2 group.
+     - unit-rename, unit-sched (room)
+   * - RT-2
+     - The Scheduling section still said the room is worked out saturated at
+       eight, which describes a count that the ports no longer carry.
+     - minor
+     - The paragraph was rewritten as a whole: the three rooms and the two bits
+       per k are given in tables, with an example.
+     - the ``a_room_exact`` assertion of nh_sched, which works the bits out
+       from the three rooms as the table gives them, in unit-sched and in every
+       test listed for this change

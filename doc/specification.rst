@@ -213,8 +213,9 @@ halves, ranks and free slots from the bits before the flush and writes every
 bound uop into its slot, and the flush only decides whether the new entry's
 valid bit is set. Note that a flush that reaches a D group kills all of it,
 because the flushed branch is older than the whole group, so a killed uop never
-moves a live one. The room of the flushed thread counts the killed uops for one
-cycle.
+moves a live one. The killed uops are written as invalid entries, and the
+scheduler's room counts the entries that are valid in each cycle, so they leave
+the flushed thread's room in the next cycle.
 
 Thread select is round robin over threads with a group and room
 (ROUND_ROBIN), or picks the thread with the fewest uops in its ROB partition
@@ -258,13 +259,58 @@ base and data registers are ready, and its address result carries the data. Each
 port selects the oldest ready uop bound to it through the 32x32 age matrix of
 its half.
 
-Rename takes a group only when the scheduler has room for it. The room of a
-thread is what its cap and each half's share leave after the entries it holds
-and the groups in R2 and D, which are counted at their worst split between the
-halves. Because a group is at most four uops, the room is worked out saturated
-at eight. The part that does not depend on the group now in R2 is summed a
-cycle ahead, so in the first cycle after reset, and in the first cycle of a new
-mode or scheduler cap, no thread is offered room.
+Rename takes a group only when the scheduler has room for it. A thread's room
+is what its cap and each half's share leave after the entries it holds in this
+cycle and its groups in R2 and D. The groups are counted at their worst split:
+a half-A-only uop (store, branch or fence) in half A and every other uop in both
+halves. This gives three rooms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Room
+     - Value
+   * - A
+     - half limit less the entries in A and every scheduled uop of the R2 and D
+       groups
+   * - B
+     - half limit less the entries in B and the uops of the R2 and D groups that
+       are not half-A-only
+   * - thread
+     - scheduler cap less the entries in both halves and every scheduled uop of
+       the R2 and D groups
+
+A group is let in when its half-A-only uops fit in A and all its scheduled uops
+fit in A and B together. A group that may hold a B-only uop is let in only when
+it fits in B as a whole, and no group goes over the thread room. Because a group
+is at most four uops, the scheduler answers rename with two bits per thread for
+each k from 1 to 4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - Set when
+   * - ``sched_room_a[k]``
+     - k half-A-only uops fit: the A, B and thread rooms are all at least k
+   * - ``sched_room[k]``
+     - k scheduled uops fit: the B and thread rooms are both at least k
+
+For example, in SMT2 (half limit 16, cap 32) a thread with 10 entries in A and 5
+in B, two integer ops in D and a store and a load in R2 has an A room of 2, a B
+room of 8 and a thread room of 13. Its ``sched_room_a`` bits are set for k = 1
+and 2 and its ``sched_room`` bits for k = 1 to 4, so a group of a branch and
+three adds fits and a group of three stores waits.
+
+The D group is taken off the limits a cycle ahead into registered bounds. In
+the cycle itself the thread's valid entries are counted and the R2 group is
+taken off the bounds, and one compare per k gives each bit, so the take does not
+wait for the R2 group's split. The room is exact in every cycle, including the
+one after a flush. The bounds are made with the last cycle's limits, so in the
+first cycle after reset, and in the first cycle of a new mode or scheduler cap,
+no thread is offered room.
 
 Each port books the result cycle of every uop it issues, and select skips a uop
 whose result would land on a booked cycle. A variable-latency unit (divide, FP

@@ -231,7 +231,7 @@ even at the proof size, and the proof-size whole block 170,112.
 
 | Issue | Reason |
 |---|---|
-| Whole block misses 360 MHz | After two rounds of RTL fixes `make synth` gives the whole block a WNS of -175 ps and a TNS of -790 ps over eleven endpoints (from -783 ps and -8.1 us). The worst starts at `u_rob/u_window/window_valid_q` and crosses the ROB's commit pick and the SQ's committed store to `u_sb/any_evict_q` (-175) and `own_evict_q` (-84 to -116). The scheduler's room answer through rename's take misses the 1000 ps output delay of `fe_take_thread_o` (-52) and `fe_take_count_o` (-29), and reaches `u_rename/ckpt_used_q[2]` at -0.1. The next fixes would be an SB eviction summary worked out from its registered state with the incoming store added late, and a room answer that does not wait for the R2 group's split. |
+| Whole block misses 360 MHz | After two rounds of RTL fixes `make synth` gives the whole block a WNS of -175 ps and a TNS of -790 ps over eleven endpoints (from -783 ps and -8.1 us). The worst starts at `u_rob/u_window/window_valid_q` and crosses the ROB's commit pick and the SQ's committed store to `u_sb/any_evict_q` (-175) and `own_evict_q` (-84 to -116). The scheduler's room answer through rename's take misses the 1000 ps output delay of `fe_take_thread_o` (-52) and `fe_take_count_o` (-29), and reaches `u_rename/ckpt_used_q[2]` at -0.1. The next fixes would be an SB eviction summary worked out from its registered state with the incoming store added late, and a room answer that does not wait for the R2 group's split. The room has since been changed that way (rename reads per-thread bits worked out from the entry count and registered bounds), and that change has not been timed by `make synth`. |
 | Unit-level setup misses | `nh_rob` (-499 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-381 ps, `live_i` to the room counts) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no scheduler endpoint fails and the ROB's commit path is part of the SB miss above. |
 | Coverage gaps | `make coverage` counts every line and 812 of 818 branches. One branch in each of nh_lq, nh_reconfig, nh_recover, nh_rename, nh_rob and nh_sched is never taken; which one was not read for every unit after this release's changes. The drain-policy changes held inside a region and taken at the region end are hit only by the unit testbenches. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
@@ -239,7 +239,6 @@ even at the proof size, and the proof-size whole block 170,112.
 | Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover clean at 360 MHz. nh_sb fails setup by 125.5 ps after global route on its unregistered store request (see Layout at 360 MHz), which needs an RTL change. The other six units exceed 40,000 cells, and at the proof size every unit but nh_sched is 11,000 to 19,000 cells, about an hour of layout each, none of which was run. nh_sched is 75,723 cells at the proof size and the proof-size block 170,112, beyond this machine's time and memory. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
 | Netlist test not on the final RTL | `make netlist-test` passes 14 tests on the whole-block netlist of the RTL before the timing changes of the scheduler, rename, ROB and free lists, built unit by unit, and `make netlist-reset` passes on the same netlist. Neither was run on the final RTL's netlist. nh_lq is built into the testbench model there, because behind the library wrapper that the other units use it gives stale load data in `random_smt4`, a fault of the wrapper that is not understood. |
 | Tightest flush after a commit not shown | The top-level tests never give a thread flush one or two cycles after its thread's last commit report (always three or more), and a commit and a thread flush of one thread in the same cycle, the case of review row TM-6, is not shown to occur. The free lists handle both by design and assert it. |
-| Scheduler room held for a cycle after a flush | A thread flushed while its group is in D has its room counted short by that group in the next cycle. No test result changed, but a take right after a flush can wait a cycle. |
 | LQ picks rotate rather than go by age | The re-send and wakeup picks rotate, so a ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. The wakeup bound of 63 cycles counts only cycles without returned miss data. |
 | SB slot freed a cycle late | A store done that arrives in the same cycle as a store request frees its slot one cycle later than the specification gives. `sb_stall_region` sees the block's stall counter one above its own count (2585 against 2584) and allows that one cycle per such done. |
 | Reconfiguration proof trusts the stop set | The `reconfig_bound` harness takes the stopped threads from the controller, so it does not check that a change stops the right threads. |
