@@ -36,7 +36,7 @@ TESTS = {
     "tb_sched": {
         "source": "dv/unit/sched/tb_sched.sv", "pass": r"^PASS",
         "runs": [[f"+TEST={test}", f"+SEED={seed}"] for seed in SEEDS
-                 for test in ("chain", "stream", "random", "muldiv", "flush")]},
+                 for test in ("chain", "stream", "random", "muldiv", "flush", "room")]},
     "nh_lsq_tb": {
         "source": "dv/unit/lsq/nh_lsq_tb.sv", "pass": r"^PASS nh_lsq_tb",
         "runs": [[f"+SEED={seed}", f"+THREADS={threads}", f"+DWORDS={dwords}",
