@@ -525,7 +525,11 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
    * - unit-sched
      - nh_sched with nh_replay: no source read before it is written, one
        result per port, dependent chains back to back, 4 issues per cycle,
-       poison and flush
+       poison and flush. A room test (scheduler cap 20, no loads, a thread
+       flush about every 60 cycles) checks the room bits in every cycle
+       outside the flush cycle against the cap less the testbench's own count
+       of entries, D group and R2 group, and requires checks right after a
+       flush
    * - unit-lsq
      - nh_lq with nh_sq: every committed load against memory as its thread's
        older stores left it, forwarding, failed forwards, misses, retries,
@@ -1101,8 +1105,10 @@ a second draw of two rows from 1019 candidate lines added m31 (control) and m32
 when the LQ's flush-kill rework removed its line, and a third draw of two rows
 from 1043 candidate lines added m33 (control) and m34 (data), both killed by
 ``tb_rob`` on their first run. m21 (data, in ``nh_rename``) left when the
-thread select moved into ``nh_rename_group``. The table holds 30 rows, 15
-control and 15 data.
+thread select moved into ``nh_rename_group``. m35 (data, in ``nh_sched_room``)
+left when the room rework removed its line, and a draw of one data row from the
+25 candidate lines of ``nh_sched_room`` added m36, which ``tb_sched`` killed on
+its first run. The table holds 30 rows, 15 control and 15 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone,
 killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 23.1
