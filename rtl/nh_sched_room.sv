@@ -47,13 +47,25 @@ module nh_sched_room
   typedef logic [BoundW-1:0] bound_t;
   typedef logic [MarginW-1:0] margin_t;
 
-  // Balanced adder tree, so the count settles in about log2 plus width
-  // adder delays instead of one per entry
+  // Balanced adder trees, so a count settles in about log2 plus width adder
+  // delays instead of one per entry. Both halves are counted in one tree for
+  // the thread room, which keeps a separate add off that path.
   function automatic logic [CountW-1:0] count_ones(logic [Entries-1:0] bits);
     logic [Entries-1:0][CountW-1:0] node;
     for (int unsigned i = 0; i < Entries; i++) node[i] = CountW'(bits[i]);
     for (int unsigned stride = 1; stride < Entries; stride = stride * 2) begin
       for (int unsigned i = 0; i + stride < Entries; i = i + 2 * stride) begin
+        node[i] = node[i] + node[i+stride];
+      end
+    end
+    return node[0];
+  endfunction
+
+  function automatic logic [TotalW-1:0] count_both(logic [2*Entries-1:0] bits);
+    logic [2*Entries-1:0][TotalW-1:0] node;
+    for (int unsigned i = 0; i < 2 * Entries; i++) node[i] = TotalW'(bits[i]);
+    for (int unsigned stride = 1; stride < 2 * Entries; stride = stride * 2) begin
+      for (int unsigned i = 0; i + stride < 2 * Entries; i = i + 2 * stride) begin
         node[i] = node[i] + node[i+stride];
       end
     end
@@ -74,6 +86,7 @@ module nh_sched_room
 
   logic [Threads-1:0][1:0][CountW-1:0] thread_count_d;
   logic [Threads-1:0][1:0][CountW-1:0] thread_count_q;
+  logic [Threads-1:0][TotalW-1:0] thread_total;
   logic [Threads-1:0][1:0][CountW-1:0] placed_count_q;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_d;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_q;
@@ -117,11 +130,14 @@ module nh_sched_room
   // Occupancy of this cycle
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
+      logic [2*Entries-1:0] both;
       for (int unsigned h = 0; h < 2; h++) begin
         logic [Entries-1:0] mine;
         for (int unsigned i = 0; i < Entries; i++) mine[i] = half_thread_i[h][i][t];
         thread_count_d[t][h] = count_ones(mine);
+        both[h*Entries+:Entries] = mine;
       end
+      thread_total[t] = count_both(both);
     end
     for (int unsigned p = 0; p < NumIssuePorts; p++) begin
       port_count_d[p] = count_ones(waiting_i[p]);
@@ -197,7 +213,7 @@ module nh_sched_room
       end
       held_a = TotalW'(thread_count_d[t][0]);
       held_b = TotalW'(thread_count_d[t][1]);
-      held_thread = held_a + held_b;
+      held_thread = thread_total[t];
 
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         logic fits_a;
