@@ -1108,7 +1108,10 @@ from 1043 candidate lines added m33 (control) and m34 (data), both killed by
 thread select moved into ``nh_rename_group``. m35 (data, in ``nh_sched_room``)
 left when the room rework removed its line, and a draw of one data row from the
 25 candidate lines of ``nh_sched_room`` added m36, which ``tb_sched`` killed on
-its first run. The table holds 30 rows, 15 control and 15 data.
+its first run. m36 left in turn when the thread's room came to count both halves
+in one tree, and a second one-row draw from that file added m37 (data), also
+killed by ``tb_sched`` on its first run. The table holds 30 rows, 15 control and
+15 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone,
 killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 23.1
