@@ -655,7 +655,11 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
    * - unit-sched
      - nh_sched with nh_replay: no source read before it is written, one
        result per port, dependent chains back to back, 4 issues per cycle,
-       poison and flush
+       poison and flush. A room test (scheduler cap 20, no loads, a thread
+       flush about every 60 cycles) checks the room bits in every cycle
+       outside the flush cycle against the cap less the testbench's own count
+       of entries, D group and R2 group, and requires checks right after a
+       flush
    * - unit-lsq
      - nh_lq with nh_sq: every committed load against memory as its thread's
        older stores left it, forwarding, failed forwards, misses, retries,
@@ -1379,8 +1383,13 @@ thread select moved into ``nh_rename_group``. m14 (control, in ``nh_sb``)
 left when the store request became registered and its line was removed. A draw
 restricted to ``nh_sb`` gave one control and one data row from its 105
 candidate lines, and the control row was kept as m36, so that the table holds
-15 control rows. m36 was killed by ``tb_sb`` on its first run. The table holds
-30 rows, 15 control and 15 data.
+15 control rows. m36 was killed by ``tb_sb`` on its first run. m35 (data, in
+``nh_sched_room``) left when the room rework removed its line. A one-row draw
+from the 25 candidate lines of ``nh_sched_room`` gave a data row that
+``tb_sched`` killed, but its line went in turn when the thread's room came to
+count both halves in one tree, so it never entered the merged table. A second
+one-row draw from that file added m37 (data), also killed by ``tb_sched`` on
+its first run. The table holds 30 rows, 15 control and 15 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone,
 killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 23.1
