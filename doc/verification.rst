@@ -728,43 +728,43 @@ simulation.
        region flag and drain policy
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 41 s, 54 s
+     - 37 s, 61 s
    * - sb_order
      - the same harness
      - smtbmc bitwuzla
      - proved unbounded (k-induction, one step)
-     - 39 s, 48 s
+     - 35 s, 56 s
    * - reconfig_bound
      - ``nh_regs``, ``nh_reconfig``, ``nh_sb`` and ``nh_freelist``, APB
        master, cache store port, contract of the ROB, LQ and SQ
      - smtbmc bitwuzla
      - proved unbounded (invariants in one step, bound in 15)
-     - 56 s, 120 s
+     - 43 s, 111 s
    * - reconfig_stop
      - the same harness, with a model of the shadow and live configuration
      - smtbmc bitwuzla
      - proved unbounded (k-induction, depth 4)
-     - 55 s, 60 s
+     - 52 s, 60 s
    * - commit_order
      - ``nh_rob`` alone in SMT1 or SMT2 with per-thread sequence tags, branch
        and thread flushes
      - smtbmc bitwuzla
      - proved unbounded (k-induction, depth 4)
-     - 111 s, 146 s
+     - 87 s, 127 s
    * - reg_state
      - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
        in-order ROB model. A superseded register counts as awaiting release
        in the cycle after its commit, while the free list holds its push.
      - smtbmc yices
      - bounded to depth 16
-     - 197 s, 257 s
+     - 145 s, 199 s
 
 The times are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
-501 s of wall time and, by ``/usr/bin/time -v``, 689 s of CPU time (user and
+402 s of wall time and, by ``/usr/bin/time -v``, 617 s of CPU time (user and
 system), well inside the budget of 20 minutes of CPU. The proofs took about
-410 s of it by the logs of sby, and the Verilator builds and runs the rest.
-The longest proof is ``reg_state`` (180 s), then ``commit_order`` (101 s) and
-``reconfig_bound`` (89 s). That run shared an 8-core machine with other jobs,
+320 s of it by the logs of sby, and the Verilator builds and runs the rest.
+The longest proof is ``reg_state`` (143 s), then ``commit_order`` (85 s) and
+``reconfig_bound`` (52 s). That run shared an 8-core machine with other jobs,
 so its wall times are longer than an idle machine needs. With
 ``FORMAL_JOBS=1`` at most two processes per property run at once (the proof
 and the simulation build), so two cores are enough.
