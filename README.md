@@ -121,7 +121,7 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Replayed dependent after its load's data | at most 3 cycles | 3 | `make test TEST=load_miss_replay` |
 | SB-full stall cycles, REGION against STRICT (SMT1, one store in five missing for 150 cycles), counted by the testbench at the ports | at least 50% fewer | 2627 against 11501, 77% fewer, and the block's own counter agrees exactly | `make test TEST=sb_stall_region` |
 | Hitting stores leaving back to back (SMT1, 192 stores, STRICT and REGION) | one request per cycle while a store is due | 192 of 192 due cycles carry a request, in one run of 192, under both policies | `make test TEST=store_stream` |
-| Wait of a thread's head load under a retry storm (re-send, and its dependent's issue) | the specification's bounds (4 and 3 in SMT1, 5 and 6 in SMT4) | 4 and 3 in SMT1, at most 4 and 5 in SMT4 | `make test TEST=head_load_wait_smt1`, `head_load_wait_smt4` |
+| Wait of a thread's head load under a retry storm | re-send within the specification's bound (4 cycles in SMT1, 5 in SMT4), and the dependent's issue within a limit derived from its completion bound (3 cycles in SMT1, 6 in SMT4, one more per fill or older issue on the port) | re-send 4 in SMT1 and at most 4 in SMT4, dependent 3 in SMT1 and at most 5 in SMT4 | `make test TEST=head_load_wait_smt1`, `head_load_wait_smt4` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 107 to 123 over the mode-change tests, 8 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 4 to 9 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
 | RTL line and branch coverage | at least 90% each | 100% of lines (2153 of 2153), 99.3% of branches (812 of 818) | `make coverage` |
