@@ -1000,7 +1000,9 @@ Reconfiguration
 APB writes land in shadow registers. A write of 1 to NH_COMMIT starts
 nh_reconfig, which compares the shadow with the live configuration. A change of
 SMT mode affects every thread active before or after. A cap change affects only
-its thread. A scheduling-policy change applies at once, and a drain-policy
+its thread, and only while that thread is active in the mode. A thread outside
+the mode has no partition in use, so its new cap is taken without stopping it.
+A scheduling-policy change applies at once, and a drain-policy
 change is handed to nh_sb, which applies it at the thread's next region
 boundary.
 
