@@ -208,6 +208,7 @@ negative slack, a DRC or an unrouted net fails it. Slack is in picoseconds.
 | nh_regs | 3921 | 0 | 465 | 53.2 | +62.6 | +64.2 | +423.3 | +16.9 | 0 | 0 |
 | nh_reconfig | 5540 | 0 | 580 | 60.7 | +563.7 | +68.6 | +1216.6 | +16.1 | 0 | 0 |
 | nh_recover | 10821 | 0 | 1151 | 56.3 | +387.7 | +94.2 | +1109.8 | +14.7 | 0 | 0 |
+| nh_sq_proof (proof size) | 14690 | 0 | 1653 | 49.0 | +45.2 | +90.8 | +414.3 | +18.1 | 0 | 0 |
 | nh_sb | not routed | | | | -125.5 after global route | 0 violations | | | | |
 
 nh_recover was laid out from its RTL with the per-thread flush copy, in 35
