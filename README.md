@@ -209,10 +209,15 @@ negative slack, a DRC or an unrouted net fails it. Slack is in picoseconds.
 | nh_reconfig | 5540 | 0 | 580 | 60.7 | +563.7 | +68.6 | +1216.6 | +16.1 | 0 | 0 |
 | nh_recover | 10821 | 0 | 1151 | 56.3 | +387.7 | +94.2 | +1109.8 | +14.7 | 0 | 0 |
 | nh_sq_proof (proof size) | 14690 | 0 | 1653 | 49.0 | +45.2 | +90.8 | +414.3 | +18.1 | 0 | 0 |
+| nh_freelist_proof (proof size) | 20795 | 0 | 2350 | 43.4 | +41.9 | +89.3 | +415.1 | +16.1 | 0 | 0 |
 | nh_sb | not routed | | | | -125.5 after global route | 0 violations | | | | |
 
 nh_recover was laid out from its RTL with the per-thread flush copy, in 35
-minutes and 3.6 GB. nh_sb fails setup by 125.5 ps at the slow corner after
+minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size from
+the final RTL, whose files for these two units did not change in the last
+round, in 2 hours and 2 hours 25 minutes on 2 cores each of a machine shared
+with synthesis and simulation (`make pnr UNIT=nh_sq_proof`, `make pnr
+UNIT=nh_freelist_proof`). nh_sb fails setup by 125.5 ps at the slow corner after
 global route, on the 109 bits of `st_req_o`. That output is not registered:
 the slot state goes through the oldest-ready choice, the thread round robin,
 the slot index and a 16-to-1 selection of address, mask and data, and with
