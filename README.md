@@ -124,7 +124,7 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Wait of a thread's head load under a retry storm | re-send within the specification's bound (4 cycles in SMT1, 5 in SMT4), and the dependent's issue within a limit derived from its completion bound (3 cycles in SMT1, 6 in SMT4, one more per fill or older issue on the port) | re-send 4 in SMT1 and at most 4 in SMT4, dependent 3 in SMT1 and at most 5 in SMT4 | `make test TEST=head_load_wait_smt1`, `head_load_wait_smt4` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 107 to 123 over the mode-change tests, 8 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 4 to 9 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
-| RTL line and branch coverage | at least 90% each | 100% of lines (2153 of 2153), 99.3% of branches (812 of 818) | `make coverage` |
+| RTL line and branch coverage | at least 90% each | 99.7% of lines (2247 of 2253), 99.8% of branches (816 of 818) | `make coverage` |
 | Cover points | every point hit | 69 of 69 | `make coverage` |
 | Planted faults killed | every one, at most two waived | 29 of 30 killed, m15 waived | `make mutants` |
 
@@ -242,11 +242,11 @@ even at the proof size, and the proof-size whole block 170,112.
 |---|---|
 | Whole block misses 360 MHz | After two rounds of RTL fixes `make synth` gives the whole block a WNS of -175 ps and a TNS of -790 ps over eleven endpoints (from -783 ps and -8.1 us). The worst starts at `u_rob/u_window/window_valid_q` and crosses the ROB's commit pick and the SQ's committed store to `u_sb/any_evict_q` (-175) and `own_evict_q` (-84 to -116). The scheduler's room answer through rename's take misses the 1000 ps output delay of `fe_take_thread_o` (-52) and `fe_take_count_o` (-29), and reaches `u_rename/ckpt_used_q[2]` at -0.1. The next fixes would be an SB eviction summary worked out from its registered state with the incoming store added late, and a room answer that does not wait for the R2 group's split. The room has since been changed that way (rename reads per-thread bits worked out from the entry count and registered bounds), and that change has not been timed by `make synth`. |
 | Unit-level setup misses | `nh_rob` (-499 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-381 ps, `live_i` to the room counts) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no scheduler endpoint fails and the ROB's commit path is part of the SB miss above. |
-| Coverage gaps | The six branches that were never taken in the last release are named in the Coverage part of the Verification document. Five cannot be reached by design and are excluded with their reasons, and the sixth (a branch port naming thread 2 or 3 at the proof size) is now taken by the ROB unit testbench. The drain-policy change held inside a region and taken at the region end is now made to happen at the top level by `drain_policy_region_end`. |
+| Coverage gaps | The six branches that were never taken in the last release are named in the Coverage part of the Verification document. Five cannot be reached by design and are excluded with their reasons, and the sixth (a branch port naming thread 2 or 3 at the proof size) is now taken by the ROB unit testbench. The drain-policy change held inside a region and taken at the region end is now made to happen at the top level by `drain_policy_region_end`. The row functions of nh_rob_ptr, rewritten without a modulo, leave six lines and two branches uncounted: the case arms that return a row, which run at every mode change, although Verilator counts none of those returns, and the clamp of a mode shift above the largest built one, which cannot happen. Neither is excluded yet. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state` holds to depth 16, about 7 cycles after the reset build. Two laps of a free list need a depth of 28, which does not fit the CPU budget of `make formal`, and the invariants for an unbounded proof are not written. |
 | Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover clean at 360 MHz. nh_sb fails setup by 125.5 ps after global route on its unregistered store request (see Layout at 360 MHz), which needs an RTL change. The other six units exceed 40,000 cells, and at the proof size every unit but nh_sched is 11,000 to 19,000 cells, about an hour of layout each, none of which was run. nh_sched is 75,723 cells at the proof size and the proof-size block 170,112, beyond this machine's time and memory. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
 | Netlist test not on the final RTL | `make netlist-test` passes 14 tests on the whole-block netlist of the RTL before the last two rounds of timing changes, built unit by unit, and `make netlist-reset` passes on the same netlist. Neither was run on the final RTL's netlist. The stale load data that nh_lq gave behind the library wrapper was a race in the testbench: the execution model drove its atomic write report straight from state that the same clock edge updates, so whether nh_lq saw the report depended on process order. The model now holds the report from the falling edge (see the gate-level notes in `dv/netlist`). nh_lq stays built into the testbench model (`NET_INLINE_UNITS`) until the netlist runs again with every unit a library. |
 | Reconfiguration flush never meets a commit | The new flush tests make branch flushes come 0, 1 and 2 cycles after their thread's last commit (`flush_after_commit_smt1`, `flush_after_commit_smt4`), but a thread flush from the ROB head or from a reconfiguration never came within three edges of a commit of its thread. `cap_change_commit_flush` repeats ROB cap changes of one thread at full commit rate and fails because the case of review row TM-6 (a commit at the edge of the reconfiguration's flush), which the specification allows, never occurs. It is listed in `dv/tests/known_issues.txt`. The free lists' handling of that case is asserted but not reached at the top level. The same test also saw a cap change whose thread had an empty ROB restart without any flush on `flush_o`, where the Reconfiguration section says every affected thread is flushed. No data went wrong. |
 | LQ re-send wait of loads behind the heads | Each thread's head load goes first in the re-send and wakeup picks, with the bounds given in the specification and asserted in every simulation. The other loads keep the rotation bounds (31 re-send cycles, 63 wakeup cycles) only in cycles in which no head load is picked, so in a retry storm their wait at the ports is longer than the 36 cycles that rotation alone gives. The retry_storm runs of `make unit-lsq` see gaps from a retry answer to the next request of up to 38 cycles in SMT1, 41 in SMT2 and 47 in SMT4. |
-| CI near half an hour | `.ci/run` on a clean clone of the final RTL took 22 minutes on 8 cores shared with a synthesis run, and its CPU time was not recorded, so the time on a 2-core machine is not known. The test build now compiles the file of test bodies alone at -O0, as the coverage build does, and builds in about 3 minutes instead of over 35. |
+| CI time on two cores not measured | `.ci/run` on a clean clone with an empty HOME took 29 minutes of wall time and 129 CPU-minutes (7401 s user and 331 s system, from `/usr/bin/time`) on 8 cores shared with a whole-block synthesis and two layouts. Spread evenly over 2 cores that would be about 65 to 75 minutes, inside the 120-minute limit, but that is an estimate. The heaviest parts are the mutants (25 CPU-minutes), formal (13), and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
