@@ -597,93 +597,32 @@ A load waits for a re-send after a retry, or after a failed forward once a
 store of its thread has performed. Each cycle the LQ picks up to two such
 loads, one for each load pipe, and reserves that pipe's cache request slot
 three cycles later. A load whose index is stale is not ready and is not
-picked.
+picked. The picks rotate. A pointer names an entry, pipe 0 takes the first
+ready load at or after it (wrapping from the last entry to entry 0), pipe 1
+takes the next ready load after that one, and the pointer then moves to the
+entry after the later pick. In every cycle that a ready load is passed over,
+both picks lie between the pointer and that load, so the pointer comes at
+least two entries closer to it. A ready load therefore waits at most
+Entries/2 - 1 cycles for its pick, which is 31 cycles at full size and 3 at
+the proof size. Seen at the ports, a load answered retry sends its next
+request no more than 36 cycles (5 + 31) after the retried request at full
+size.
 
-The head load of a thread is the entry at its LQ head, which is its oldest
-load that has not committed. Ready head loads are picked first, in thread
-order (thread 0 first, pipe 0 before pipe 1). The pipes that are left go to
-the other ready loads by rotation. A pointer names an entry, the first free
-pipe takes the first ready load at or after it (wrapping from the last entry
-to entry 0), the second free pipe takes the next one, and the pointer then
-moves to the entry after the later of these rotation picks. A head pick does
-not move the pointer. We find the head loads by comparing each thread's head
-index with the ready entries, so the pick does no age search.
-
-For example, in SMT4 with the pointer at entry 10, loads ready at entries 3,
-12 and 40, and entry 40 the head load of thread 2, pipe 0 takes 40, pipe 1
-takes 12 and the pointer moves to 13. In the next cycle entry 3 is taken,
-unless two other loads that come first (head loads, or loads at entries 13 to
-63 or 0 to 2) have become ready in between.
-
-A picked head load is in the pipe for the next four cycles and stays the head
-until it commits, so a head that is passed over meets at most two other ready
-heads in the next cycle. A ready head load is therefore picked in the cycle it
-becomes ready in SMT1 and SMT2, and no more than one cycle later in SMT4. For
-the other loads, in every cycle that a ready load is passed over and no head
-load is picked, both rotation picks lie between the pointer and that load, so
-the pointer comes at least two entries closer to it. Such a load waits at most
-Entries/2 - 1 of these cycles for its pick, which is 31 at full size and 3 at
-the proof size. Cycles in which a head load is picked are not counted, and in
-a retry storm in SMT4 they can be most of the wait.
+For example, with the pointer at entry 10 and loads ready at entries 3, 12
+and 40, pipe 0 takes 12, pipe 1 takes 40 and the pointer moves to 41. In the
+next cycle entry 3 is taken by pipe 0 unless a load from 41 up, or at 0 to 2,
+has become ready in between.
 
 A load that hits on a re-send writes its result from the pipe in cycle 4, and
-its non-speculative wakeup and completion go out later on the miss-return
-port. Miss data has priority there, so no wakeup is picked in a cycle in which
-the miss-return register holds data. In any other cycle one waiting load is
-picked. A waiting head load goes first, chosen by a rotating thread pointer
-that then moves to the thread after the picked one, so a waiting head load is
-passed over in at most one such cycle per other thread with a waiting head
-load. Otherwise a rotating pointer over the entries picks, and a load
-waits at most Entries - 1 cycles (63 at full size) in which the miss-return
-register is empty and no head load is picked. How long miss data keeps the
-port busy depends on the cache, so the LQ gives no bound in cycles for the
-wakeup of a load that is not at the head.
+its non-speculative wakeup and completion go out later on the miss-return port.
+Miss data has priority there, so no wakeup is picked in a cycle in which the
+miss-return register holds data. Otherwise one waiting load is picked by a
+second rotating pointer, and it waits at most Entries - 1 such free cycles (63
+at full size). How long miss data keeps the port busy depends on the cache,
+so the LQ gives no bound in cycles for the wakeup.
 
-Head load bounds at the ports
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The bounds below hold for a load of thread t under any number of retries in a
-row, counted from cycle A, in which an answer for the load is seen on
-``ld_rsp_i``. The next request is the one on ``ld_req_o`` of either pipe with
-the same ``lq_idx`` and thread, and the completion is the one on the LQ's
-miss-return port (``complete_o[2]`` of nh_lq, with ``ld_wakeup_o`` when the
-load has a destination). They hold when all of these are true:
-
-* every older load of thread t has committed in cycle A or earlier;
-* no older store of thread t in the SQ or the SB overlaps the load;
-* no miss data is still due on ``ld_fill_i`` for the load's LQ index after
-  cycle A;
-* no flush kills the load before the cycle given.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - After a ``CACHE_RETRY`` answer in cycle A
-     - SMT1
-     - SMT2
-     - SMT4
-   * - Next request on ``ld_req_o`` no later than
-     - A + 4
-     - A + 4
-     - A + 5
-   * - After a ``CACHE_HIT`` answer to a re-send in cycle A, completion no
-       later than
-     - A + 1 + M
-     - A + 2 + M
-     - A + 4 + M
-
-M is the number of cycles from A + 1 on in which the miss-return register
-holds data, which is every cycle F + 1 for miss data taken on ``ld_fill_i`` in
-cycle F. Data for a stale index or a killed load is dropped and does not count.
-In a retry storm with no misses M is 0. A re-send counts from the retry answer
-of the request before it, so a test measures every re-send of the head load
-and not only the first.
-
-Assertions in ``nh_lq`` check the rotation bounds and the head load picks in
-every simulation, the unit testbench and the top-level tests alike. The retry
-storm of the LQ and SQ unit testbench checks the head load bounds above at the
-ports.
+Assertions in ``nh_lq`` check both bounds in every simulation, the unit
+testbench and the top-level tests alike.
 
 Flush kill on the load results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -234,8 +234,12 @@ and that NH_CNT_SB_STALL never goes back.
        ports, so the wakeup bound is checked at that issue, two cycles after
        the wakeup by the rule for a replayed dependent, plus a cycle for each
        miss data in between and for each cycle in which the dependent's port
-       issued an older uop. Fails above the specification's head load bounds
-       and unless both kinds of wait were measured. Two seeds each
+       issued an older uop. Fails above the bounds that priority for each
+       thread's oldest load in the LQ's picks gives (re-send within 4 cycles
+       in SMT1 and 5 in SMT4, completion within 1 and 4), and unless both
+       kinds of wait were measured. The LQ as built rotates its picks, so
+       these bounds are not promised and the failing seeds are listed as
+       known issues. Two seeds each
      -
    * - drain_policy_region_end
      - SMT2, thread 0 under REGION and thread 1 under REGION_RETAIN. Each
@@ -669,17 +673,11 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        full while a load searches ahead of its youngest store's address
        (full size only), and wrap a partition inside a rename group ahead of
        a load or of a mispredicted branch, each required to occur. A retry
-       storm mode piles up to 63 loads behind a late byte store and makes
-       them ready at once while the cache answers retry for 2000 cycles. It checks
-       each head load's re-send gap and its completion after a re-send hit
-       against the specification's head load bounds, and every other re-send
-       gap against the rotation bound less the cycles in which a head load
-       was picked. Stores perform in per-thread slots five cycles apart, so
-       that in SMT4 more than two head loads come ready in one cycle, which
-       the test requires to happen. The LQ's own assertions
-       (``a_resend_within_bound``, ``a_wake_within_bound``,
-       ``a_head_resend_first``, ``a_head_wake_rotates``) check the picks in
-       every simulation
+       storm mode piles up to 63 loads behind a late byte store, makes them
+       ready at once while the cache answers retry for 2000 cycles, and checks
+       every re-send gap against the specification's bound, which the LQ's
+       own assertions (``a_resend_within_bound``, ``a_wake_within_bound``)
+       also check in every simulation
    * - unit-sb
      - nh_sb against a program-order model (sync and overlap order, nothing
        lost or duplicated, forwarding answers), and nh_regs with nh_reconfig

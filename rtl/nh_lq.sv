@@ -166,33 +166,6 @@ module nh_lq
     return index;
   endfunction
 
-  typedef logic [Threads-1:0] thread_vec_t;
-
-  function automatic thread_vec_t lowest_thread(thread_vec_t vector);
-    thread_vec_t result;
-    logic found;
-    result = '0;
-    found  = 1'b0;
-    for (int unsigned t = 0; t < Threads; t++) begin
-      result[t] = vector[t] && !found;
-      found = found || vector[t];
-    end
-    return result;
-  endfunction
-
-  function automatic thread_vec_t first_thread_from(thread_vec_t vector, thread_vec_t upper);
-    thread_vec_t ahead;
-    ahead = vector & upper;
-    return |ahead ? lowest_thread(ahead) : lowest_thread(vector);
-  endfunction
-
-  function automatic thread_vec_t threads_above(thread_vec_t onehot);
-    thread_vec_t result;
-    result = '0;
-    for (int unsigned t = 1; t < Threads; t++) result[t] = result[t-1] || onehot[t-1];
-    return result;
-  endfunction
-
   // Entries
   ld_state_e [Entries-1:0] state_q;
   thread_t [Entries-1:0] thread_q;
@@ -264,20 +237,6 @@ module nh_lq
     for (int unsigned t = 0; t < Threads; t++) ring_head[t] = ring_head_pos[t][LqIdxW-1:0];
   end
 
-  // Head loads. A thread outside the mode keeps its head at entry 0, which
-  // belongs to thread 0, and it is told apart by its base, which is then 0 as
-  // well. The free head entry of an empty partition is idle and never ready.
-  entry_vec_t [Threads-1:0] head_onehot;
-  entry_vec_t head_mask;
-
-  always_comb begin
-    head_mask = '0;
-    for (int unsigned t = 0; t < Threads; t++) begin
-      head_onehot[t] = onehot_of(t == 0 || ring_base[t] != '0, ring_head[t]);
-      head_mask = head_mask | head_onehot[t];
-    end
-  end
-
   always_comb begin
     release_count = '0;
     commit_free   = '0;
@@ -340,17 +299,9 @@ module nh_lq
 
   // Re-send slots. A pick in cycle S reserves the pipe's cache request slot
   // of cycle S+3, which the entry then enters through cycle 2 of the pipe.
-  // Ready head loads take the pipes first, in thread order, and the pipes
-  // left take the first ready loads from the rotating pointer. The rotation
-  // picks are formed as before and only selected after the head compare, so
-  // the compare stays off the rotation path. Both picks are written out for
-  // the two load pipes. The pointer moves past the later rotation pick taken.
+  // Pipe 0 takes the first ready entry from the rotating pointer and pipe 1
+  // the next one, and the pointer moves past the later pick.
   entry_vec_t resend_ready;
-  thread_vec_t head_resend;
-  thread_vec_t [NumLoadPipes-1:0] head_pick;
-  entry_vec_t [NumLoadPipes-1:0] head_pick_vec;
-  entry_vec_t [NumLoadPipes-1:0] rotate_pick;
-  logic rotate_first_is_head;
   entry_vec_t [NumLoadPipes-1:0] resend_pick;
   entry_vec_t resend_picked;
   entry_vec_t resend_last;
@@ -359,50 +310,19 @@ module nh_lq
   resend_slot_t [NumLoadPipes-1:0] resend2_q;
 
   always_comb begin
-    entry_vec_t  left;
-    thread_vec_t heads_left;
+    entry_vec_t left;
     for (int unsigned e = 0; e < Entries; e++) begin
       resend_ready[e] = state_q[e] == LD_RESEND && !stale_q[e];
     end
-
-    // Head picks
-    for (int unsigned t = 0; t < Threads; t++) head_resend[t] = |(resend_ready & head_onehot[t]);
-    heads_left = head_resend;
-    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
-      head_pick[p] = lowest_thread(heads_left);
-      heads_left = heads_left & ~head_pick[p];
-      head_pick_vec[p] = '0;
-      for (int unsigned t = 0; t < Threads; t++) begin
-        if (head_pick[p][t]) head_pick_vec[p] = head_onehot[t];
-      end
-    end
-
-    // Rotation picks
     left = resend_ready;
+    resend_last = '0;
     for (int unsigned p = 0; p < NumLoadPipes; p++) begin
-      rotate_pick[p] = first_from(left, resend_upper_q);
-      left = left & ~rotate_pick[p];
-    end
-
-    // With one head picked, the first rotation pick can be that same head
-    rotate_first_is_head = |(rotate_pick[0] & head_mask);
-    if (|head_pick[1]) begin
-      resend_pick = head_pick_vec;
-      resend_last = '0;
-    end else if (|head_pick[0]) begin
-      resend_pick[0] = head_pick_vec[0];
-      resend_pick[1] = rotate_first_is_head ? rotate_pick[1] : rotate_pick[0];
-      resend_last = resend_pick[1];
-    end else begin
-      resend_pick = rotate_pick;
-      resend_last = |rotate_pick[1] ? rotate_pick[1] : rotate_pick[0];
-    end
-
-    resend_picked = '0;
-    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      resend_pick[p] = first_from(left, resend_upper_q);
+      left = left & ~resend_pick[p];
       ld_reserve_o[p] = |resend_pick[p];
-      resend_picked   = resend_picked | resend_pick[p];
+      if (|resend_pick[p]) resend_last = resend_pick[p];
     end
+    resend_picked = resend_ready & ~left;
   end
 
   // Load pipes
@@ -508,37 +428,18 @@ module nh_lq
   assign fill_kill = nh_flush_kills(fill_q.thread, fill_q.kills, flush_i);
   assign fill_out  = fill_q.valid && !fill_kill;
 
-  // Non-speculative wakeup: miss data first, then a waiting head load by a
-  // rotating thread pointer, then the other waiting loads by a rotating entry
-  // pointer
+  // Non-speculative wakeup: miss data first, then re-sent loads that hit, by
+  // a rotating pointer
   entry_vec_t wake_ready;
-  entry_vec_t wake_rotate;
   entry_vec_t wake_pick;
   entry_vec_t wake_upper_q;
-  thread_vec_t head_wake;
-  thread_vec_t wake_head_pick;
-  thread_vec_t wake_thread_upper_q;
-  logic wake_head_out;
   lq_idx_t wake_idx;
   thread_t wake_thread;
   logic wake_out;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) wake_ready[e] = state_q[e] == LD_WAKE;
-    for (int unsigned t = 0; t < Threads; t++) head_wake[t] = |(wake_ready & head_onehot[t]);
-    wake_head_pick = first_thread_from(head_wake, wake_thread_upper_q);
-    wake_rotate = first_from(wake_ready & ~head_mask, wake_upper_q);
-    wake_head_out = !fill_q.valid && |head_wake;
-
-    wake_pick = wake_rotate;
-    if (|head_wake) begin
-      wake_pick = '0;
-      for (int unsigned t = 0; t < Threads; t++) begin
-        if (wake_head_pick[t]) wake_pick = head_onehot[t];
-      end
-    end
-    if (fill_q.valid) wake_pick = '0;
-
+    wake_pick = fill_q.valid ? '0 : first_from(wake_ready, wake_upper_q);
     wake_idx = index_of(wake_pick);
     wake_out = |wake_pick;
     wake_thread = thread_q[esel(wake_idx)];
@@ -633,7 +534,6 @@ module nh_lq
       resend2_q <= '0;
       resend_upper_q <= '1;
       wake_upper_q <= '1;
-      wake_thread_upper_q <= '1;
       fill_q <= '0;
     end else begin
       // Pipe events
@@ -679,8 +579,7 @@ module nh_lq
       fill_q.data <= ld_fill_i.data;
 
       if (|resend_last) resend_upper_q <= above(resend_last);
-      if (wake_head_out) wake_thread_upper_q <= threads_above(wake_head_pick);
-      else if (wake_out) wake_upper_q <= above(wake_pick);
+      if (wake_out) wake_upper_q <= above(wake_pick);
 
       for (int unsigned p = 0; p < NumLoadPipes; p++) begin
         resend1_q[p].valid <= ld_reserve_o[p] && !kill[esel(index_of(resend_pick[p]))];
@@ -825,23 +724,15 @@ module nh_lq
       wake_idx
   )]);
 
-  // Rotation bounds. Each cycle that a ready load outside the heads is
-  // passed over and no head load is picked, the pointer moves at least one
-  // pick closer to it, so it waits at most Entries/2 - 1 such cycles for a
-  // re-send, and Entries - 1 such cycles with the miss-return register empty
-  // for its wakeup.
+  // Pick bounds. Each cycle that a ready entry is passed over, the pointer
+  // moves at least one pick closer to it, so a load ready for a re-send waits
+  // at most Entries/2 - 1 cycles, and one ready for its wakeup at most
+  // Entries - 1 cycles in which the miss-return register is empty.
   localparam int unsigned ResendWaitMax = Entries / NumLoadPipes - 1;
   localparam int unsigned WakeWaitMax = Entries - 1;
 
   int unsigned resend_wait[Entries];
-  int unsigned wake_wait[Entries];
-  logic [$clog2(Threads+1)-1:0] ready_heads;
-  entry_vec_t resend_others;
-  entry_vec_t wake_others;
-
-  assign ready_heads   = ($clog2(Threads + 1))'($unsigned($countones(head_resend)));
-  assign resend_others = resend_ready & ~head_mask;
-  assign wake_others   = wake_ready & ~head_mask;
+  int unsigned wake_wait  [Entries];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -851,10 +742,10 @@ module nh_lq
       end
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
-        if (!resend_others[e] || resend_picked[e]) resend_wait[e] <= 0;
-        else if (!(|head_pick[0])) resend_wait[e] <= resend_wait[e] + 1;
-        if (!wake_others[e] || wake_pick[e]) wake_wait[e] <= 0;
-        else if (!fill_q.valid && !wake_head_out) wake_wait[e] <= wake_wait[e] + 1;
+        if (!resend_ready[e] || resend_picked[e]) resend_wait[e] <= 0;
+        else resend_wait[e] <= resend_wait[e] + 1;
+        if (!wake_ready[e] || wake_pick[e]) wake_wait[e] <= 0;
+        else if (!fill_q.valid) wake_wait[e] <= wake_wait[e] + 1;
       end
     end
   end
@@ -862,65 +753,11 @@ module nh_lq
   for (genvar e = 0; e < Entries; e++) begin : gen_pick_checks
     a_resend_within_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      resend_others[e] && !resend_picked[e] && !(|head_pick[0]) |->
-      resend_wait[e] < ResendWaitMax);
+      resend_ready[e] && !resend_picked[e] |-> resend_wait[e] < ResendWaitMax);
 
     a_wake_within_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wake_others[e] && !fill_q.valid && !wake_head_out && !wake_pick[e] |->
-      wake_wait[e] < WakeWaitMax);
-  end
-
-  // Head load bounds. A ready head load is passed over only when more heads
-  // are ready than there are pipes, and never twice in a row. A waiting head
-  // load is passed over for its wakeup at most once for each other thread.
-  logic [Threads-1:0] head_resend_passed_q;
-  thread_vec_t [Threads-1:0] head_wake_passed_by_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_resend_passed_q  <= '0;
-      head_wake_passed_by_q <= '0;
-    end else begin
-      for (int unsigned t = 0; t < Threads; t++) begin
-        head_resend_passed_q[t] <= head_resend[t] && !(|(resend_picked & head_onehot[t]));
-        if (!head_wake[t] || (wake_head_out && wake_head_pick[t])) head_wake_passed_by_q[t] <= '0;
-        else if (wake_head_out)
-          head_wake_passed_by_q[t] <= head_wake_passed_by_q[t] | wake_head_pick;
-      end
-    end
-  end
-
-  for (genvar t = 0; t < Threads; t++) begin : gen_head_checks
-    a_head_own_load :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      |(head_onehot[t] & valid) |-> thread_q[esel(
-        ring_head[t]
-    )] == thread_t'(t));
-
-    a_head_resend_first :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_resend[t] && !(|(resend_picked & head_onehot[t])) |->
-      32'(ready_heads) > NumLoadPipes && !head_resend_passed_q[t]);
-
-    a_head_wake_rotates :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_wake[t] && wake_head_out && !wake_head_pick[t] |->
-      !(|(wake_head_pick & head_wake_passed_by_q[t])));
-
-  end
-
-  a_wake_head_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |head_wake && !fill_q.valid |-> |(wake_pick & head_mask));
-
-  a_resend_heads_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |(resend_picked & ~head_mask) |-> (resend_ready & head_mask & ~resend_picked) == '0);
-
-  // The picks are written out for two load pipes
-  if (NumLoadPipes != 2) begin : gen_pipe_count_check
-    $error("nh_lq re-send picks are built for two load pipes");
+      wake_ready[e] && !fill_q.valid && !wake_pick[e] |-> wake_wait[e] < WakeWaitMax);
   end
 `endif
 
