@@ -229,6 +229,31 @@ call (`MAX_REPAIR_TIMING_ITER` in `syn/config.mk`, through
 `syn/pnr_repair.tcl`). The three units above them were laid out before the
 cap and were not run again.
 
+The proof-size scheduler (16 entries in two halves of 8, two threads) was
+synthesized once through the flow's synthesis step on the RTL before the last
+round's room change, to see where its cells go: 75,270 cells. The figures
+per module are the flow's hierarchical statistics.
+
+| Part of nh_sched at the proof size | Cells | Flops |
+|---|---|---|
+| Two halves, own logic (grant read, wakeup compares, entry state, payload) | 38,544 | 2,952 |
+| Two ready tables (integer and FP) | 18,400 | 634 |
+| nh_sched own logic (issue registers, dispatch preparation, free search) | 8,409 | 1,217 |
+| Room | 4,233 | 114 |
+| Result booking (four ports) | 3,040 | 452 |
+| Two age matrices | 1,734 | 128 |
+| Port binding | 910 | 0 |
+
+Only the halves and age matrices grow with the entry count, about 2,500
+cells an entry. The rest scales with ports, wakeup buses and registers, and
+every field keeps its full-size width at the proof size. From an unmapped
+count of gates by source line, the largest single functions are the grant
+read mux (about 12,900 cells) and the ready tables' dispatch read (about
+10,500). Candidates that keep behaviour, none of them built yet: one shared
+recent-wakeup table for both register classes instead of two in which the
+other class's copy is always empty (about 5,000 cells), 9-bit instead of
+32-bit room arithmetic (about 2,000), and one age bit per pair (about 400).
+
 A run named `<unit>_proof` lays out that unit at the proof-size configuration
 from the same files. After synthesis these are 11,070 cells (nh_sq), 16,920
 (nh_lq), 16,923 (nh_rob), 18,571 (nh_rename) and 19,208 (nh_freelist), about
