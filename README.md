@@ -251,8 +251,8 @@ count of gates by source line, the largest single functions are the grant
 read mux (about 12,900 cells) and the ready tables' dispatch read (about
 10,500). Candidates that keep behaviour, none of them built yet: one shared
 recent-wakeup table for both register classes instead of two in which the
-other class's copy is always empty (about 5,000 cells), 9-bit instead of
-32-bit room arithmetic (about 2,000), and one age bit per pair (about 400).
+other class's copy is always empty (about 5,000 cells), and one age bit per
+pair (about 400). The room has been rewritten since this count.
 
 A run named `<unit>_proof` lays out that unit at the proof-size configuration
 from the same files. After synthesis these are 11,070 cells (nh_sq), 16,920
