@@ -142,55 +142,61 @@ leaves out.
 Figures from `make synth` on the final RTL, as it prints them. The nh_smt row
 is the joined netlist of the whole block and the other rows are the unit runs
 it joined. Slack is in picoseconds against the 2778 ps period. The run was
-made in two steps: `make synth` on the RTL before the free lists' last change,
-and then, after it, the free-list unit and the join and timing steps again,
-which is what `make synth` redoes for that change. No other unit's RTL
-differs between the two.
+made in two steps. `make synth` ran on the whole RTL with head-load priority
+in the LQ picks, which failed by 577 ps (see Known issues). The rotating
+picks were then restored, and `make synth` again redid the nh_lq unit, the
+join and the timing, with every other unit's netlist from the first step. No
+other unit's RTL differs between the two. The first step took 49 minutes and
+the second 15, on a machine shared with the CI run and layouts.
 
 | Run | Cells | Area (um2) | Flops | RAM macros | WNS | TNS | Reg-to-reg WNS | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| nh_smt | 909823 | 110900 | 75386 | 0 | -175 | -790 | -175 | `u_rob/u_window/window_valid_q` to `u_sb/any_evict_q` |
-| nh_rename | 147767 | 18654 | 15637 | 0 | +86 | 0 | +798 | `fe_uop_i` to `fl_rd_thread_o`, port to port |
-| nh_freelist | 113178 | 12567 | 6734 | 0 | +127 | 0 | +911 | `pop_int_i` to `avail_int_o` |
-| nh_rob | 176475 | 21705 | 19024 | 0 | -499 | -157953 | +804 | `lq_redo_i` to `commit_o`, port to port |
+| nh_smt | 902965 | 110452 | 75537 | 0 | -153 | -1545 | -92 | `u_sched/u_half_a/valid_o` to `fe_take_thread_o` |
+| nh_rename | 147846 | 18735 | 15637 | 0 | +93 | 0 | +817 | offer to the take ports, port to port |
+| nh_freelist | 110677 | 12339 | 6734 | 0 | +119 | 0 | +1073 | |
+| nh_rob | 175994 | 21629 | 18995 | 0 | -500 | -157420 | +836 | `lq_redo_i` to `commit_o`, port to port |
 | nh_recover | 6467 | 826 | 812 | 0 | +958 | 0 | +1858 | |
-| nh_sched | 252574 | 31815 | 16855 | 0 | -381 | -697195 | +637 | `live_i` to `u_room/room_thread_q` |
+| nh_sched | 248604 | 31457 | 16903 | 0 | -345 | -776832 | +757 | `live_i` and `alloc_i` to the room outputs, port to port |
 | nh_replay | 773 | 126 | 191 | 0 | +464 | 0 | +2290 | |
 | nh_lq | 103700 | 12091 | 6464 | 0 | +20 | 0 | +966 | |
 | nh_sq | 81633 | 9356 | 5901 | 0 | +36 | 0 | +1509 | `live_i` to `sq_avail_o` |
-| nh_sb | 21763 | 2900 | 2603 | 0 | +330 | 0 | +1297 | `slot_performed_q` to `st_req_o` |
+| nh_sb | 21778 | 3032 | 2735 | 0 | +481 | 0 | +1545 | `live_i` to `can_accept_o` |
 | nh_reconfig | 2825 | 387 | 407 | 0 | +1013 | 0 | +1988 | |
 | nh_regs | 2335 | 354 | 430 | 0 | +246 | 0 | +2021 | `paddr_i` to `prdata_o` |
 
-Eleven endpoints of the whole block fail, by 790 ps in total:
+Eighteen endpoints of the whole block fail, by 1545 ps in total, all on one
+path: the scheduler's entry valid bits, the per-thread count of valid entries
+that the room now takes in the cycle, rename's fit and take, and the take
+outputs or rename's checkpoint count.
 
 | Endpoint | Slack | Path |
 |---|---|---|
-| `u_sb/any_evict_q` | -175 | ROB commit window, the commit pick, the SQ's committed store, the SB's eviction summary |
-| `u_sb/own_evict_q` (4 bits) | -84 to -116 | the same |
-| `fe_take_thread_o` (2 bits) | -52 | the scheduler's registered room, its answer for the R2 group, rename's fit and take, against the 1000 ps output delay |
-| `fe_take_count_o` (3 bits) | -27 to -29 | the same |
-| `u_rename/ckpt_used_q[2]` | -0.1 | the same room answer into rename's checkpoint count |
+| `fe_take_thread_o` (2 bits) | -153 | entry valid bits, in-cycle entry count, room bits, rename's fit and select, against the 1000 ps output delay |
+| `fe_take_count_o` (3 bits) | -134 to -150 | the same |
+| `fe_take_valid_o` | -48 | the same |
+| `u_rename/ckpt_used_q` (12 bits) | -11 to -92 | the same room bits into rename's checkpoint count |
 
-Every other path closes. The earlier whole-block run failed by 783 ps (TNS
--8.1 us) on paths from nh_recover's flush flops through rename's dispatch kill
-into the scheduler's port binding, room, age matrices and entry writes. Those
-now start at flops: the scheduler binds from the D-stage valid bits before the
-flush and the flush only sets the new entries' valid bits, the ROB room counts
-the R2 group before the flush, and rename's kill checks read a per-thread copy
-of the flushes from nh_recover. The free lists, which failed by 429 ps on the
-ROB's commit, now take the commit from a register. The ROB's commit path was
-shortened by about 50 ps only (the head entries' flags are registered), which
-leaves the SB's eviction summary short.
+The store buffer's paths now close. `st_req_o` leaves a flop with +1563 ps,
+and the eviction summaries `u_sb/any_evict_q` and `own_evict_q`, which failed
+by 175 ps, have +277 and +336 ps, because the committing store only selects
+between outcomes worked out from registered slot state. The ROB's partition
+rows are selected among per-mode constants instead of computed with a modulo.
+
+The room change made the take path worse, from -52 ps to -153 ps. The room
+is now exact in every cycle, including the one after a flush, but counting a
+thread's 64 entry valid bits in the cycle takes about 1030 ps from the flops
+(measured on `nh_sched_room` synthesized alone), which is more than the 1000
+ps at which the offer inputs arrive. The next step would be an entry count
+kept in a register and corrected late by the flushes and leaves of the cycle,
+or registered room bits with the D and R2 groups taken off in the cycle.
 
 The unit rows charge 1000 ps at each unit port, so a unit's worst path from a
-port is pessimistic where its source in the block is a flop. That is why
-nh_rob and nh_sched fail alone. In the block no scheduler endpoint fails, and
-the ROB's commit path is the start of the SB miss above.
-
-`make synth` takes as long as the slowest unit (nh_sched, about 40 minutes on
-a machine shared with other builds) plus about 20 minutes to join and time the
-block.
+port is pessimistic where its source in the block is a flop. nh_rob (-500 ps,
+from `lq_redo_i` to `commit_o`) and nh_sched (-345 ps, from `live_i` and
+`alloc_i` to the room outputs) fail alone for that reason. In the block,
+`lq_redo_i` and `live_i` come from flops and no ROB endpoint fails, and the
+only scheduler-sourced failures are the take paths above, whose start is the
+entry valid flops inside the scheduler.
 
 ### Layout at 360 MHz
 
@@ -209,21 +215,19 @@ negative slack, a DRC or an unrouted net fails it. Slack is in picoseconds.
 | nh_recover | 10821 | 0 | 1151 | 56.3 | +387.7 | +94.2 | +1109.8 | +14.7 | 0 | 0 |
 | nh_sq_proof (proof size) | 14690 | 0 | 1653 | 49.0 | +45.2 | +90.8 | +414.3 | +18.1 | 0 | 0 |
 | nh_freelist_proof (proof size) | 20795 | 0 | 2350 | 43.4 | +41.9 | +89.3 | +415.1 | +16.1 | 0 | 0 |
-| nh_sb | not routed | | | | -125.5 after global route | 0 violations | | | | |
+| nh_sb | detailed route not finished | | | | +276.5 after global route | | | | | |
 
 nh_recover was laid out from its RTL with the per-thread flush copy, in 35
 minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size from
 the final RTL, whose files for these two units did not change in the last
 round, in 2 hours and 2 hours 25 minutes on 2 cores each of a machine shared
 with synthesis and simulation (`make pnr UNIT=nh_sq_proof`, `make pnr
-UNIT=nh_freelist_proof`). nh_sb fails setup by 125.5 ps at the slow corner after
-global route, on the 109 bits of `st_req_o`. That output is not registered:
-the slot state goes through the oldest-ready choice, the thread round robin,
-the slot index and a 16-to-1 selection of address, mask and data, and with
-216 ps of clock-tree delay at the launch flop it arrives at 1854 ps against the
-1728 ps that the output delay leaves. The flow's repair steps do not close it
-in two runs, so the fix is in the RTL (register the store request, or choose
-the next slot a cycle ahead). The second run was stopped in detailed route.
+UNIT=nh_freelist_proof`). nh_sb failed setup by 125.5 ps after global route
+on its unregistered store request. With the request now leaving a flop, `make
+pnr UNIT=nh_sb` on the final RTL has no setup violation after clock-tree
+synthesis and a worst setup slack of +276.5 ps at the slow corner after global
+route. Its detailed route was still running when these figures were written,
+so the row has no final figures.
 nh_recover and nh_sb were laid out with the setup repair capped at 300 steps a
 call (`MAX_REPAIR_TIMING_ITER` in `syn/config.mk`, through
 `syn/pnr_repair.tcl`). The three units above them were laid out before the
@@ -264,12 +268,12 @@ even at the proof size, and the proof-size whole block 170,112.
 
 | Issue | Reason |
 |---|---|
-| Whole block misses 360 MHz | After two rounds of RTL fixes `make synth` gives the whole block a WNS of -175 ps and a TNS of -790 ps over eleven endpoints (from -783 ps and -8.1 us). The worst starts at `u_rob/u_window/window_valid_q` and crosses the ROB's commit pick and the SQ's committed store to `u_sb/any_evict_q` (-175) and `own_evict_q` (-84 to -116). The scheduler's room answer through rename's take misses the 1000 ps output delay of `fe_take_thread_o` (-52) and `fe_take_count_o` (-29), and reaches `u_rename/ckpt_used_q[2]` at -0.1. The next fixes would be an SB eviction summary worked out from its registered state with the incoming store added late, and a room answer that does not wait for the R2 group's split. The room has since been changed that way (rename reads per-thread bits worked out from the entry count and registered bounds), and that change has not been timed by `make synth`. |
-| Unit-level setup misses | `nh_rob` (-499 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-381 ps, `live_i` to the room counts) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no scheduler endpoint fails and the ROB's commit path is part of the SB miss above. |
+| Whole block misses 360 MHz | `make synth` gives the whole block a WNS of -153 ps and a TNS of -1545 ps over eighteen endpoints, all on the path from the scheduler's entry valid flops through the in-cycle room count and rename's take to `fe_take_thread_o` (-153), `fe_take_count_o` (-134 to -150), `fe_take_valid_o` (-48) and `u_rename/ckpt_used_q` (-11 to -92). This is the third attempt at the take path. The best figure it has reached is -52 ps, with the room answer of the release before, and the exact room of this release is slower. The store-buffer paths that failed by 175 ps now close. The figures come from a run made in two steps (see Synthesis at 360 MHz). |
+| Unit-level setup misses | `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-345 ps, `live_i` and `alloc_i` to the room outputs) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no ROB endpoint fails and the only scheduler-sourced failures are the take paths above. |
 | Coverage gaps | The six branches that were never taken in the last release are named in the Coverage part of the Verification document. Five cannot be reached by design and are excluded with their reasons, and the sixth (a branch port naming thread 2 or 3 at the proof size) is now taken by the ROB unit testbench. The drain-policy change held inside a region and taken at the region end is now made to happen at the top level by `drain_policy_region_end`. The row functions of nh_rob_ptr, rewritten without a modulo, leave six lines and two branches uncounted: the case arms that return a row, which run at every mode change, although Verilator counts none of those returns, and the clamp of a mode shift above the largest built one, which cannot happen. Neither is excluded yet. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state` holds to depth 16, about 7 cycles after the reset build. Two laps of a free list need a depth of 28, which does not fit the CPU budget of `make formal`, and the invariants for an unbounded proof are not written. |
-| Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover clean at 360 MHz. nh_sb fails setup by 125.5 ps after global route on its unregistered store request (see Layout at 360 MHz), which needs an RTL change. The other six units exceed 40,000 cells, and at the proof size every unit but nh_sched is 11,000 to 19,000 cells, about an hour of layout each, none of which was run. nh_sched is 75,723 cells at the proof size and the proof-size block 170,112, beyond this machine's time and memory. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
+| Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished. nh_lq, nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched is 75,270 cells even at the proof size, beyond this machine, so the cell breakdown in Layout at 360 MHz is the first step there. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
 | Netlist test not on the final RTL | `make netlist-test` passes 14 tests on the whole-block netlist of the RTL before the last two rounds of timing changes, built unit by unit, and `make netlist-reset` passes on the same netlist. Neither was run on the final RTL's netlist. The stale load data that nh_lq gave behind the library wrapper was a race in the testbench: the execution model drove its atomic write report straight from state that the same clock edge updates, so whether nh_lq saw the report depended on process order. The model now holds the report from the falling edge (see the gate-level notes in `dv/netlist`). nh_lq stays built into the testbench model (`NET_INLINE_UNITS`) until the netlist runs again with every unit a library. |
 | Reconfiguration flush never meets a commit | The new flush tests make branch flushes come 0, 1 and 2 cycles after their thread's last commit (`flush_after_commit_smt1`, `flush_after_commit_smt4`), but a thread flush from the ROB head or from a reconfiguration never came within three edges of a commit of its thread. `cap_change_commit_flush` repeats ROB cap changes of one thread at full commit rate and fails because the case of review row TM-6 (a commit at the edge of the reconfiguration's flush), which the specification allows, never occurs. It is listed in `dv/tests/known_issues.txt`. The free lists' handling of that case is asserted but not reached at the top level. The same test also saw a cap change whose thread had an empty ROB restart without any flush on `flush_o`, where the Reconfiguration section says every affected thread is flushed. No data went wrong. |
 | LQ picks rotate rather than go by age | Each thread's oldest load was given priority in the LQ's re-send and wakeup picks, with bounds and assertions, and it passed its unit and top-level tests. `make synth` of the whole block then failed by 577 ps on the LQ's load wakeup into the scheduler's ready tables (`u_lq/u_ring/mode_q` to `u_sched/u_half_b/ready2_q`), 2464 endpoints in all, so the rotating picks were restored. A ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. `head_load_wait_smt1` and `head_load_wait_smt4` check the bounds that priority would give and stay in the test list, with their failing seeds listed as known issues. The priority has to be rebuilt off the wakeup path, for example from a head pick registered a cycle ahead. |
