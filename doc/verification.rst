@@ -1018,8 +1018,8 @@ that matches no line fails the target.
        ``nh_rob_ptr`` and ``nh_sched``
      - Unreachable by design, as argued under the next table
 
-``make coverage`` on the RTL before the LQ head-load priority and the
-scheduler room rework passed with every test and unit run, and gave the
+``make coverage`` on the RTL before the LQ head-load priority (since taken
+out again) and the scheduler room rework passed with every test and unit run, and gave the
 figures below. They were taken before the last five rules were added. The run
 excluded 345 points (319 assertion-only, 8 constant-function, 2 recovery-arm
 and 16 one-line-return points).
