@@ -123,7 +123,7 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Hitting stores leaving back to back (SMT1, 192 stores, STRICT and REGION) | one request per cycle while a store is due | 192 of 192 due cycles carry a request, in one run of 192, under both policies | `make test TEST=store_stream` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 107 to 123 over the mode-change tests, 8 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 4 to 9 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
-| RTL line and branch coverage | at least 90% each | 99.7% of lines (2247 of 2253), 99.8% of branches (816 of 818) | `make coverage` |
+| RTL line and branch coverage | at least 90% each | 99.7% of lines (2198 of 2204), 99.8% of branches (806 of 808) | `make coverage` |
 | Cover points | every point hit | 69 of 69 | `make coverage` |
 | Planted faults killed | every one, at most two waived | 29 of 30 killed, m15 waived | `make mutants` |
 
@@ -278,4 +278,4 @@ even at the proof size, and the proof-size whole block 170,112.
 | Reconfiguration flush never meets a commit | The new flush tests make branch flushes come 0, 1 and 2 cycles after their thread's last commit (`flush_after_commit_smt1`, `flush_after_commit_smt4`), but a thread flush from the ROB head or from a reconfiguration never came within three edges of a commit of its thread. `cap_change_commit_flush` repeats ROB cap changes of one thread at full commit rate and fails because the case of review row TM-6 (a commit at the edge of the reconfiguration's flush), which the specification allows, never occurs. It is listed in `dv/tests/known_issues.txt`. The free lists' handling of that case is asserted but not reached at the top level. The same test also saw a cap change whose thread had an empty ROB restart without any flush on `flush_o`, where the Reconfiguration section says every affected thread is flushed. No data went wrong. |
 | LQ picks rotate rather than go by age | Each thread's oldest load was given priority in the LQ's re-send and wakeup picks, with bounds and assertions, and it passed its unit and top-level tests. `make synth` of the whole block then failed by 577 ps on the LQ's load wakeup into the scheduler's ready tables (`u_lq/u_ring/mode_q` to `u_sched/u_half_b/ready2_q`), 2464 endpoints in all, so the rotating picks were restored. A ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. `head_load_wait_smt1` and `head_load_wait_smt4` check the bounds that priority would give and stay in the test list, with their failing seeds listed as known issues. The priority has to be rebuilt off the wakeup path, for example from a head pick registered a cycle ahead. |
 | Back-to-back stores need an SB cap of 4 | With the registered store request a store is sent two cycles after it enters the SB, so a thread needs an SB cap of at least 4 to send hitting stores one per cycle (review row SR-5, stated in the specification). The default caps (16, 8 and 4) meet it. `store_stream` measures the rate in SMT1 only, and no test measures it in SMT4 at the default cap of 4. |
-| CI time on two cores not measured | `.ci/run` on a clean clone with an empty HOME took 29 minutes of wall time and 129 CPU-minutes (7401 s user and 331 s system, from `/usr/bin/time`) on 8 cores shared with a whole-block synthesis and two layouts. Spread evenly over 2 cores that would be about 65 to 75 minutes, inside the 120-minute limit, but that is an estimate. The heaviest parts are the mutants (25 CPU-minutes), formal (13), and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
+| CI time on two cores not measured | `.ci/run` on a clean clone of the final RTL with an empty HOME passed in 17 minutes of wall time and 97 CPU-minutes (5543 s user and 273 s system, from `/usr/bin/time`) on 8 cores shared with one layout. Spread evenly over 2 cores that would be about 50 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (18.5 CPU-minutes), formal (10), and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
