@@ -29,6 +29,7 @@ package nh_pkg;
   localparam int unsigned NumFlushes = 2;
   localparam int unsigned NumResolves = 2;
   localparam int unsigned CommitWidth = 4;
+  localparam int unsigned PcW = 16;
 
   typedef logic [ThreadW-1:0] thread_t;
   typedef logic [PaddrW-1:0] paddr_t;
@@ -51,6 +52,8 @@ package nh_pkg;
   typedef logic [MaxShadows-1:0] shadow_t;
   typedef logic [CauseW-1:0] cause_t;
   typedef logic [CapW-1:0] cap_t;
+  // Instruction address bits 16:1, the part the predictor hashes
+  typedef logic [PcW-1:0] pc_t;
 
   // Design-time sizes. Index widths above bound every field.
   typedef struct packed {
@@ -229,6 +232,7 @@ package nh_pkg;
     logic marker_begin;
     logic fe_exc;
     cause_t fe_cause;
+    pc_t pc;
   } nh_uop_t;
 
   // Renamed uop, from R2 to the D stage
