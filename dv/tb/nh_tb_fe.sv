@@ -66,6 +66,7 @@ module nh_tb_fe
     item.payload.pc = pc;
     if (!nh_tb_mem::mapped(pc) || pc[1:0] != 0) begin
       item.uop = uop_illegal(CauseFetchFault);
+      item.uop.pc = uop_pc(pc);
       item.payload.insn = '0;
       item.payload.pred_next = pc + 4;
       fetch_stop[thread] = 1;
@@ -74,6 +75,7 @@ module nh_tb_fe
     insn = nh_tb_mem::read32(pc);
     item.payload.insn = insn;
     item.uop = nh_tb_decode(insn);
+    item.uop.pc = uop_pc(pc);
     item.payload.pred_next = pc + 4;
     unique case (insn[6:0])
       7'h63: begin

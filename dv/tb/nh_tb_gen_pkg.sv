@@ -14,6 +14,15 @@ package nh_tb_gen_pkg;
   localparam int NumOperandRegs = 25;
   localparam int RegExitCode = 17;
 
+  // Registers of the alias kernel
+  localparam int AliasDividend = 5;
+  localparam int AliasDivisor = 6;
+  localparam int AliasQuotient = 7;
+  localparam int AliasValue = 9;
+  localparam int AliasLoaded = 10;
+  localparam int AliasSum = 11;
+  localparam int AliasLoadOffset = 8;
+
   function automatic logic [31:0] enc_r(int funct7, int rs2, int rs1, int funct3, int rd,
                                         int opcode);
     return {7'(funct7), 5'(rs2), 5'(rs1), 3'(funct3), 5'(rd), 7'(opcode)};
@@ -90,6 +99,8 @@ package nh_tb_gen_pkg;
     logic [31:0] code[$];
     bit in_region;
     int choice;
+    longint unsigned alias_loop_pc;
+    longint unsigned alias_load_pc;
 
     // forward control transfers waiting for their target
     int pending_at[$];
@@ -491,6 +502,50 @@ package nh_tb_gen_pkg;
         emit(InsnMarkerEnd);
       end
       finish();
+    endfunction
+
+    // Alias kernel. The store writes base + store_offset, an offset that comes out of a
+    // divide, and the younger load reads base + 8 straight away. An offset of 8 makes the
+    // two alias, and any other multiple of 8 keeps them apart.
+    function void alias_setup(int iterations, int store_offset);
+      emit(enc_i(store_offset * 3, 0, 0, AliasDividend, 'h13));
+      emit(enc_i(3, 0, 0, AliasDivisor, 'h13));
+      emit(enc_i(1, 0, 0, AliasValue, 'h13));
+      emit(enc_i(iterations, 0, 0, RegLoop, 'h13));
+    endfunction
+
+    function void alias_body();
+      int body_start;
+      body_start = code.size();
+      alias_loop_pc = code_base + 64'(body_start * 4);
+      emit(enc_r(1, AliasDivisor, AliasDividend, 4, AliasQuotient, 'h33));
+      emit(enc_r(0, AliasQuotient, RegBase, 0, RegAddr, 'h33));
+      emit(enc_s(0, AliasValue, RegAddr, 3, 'h23));
+      alias_load_pc = code_base + 64'(code.size() * 4);
+      emit(enc_i(AliasLoadOffset, RegBase, 3, AliasLoaded, 'h03));
+      emit(enc_r(0, AliasLoaded, AliasSum, 0, AliasSum, 'h33));
+      emit(enc_i(1, AliasValue, 0, AliasValue, 'h13));
+      emit(enc_i(-1, RegLoop, 0, RegLoop, 'h13));
+      emit(enc_b((body_start - code.size()) * 4, 0, RegLoop, 1));
+    endfunction
+
+    function void gen_alias(int thread_id, int iterations, int store_offset);
+      start(thread_id);
+      alias_setup(iterations, store_offset);
+      alias_body();
+      finish();
+    endfunction
+
+    // Own setup, then a jump into the body of another thread's alias kernel, so both threads
+    // run the same static loop at the same addresses and leave by the same exit
+    function void gen_alias_entry(int thread_id, int iterations, int store_offset,
+                                  longint unsigned body_pc, longint unsigned shared_exit);
+      start(thread_id);
+      alias_setup(iterations, store_offset);
+      emit(enc_j(int'(longint'(body_pc) - longint'(code_base + 64'(code.size() * 4))), 0));
+      foreach (code[i]) nh_tb_mem::write32(code_base + 64'(i * 4), code[i]);
+      entry   = code_base;
+      exit_pc = shared_exit;
     endfunction
 
   endclass

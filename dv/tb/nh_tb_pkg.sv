@@ -232,6 +232,11 @@ package nh_tb_pkg;
     return ref_out;
   endfunction
 
+  // Instruction address bits 16:1, as the uop carries them
+  function automatic pc_t uop_pc(longint unsigned addr);
+    return addr[PcW:1];
+  endfunction
+
   function automatic nh_uop_t uop_base();
     nh_uop_t uop;
     uop = '0;

@@ -799,6 +799,7 @@ endtask
 `include "nh_tb_timing_tests.svh"
 `include "nh_tb_flush_edge_tests.svh"
 `include "nh_tb_store_tests.svh"
+`include "nh_tb_mdp_tests.svh"
 
 task automatic run_test(string name);
   mix(50, 5, 2, 15, 10, 8, 2, 0, 0, 0, 0, 0, 0);
@@ -1024,6 +1025,9 @@ task automatic run_test(string name);
     "head_load_wait_smt1": run_head_load_wait(SMT1, 400, 3000);
     "head_load_wait_smt4": run_head_load_wait(SMT4, 200, 3000);
     "drain_policy_region_end": run_drain_policy_region_end();
+    "mdp_alias_smt1": run_mdp_alias(SMT1, 200);
+    "mdp_alias_smt4": run_mdp_alias(SMT4, 100);
+    "mdp_isolation": run_mdp_isolation(150);
     default: nh_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
