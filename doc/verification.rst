@@ -24,6 +24,7 @@ that sit outside the block.
      - Fetches RV64 instructions from the program image by PC, decodes them into
        uops, predicts branches (static or random) and follows every redirect.
        A trapping instruction is skipped, and the reference model is told.
+       Every uop carries bits 16:1 of its instruction's address in ``pc``.
    * - Execution
      - int0 to int2 and fp with the exact latency classes, the AGUs of the
        three memory ports, slot requests for variable-latency results, and AMO,
@@ -44,7 +45,9 @@ that sit outside the block.
 Programs come from a generator with settable instruction mixes (ALU, multiply,
 divide, loads, stores, branches with bounded loops, jumps, the FP subset,
 fences, AMO, LR/SC, region markers and traps) and from fixed kernels. Each
-thread ends with ``ecall`` and ``a7 = 93``.
+thread ends with ``ecall`` and ``a7 = 93``. A random program is a static
+program whose loops run its instructions again, so a load or store inside a
+loop comes back with the same ``pc`` on every pass.
 
 Every committed uop goes to the reference model (``dv/tb/nh_ref_pkg.sv``), an
 RV64IMA and FP-subset interpreter written from the ISA. It steps the thread
@@ -143,6 +146,23 @@ and that NH_CNT_SB_STALL never goes back.
      - Stores whose address waits on a divide, with younger loads to the same
        16-byte window. Fails unless some flush carried ``REASON_ORDER``, and
        on any flush with ``REASON_SNOOP``, since nothing is snooped
+     - violation check
+   * - mdp_alias_smt1, mdp_alias_smt4
+     - Every thread runs a loop in which a store's address comes from a divide
+       of 30 to 40 cycles and a younger load reads the same doubleword from a
+       ready base register (200 iterations in SMT1, 100 per thread in SMT4).
+       The test prints the flushes with ``REASON_ORDER`` per thread and the
+       committed uops per cycle up to the last commit, and fails if a thread
+       had no order flush. ``+MDP_ENABLE=1`` asks for the store-set
+       predictor, which the block does not have yet, so such a run fails
+     - violation check
+   * - mdp_isolation
+     - SMT2. Threads 0 and 1 run the same loop at the same addresses, each
+       entered from its own setup code. Thread 0's store and load alias, and
+       thread 1 stores 8 bytes above its load (150 iterations). Fails unless
+       thread 0 had an order flush, on any order or snoop flush of thread 1,
+       and unless both threads issued the shared load at least once per
+       iteration
      - violation check
    * - snoop_windows
      - SMT2 readers run ``ld flag; ld data`` while another core writes data
