@@ -20,19 +20,22 @@ refcheck: rv64-refcheck rv64-run tso-selftest
 
 lint: lint-verilator lint-slang
 
+# nh_mdp is not yet instantiated in nh_smt, so both lint runs take it as a
+# further top and elab checks it on its own
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt -f $(RTL_F) --top-module nh_smt
-	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt -f $(RTL_F) $(PROOF_TOP) --top-module nh_smt_proof
+	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/nh_lint.vlt -f $(RTL_F)
+	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/nh_lint.vlt -f $(RTL_F) $(PROOF_TOP)
 
 lint-slang:
 	# The proof-size configuration is referenced only by the proof-size build
-	$(SLANG) -q -Weverything -Wno-unused-package-parameter -f $(RTL_F) --top nh_smt
-	$(SLANG) -q -Weverything -f $(RTL_F) $(PROOF_TOP) --top nh_smt_proof
+	$(SLANG) -q -Weverything -Wno-unused-package-parameter -f $(RTL_F) --top nh_smt --top nh_mdp
+	$(SLANG) -q -Weverything -f $(RTL_F) $(PROOF_TOP) --top nh_smt_proof --top nh_mdp
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl -- nh_smt $(RTL_F)
 	$(YOSYS) -q -l $(BUILD)/elab/proof.log -c syn/elab.tcl -- nh_smt_proof $(RTL_F) $(PROOF_TOP)
+	$(YOSYS) -q -l $(BUILD)/elab/mdp.log -c syn/elab.tcl -- nh_mdp $(RTL_F)
 
 -include dv/sim.mk
 include dv/unit/unit.mk

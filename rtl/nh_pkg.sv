@@ -620,4 +620,121 @@ package nh_pkg;
     endcase
   endfunction
 
+  // Memory-dependence predictor
+
+  localparam int unsigned MdpSsitEntries = 512;
+  localparam int unsigned MdpSsitIdxW = 9;
+  localparam int unsigned MdpSets = 64;
+  localparam int unsigned MdpSetW = 6;
+  localparam int unsigned MdpIntervalW = 5;
+  localparam int unsigned MdpIntervalMin = 8;
+  localparam int unsigned MdpIntervalMax = 24;
+  localparam int unsigned MdpCntW = 32;
+
+  typedef logic [MdpSsitIdxW-1:0] mdp_ssit_idx_t;
+  typedef logic [MdpSetW-1:0] mdp_set_t;
+  typedef logic [MdpIntervalW-1:0] mdp_interval_t;
+  typedef logic [MdpCntW-1:0] mdp_cnt_t;
+
+  typedef struct packed {
+    logic valid;
+    mdp_set_t set;
+  } mdp_ssit_entry_t;
+
+  // Predictor controls, live from NH_COMMIT like the scheduling policy
+  typedef struct packed {
+    logic [MaxThreads-1:0] enable;
+    mdp_interval_t interval;
+  } nh_mdp_ctrl_t;
+
+  // Violation training from nh_lq
+  typedef struct packed {
+    logic valid;
+    thread_t thread;
+    pc_t load_pc;
+    pc_t store_pc;
+  } nh_mdp_train_t;
+
+  // Predicted wait of a D-stage uop: the SQ position of the store, lap included
+  typedef struct packed {
+    logic valid;
+    sq_idx_t sq_idx;
+  } nh_mdp_wait_t;
+
+  // Interval values 1 to 7 and 25 to 31 are reserved
+  function automatic logic nh_mdp_interval_legal(mdp_interval_t interval);
+    return interval == '0 || (32'(interval) >= MdpIntervalMin && 32'(interval) <= MdpIntervalMax);
+  endfunction
+
+  // XOR of the PC's chunks of the partition's index width, from bit 0 up
+  function automatic mdp_ssit_idx_t nh_mdp_fold(smt_mode_e mode, pc_t pc);
+    case (mode)
+      SMT2: return {1'b0, pc[7:0] ^ pc[15:8]};
+      SMT4: return {2'b00, pc[6:0] ^ pc[13:7] ^ {5'd0, pc[15:14]}};
+      SMT1: return pc[8:0] ^ {2'b00, pc[15:9]};
+      default: return pc[8:0] ^ {2'b00, pc[15:9]};
+    endcase
+  endfunction
+
+  // SSIT entry of a PC: the thread number on top of the fold
+  function automatic mdp_ssit_idx_t nh_mdp_ssit_index(smt_mode_e mode, thread_t thread, pc_t pc);
+    mdp_ssit_idx_t index;
+    index = nh_mdp_fold(mode, pc);
+    case (mode)
+      SMT2: index[MdpSsitIdxW-1] = thread[0];
+      SMT4: index[MdpSsitIdxW-1-:2] = thread;
+      SMT1: ;
+      default: ;
+    endcase
+    return index;
+  endfunction
+
+  // Thread that owns a store-set id, or an SSIT or LFST entry, in a mode
+  function automatic thread_t nh_mdp_set_owner(smt_mode_e mode, mdp_set_t set);
+    case (mode)
+      SMT2: return thread_t'(set[MdpSetW-1]);
+      SMT4: return set[MdpSetW-1-:2];
+      SMT1: return '0;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic thread_t nh_mdp_ssit_owner(smt_mode_e mode, mdp_ssit_idx_t index);
+    case (mode)
+      SMT2: return thread_t'(index[MdpSsitIdxW-1]);
+      SMT4: return index[MdpSsitIdxW-1-:2];
+      SMT1: return '0;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Store-set id of a thread's round-robin pointer
+  function automatic mdp_set_t nh_mdp_set_id(smt_mode_e mode, thread_t thread, mdp_set_t local_id);
+    case (mode)
+      SMT2: return {thread[0], local_id[MdpSetW-2:0]};
+      SMT4: return {thread, local_id[MdpSetW-3:0]};
+      SMT1: return local_id;
+      default: return local_id;
+    endcase
+  endfunction
+
+  // Store-set ids per thread, less one, as the pointer's wrap mask
+  function automatic mdp_set_t nh_mdp_set_mask(smt_mode_e mode);
+    case (mode)
+      SMT2: return mdp_set_t'(MdpSets / 2 - 1);
+      SMT4: return mdp_set_t'(MdpSets / 4 - 1);
+      SMT1: return mdp_set_t'(MdpSets - 1);
+      default: return mdp_set_t'(MdpSets - 1);
+    endcase
+  endfunction
+
+  // True when SQ position older is older than position young in one thread.
+  // Equal laps mean the same pass over the partition, so the lower entry is
+  // older. Different laps mean young has wrapped, so an entry at or above it
+  // is older. Neither needs the partition's base or size.
+  function automatic logic nh_sq_older(sq_idx_t older, sq_idx_t young);
+    if (older[SqIdxW] == young[SqIdxW]) return older[SqIdxW-1:0] < young[SqIdxW-1:0];
+    return older[SqIdxW-1:0] >= young[SqIdxW-1:0];
+  endfunction
+
 endpackage

@@ -1,0 +1,236 @@
+// Store-set training: held requests, SSIT read in T0, update in T1
+//
+// nh_lq sends the load and store PCs of each violation it marks. We hold one
+// request per thread and drop a request that finds its thread's register
+// still full. Each cycle a rotating pick moves one held request into T0, which
+// reads both SSIT entries, and T1 applies the update rule and writes them.
+// T0 sees the T1 write and the interval clear of its own cycle, so two
+// trainings in a row on one entry act as if they were a cycle apart.
+module nh_mdp_train
+  import nh_pkg::*;
+#(
+    parameter int unsigned Threads = MaxThreads
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input smt_mode_e               mode_i,
+    input logic      [Threads-1:0] enable_i,
+    input logic                    interval_clear_i,
+
+    input  nh_mdp_train_t               train_i,
+    output logic          [Threads-1:0] drop_o,
+
+    // T0 reads, load entry in port 0 and store entry in port 1
+    output mdp_ssit_idx_t   [1:0] rd_index_o,
+    input  mdp_ssit_entry_t [1:0] rd_entry_i,
+
+    // T1 writes, both entries take the same id
+    output logic          [1:0] wr_valid_o,
+    output mdp_ssit_idx_t [1:0] wr_index_o,
+    output mdp_set_t            wr_set_o,
+    output thread_t             wr_thread_o
+);
+
+  localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned PortLoad = 0;
+  localparam int unsigned PortStore = 1;
+
+  typedef logic [ThreadIdxW-1:0] tidx_t;
+
+  // Held requests
+
+  logic [Threads-1:0] held_q;
+  pc_t [Threads-1:0] held_load_pc_q;
+  pc_t [Threads-1:0] held_store_pc_q;
+  tidx_t rotate_q;
+
+  logic [Threads-1:0] accept;
+  logic [Threads-1:0] take;
+  logic take_valid;
+  tidx_t take_thread;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      accept[t] = train_i.valid && train_i.thread == thread_t'(t) && enable_i[t];
+    end
+  end
+
+  // Rotating pick, first held request at or after the pointer
+  always_comb begin
+    take_valid  = 1'b0;
+    take_thread = '0;
+    for (int unsigned step = 0; step < Threads; step++) begin
+      automatic int unsigned t = 32'(rotate_q) + step;
+      if (t >= Threads) t = t - Threads;
+      if (!take_valid && held_q[t] && enable_i[t]) begin
+        take_valid  = 1'b1;
+        take_thread = tidx_t'(t);
+      end
+    end
+    take = '0;
+    if (take_valid) take[take_thread] = 1'b1;
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      drop_o[t] = accept[t] && held_q[t] && !take[t];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q   <= '0;
+      rotate_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (!enable_i[t]) held_q[t] <= 1'b0;
+        else if (accept[t] && !drop_o[t]) held_q[t] <= 1'b1;
+        else if (take[t]) held_q[t] <= 1'b0;
+      end
+      if (take_valid) begin
+        if (32'(take_thread) == Threads - 1) rotate_q <= '0;
+        else rotate_q <= take_thread + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (accept[t] && !drop_o[t]) begin
+        held_load_pc_q[t]  <= train_i.load_pc;
+        held_store_pc_q[t] <= train_i.store_pc;
+      end
+    end
+  end
+
+  // T0: both SSIT entries, as they stand after this cycle's clear and write
+
+  logic t1_valid_q;
+  thread_t t1_thread_q;
+  mdp_ssit_idx_t [1:0] t1_index_q;
+  mdp_ssit_entry_t [1:0] t1_entry_q;
+
+  mdp_ssit_idx_t [1:0] t0_index;
+  mdp_ssit_entry_t [1:0] t0_entry;
+
+  always_comb begin
+    t0_index[PortLoad] =
+        nh_mdp_ssit_index(mode_i, thread_t'(take_thread), held_load_pc_q[take_thread]);
+    t0_index[PortStore] =
+        nh_mdp_ssit_index(mode_i, thread_t'(take_thread), held_store_pc_q[take_thread]);
+    for (int unsigned p = 0; p < 2; p++) begin
+      t0_entry[p] = rd_entry_i[p];
+      if (interval_clear_i) t0_entry[p].valid = 1'b0;
+      for (int unsigned w = 0; w < 2; w++) begin
+        if (wr_valid_o[w] && wr_index_o[w] == t0_index[p])
+          t0_entry[p] = '{valid: 1'b1, set: wr_set_o};
+      end
+    end
+  end
+
+  assign rd_index_o = t0_index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q  <= 1'b0;
+      t1_thread_q <= '0;
+      t1_index_q  <= '0;
+      t1_entry_q  <= '0;
+    end else begin
+      t1_valid_q <= take_valid;
+      if (take_valid) begin
+        t1_thread_q <= thread_t'(take_thread);
+        t1_index_q  <= t0_index;
+        t1_entry_q  <= t0_entry;
+      end
+    end
+  end
+
+  // T1: new set, join or merge to the smaller id
+
+  mdp_set_t [Threads-1:0] next_id_q;
+  logic t1_live;
+  logic t1_new;
+  mdp_set_t t1_set;
+
+  assign t1_live = t1_valid_q && enable_i[t1_thread_q[ThreadIdxW-1:0]];
+  assign t1_new  = !t1_entry_q[PortLoad].valid && !t1_entry_q[PortStore].valid;
+
+  always_comb begin
+    if (t1_new) begin
+      t1_set = nh_mdp_set_id(mode_i, t1_thread_q, next_id_q[t1_thread_q[ThreadIdxW-1:0]]);
+    end else if (!t1_entry_q[PortStore].valid) begin
+      t1_set = t1_entry_q[PortLoad].set;
+    end else if (!t1_entry_q[PortLoad].valid) begin
+      t1_set = t1_entry_q[PortStore].set;
+    end else if (t1_entry_q[PortLoad].set < t1_entry_q[PortStore].set) begin
+      t1_set = t1_entry_q[PortLoad].set;
+    end else begin
+      t1_set = t1_entry_q[PortStore].set;
+    end
+  end
+
+  assign wr_valid_o  = {2{t1_live}};
+  assign wr_index_o  = t1_index_q;
+  assign wr_set_o    = t1_set;
+  assign wr_thread_o = t1_thread_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_id_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (!enable_i[t]) begin
+          next_id_q[t] <= '0;
+        end else if (t1_live && t1_new && t1_thread_q == thread_t'(t)) begin
+          next_id_q[t] <= (next_id_q[t] + 1'b1) & nh_mdp_set_mask(mode_i);
+        end
+      end
+    end
+  end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  for (genvar t = 0; t < Threads; t++) begin : gen_thread_check
+    a_one_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accept[t] && held_q[t] && !take[t] |-> drop_o[t] ##1 held_q[t] &&
+        held_load_pc_q[t] == $past(
+        held_load_pc_q[t]
+    ))
+    else $error("held training request overwritten");
+
+    a_held_enabled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i[t] |=> !held_q[t])
+    else $error("disabled thread holds a training request");
+
+    a_pointer_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (next_id_q[t] & ~nh_mdp_set_mask(
+        mode_i
+    )) == '0)
+    else $error("round-robin pointer outside the thread's ids");
+  end
+
+  a_take_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_valid |-> held_q[take_thread])
+  else $error("training taken without a held request");
+
+  a_write_own_partition :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t1_live |-> nh_mdp_ssit_owner(
+      mode_i, t1_index_q[PortLoad]
+  ) == t1_thread_q && nh_mdp_ssit_owner(
+      mode_i, t1_index_q[PortStore]
+  ) == t1_thread_q && nh_mdp_set_owner(
+      mode_i, t1_set
+  ) == t1_thread_q)
+  else $error("training writes outside its thread's partition");
+
+  a_train_thread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_i.valid |-> 32'(train_i.thread) < Threads)
+  else $error("training request from a thread that is not built");
+`endif
+
+endmodule
