@@ -2,10 +2,11 @@
 //
 // nh_lq sends the load and store PCs of each violation it marks. We hold one
 // request per thread and drop a request that finds its thread's register
-// still full. Each cycle a rotating pick moves one held request into T0, which
-// reads both SSIT entries, and T1 applies the update rule and writes them.
-// T0 sees the T1 write and the interval clear of its own cycle, so two
-// trainings in a row on one entry act as if they were a cycle apart.
+// still full. A rotating pick moves one held request into T0, which
+// reads both SSIT entries, and T1 applies the update rule and writes them. T0
+// waits while T1 is busy, so a training always reads the previous one's write
+// and needs no bypass. That allows one training every second cycle, which is
+// plenty, because every violation costs its thread a flush.
 module nh_mdp_train
   import nh_pkg::*;
 #(
@@ -45,6 +46,11 @@ module nh_mdp_train
   pc_t [Threads-1:0] held_store_pc_q;
   tidx_t rotate_q;
 
+  logic t1_valid_q;
+  thread_t t1_thread_q;
+  mdp_ssit_idx_t [1:0] t1_index_q;
+  mdp_ssit_entry_t [1:0] t1_entry_q;
+
   logic [Threads-1:0] accept;
   logic [Threads-1:0] take;
   logic take_valid;
@@ -56,14 +62,14 @@ module nh_mdp_train
     end
   end
 
-  // Rotating pick, first held request at or after the pointer
+  // Rotating pick, first held request at or after the pointer, while T1 is free
   always_comb begin
     take_valid  = 1'b0;
     take_thread = '0;
     for (int unsigned step = 0; step < Threads; step++) begin
       automatic int unsigned t = 32'(rotate_q) + step;
       if (t >= Threads) t = t - Threads;
-      if (!take_valid && held_q[t] && enable_i[t]) begin
+      if (!take_valid && !t1_valid_q && held_q[t] && enable_i[t]) begin
         take_valid  = 1'b1;
         take_thread = tidx_t'(t);
       end
@@ -104,14 +110,9 @@ module nh_mdp_train
     end
   end
 
-  // T0: both SSIT entries, as they stand after this cycle's clear and write
+  // T0: both SSIT entries, as they stand after this cycle's interval clear
 
-  logic t1_valid_q;
-  thread_t t1_thread_q;
-  mdp_ssit_idx_t [1:0] t1_index_q;
-  mdp_ssit_entry_t [1:0] t1_entry_q;
-
-  mdp_ssit_idx_t [1:0] t0_index;
+  mdp_ssit_idx_t   [1:0] t0_index;
   mdp_ssit_entry_t [1:0] t0_entry;
 
   always_comb begin
@@ -122,10 +123,6 @@ module nh_mdp_train
     for (int unsigned p = 0; p < 2; p++) begin
       t0_entry[p] = rd_entry_i[p];
       if (interval_clear_i) t0_entry[p].valid = 1'b0;
-      for (int unsigned w = 0; w < 2; w++) begin
-        if (wr_valid_o[w] && wr_index_o[w] == t0_index[p])
-          t0_entry[p] = '{valid: 1'b1, set: wr_set_o};
-      end
     end
   end
 
@@ -214,8 +211,9 @@ module nh_mdp_train
   end
 
   a_take_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_valid |-> held_q[take_thread])
-  else $error("training taken without a held request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_valid |-> held_q[take_thread] && !t1_valid_q)
+  else $error("training taken without a held request or into a busy T1");
 
   a_write_own_partition :
   assert property (@(posedge clk_i) disable iff (!rst_ni) t1_live |-> nh_mdp_ssit_owner(

@@ -8,11 +8,12 @@ UNIT_ROB_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_rob_ptr.sv rtl/nh_rob_e
 UNIT_SCHED_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_age_matrix.sv rtl/nh_sched_ready.sv \
 	rtl/nh_sched_half.sv rtl/nh_sched_exec.sv rtl/nh_sched_bind.sv rtl/nh_sched_room.sv rtl/nh_sched.sv \
 	rtl/nh_replay.sv dv/unit/sched/tb_sched.sv
+UNIT_MDP_SRCS := rtl/nh_pkg.sv rtl/nh_mdp_train.sv rtl/nh_mdp.sv dv/unit/mdp/tb_mdp.sv
 UNIT_SEEDS ?= 1 2 3
 
-.PHONY: unit unit-rename unit-rob unit-sched unit-lsq unit-sb
+.PHONY: unit unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp
 
-unit: unit-rename unit-rob unit-sched unit-lsq unit-sb
+unit: unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp
 
 unit-rename:
 	SEEDS="$(UNIT_SEEDS)" dv/unit/rename/run.sh $(UNIT_DIR)/rename
@@ -51,3 +52,15 @@ unit-lsq:
 
 unit-sb:
 	$(MAKE) -C dv/unit/sb BUILD=$(UNIT_DIR)/sb SEEDS="$(UNIT_SEEDS)"
+
+$(UNIT_DIR)/mdp/tb: $(UNIT_MDP_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_mdp -Mdir $(@D) $^ -o tb >$(@D)/build.log 2>&1 \
+		|| { tail -30 $(@D)/build.log; exit 1; }
+
+unit-mdp: $(UNIT_DIR)/mdp/tb
+	@for seed in $(UNIT_SEEDS); do \
+	  $(UNIT_DIR)/mdp/tb +SEED=$$seed >$(UNIT_DIR)/mdp/$$seed.log 2>&1; \
+	  grep -q "^PASS" $(UNIT_DIR)/mdp/$$seed.log || { echo "FAIL unit mdp seed $$seed"; exit 1; }; \
+	  echo "PASS unit mdp seed $$seed"; \
+	done
