@@ -20,7 +20,9 @@ summaries with the committing store added late, and the done that performs at
 once when it meets a hit had the same review before their RTL was written
 (SR-1 to SR-5). The scheduler room that rename now reads as per-thread bits, worked out
 from the entries of the cycle, registered bounds for the D group and the R2
-group, had the same review before its RTL was written (RT-1 and RT-2).
+group, had the same review before its RTL was written (RT-1 and RT-2). So
+did the store-set predictor (MDP-1 and MDP-2), whose unit is built but not yet
+connected at the top.
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -436,3 +438,28 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - the ``a_room_exact`` assertion of nh_sched, which works the bits out
        from the three rooms as the table gives them, in unit-sched and in every
        test listed for this change
+   * - MDP-1
+     - Store S issues in the cycle in which load L of its set reads the LFST
+       in R2. The LFST clear lands after the read, a D-stage merge that sees
+       only the store issue of D's own cycle misses it, and the SQ's address
+       bit is not yet set, so L is written with a wait on a store that never
+       issues again. L and its thread hang.
+     - hang
+     - The SQ keeps an issued bit per entry, set in the store's issue cycle.
+       The wait is decided in D from that bit, merged with a store issue of
+       the D cycle itself.
+     - ``mdp_store_issue_r2`` at the top level, to be added with the wiring
+       and not yet run. unit-mdp checks only that nh_mdp hands the wait to D
+       in this case, because the merge is outside the unit
+   * - MDP-2
+     - A store's SQ position at the ports carries lap 0 whatever its
+       allocation lap, so a wait on a store allocated on lap 1 never matches
+       its issue. A stale LFST entry left by a killed wrong-path store can
+       also look older than a correct-path store in the same entry, so two
+       stores wait on each other.
+     - hang
+     - The LFST and the age check use each store's real allocation lap,
+       carried from R2. The store-port match is on thread and entry only.
+     - ``mdp_lap_wrap`` at the top level, to be added with the wiring and
+       not yet run. unit-mdp runs stale entries after branch flushes and SQ
+       wraps against its model and requires the age check to reject some

@@ -222,7 +222,8 @@ Port types
    * - ``nh_uop_t``
      - valid, op (``op_e``, 4), lat (``lat_e``, 2), port (``port_class_e``,
        3), src1, src2, dst (valid, rclass, 5-bit index), needs_ckpt, size (2),
-       mem_unsigned, marker_begin, fe_exc, fe_cause (6)
+       mem_unsigned, marker_begin, fe_exc, fe_cause (6), pc (16, instruction
+       address bits 16:1)
    * - ``nh_issue_t``
      - valid, thread (2), op, lat, rob_idx (8), br_mask (16), ckpt_valid, ckpt
        (4), src1, src2, dst (valid, rclass, 9-bit index), lq_idx (6), sq_idx
@@ -261,6 +262,12 @@ Port types
      - valid, line (34)
    * - ``nh_atomic_wr_t``
      - valid, thread, line
+   * - ``nh_mdp_ctrl_t``
+     - enable (4), interval (5)
+   * - ``nh_mdp_train_t``
+     - valid, thread, load_pc (16), store_pc (16)
+   * - ``nh_mdp_wait_t``
+     - valid, sq_idx (7)
 
 ``sq_idx`` is an SQ position: the SQ entry in bits 5:0 and a lap bit in bit 6.
 It is set once, when the uop is allocated, and every port below shows that
@@ -490,6 +497,118 @@ Where requests meet
      - Both are written, on separate ``load_result_o`` ports.
    * - Two load pipes requesting the same line in one cycle
      - The order is free. Each gets its own answer.
+
+Memory-dependence predictor ports
+---------------------------------
+
+nh_mdp is not yet connected in ``nh_smt``, so none of these are ports of the
+block. They are the ports of the unit, as its unit testbench drives them and
+as rename, the D stage, the scheduler, the SQ and nh_lq will connect them. The
+predictor itself is described in the Memory-dependence prediction section of
+*Newhaven-SMT microarchitecture specification*. Every wait and LFST position
+is an SQ position (entry in bits 5:0, lap in bit 6), and for a store it
+carries the lap of the store's allocation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 26 46
+
+   * - Port
+     - Dir
+     - Type, width
+     - Timing and meaning
+   * - ``live_i``
+     - in
+     - ``nh_live_t``
+     - only ``smt_mode`` is used. A change clears both tables in its cycle
+   * - ``ctrl_i``
+     - in
+     - ``nh_mdp_ctrl_t``
+     - live NH_MDP_CTRL: ``enable`` (one bit per thread) and ``interval``
+       (5). A reserved interval fails an assertion
+   * - ``r1_pc_i[T][4]``
+     - in
+     - ``pc_t``, 16
+     - R1. The ``pc`` of each lane of every thread's offered group
+   * - ``r1_select_i[T]``
+     - in
+     - 1 per thread
+     - R1. Rename's thread select, at most one bit set. The four SSIT
+       entries of the selected thread are read and registered
+   * - ``alloc_i``
+     - in
+     - ``nh_alloc_t``
+     - R2. The allocation as rename drives it: ``thread``, ``uop_valid``
+       (with this cycle's kill), ``is_load`` and ``is_store``. Must follow a
+       select of the same thread in the cycle before
+   * - ``r2_sq_pos_i[4]``
+     - in
+     - ``sq_idx_t``, 7
+     - R2. Each lane's SQ position: a load's as on ``issue_o``, a store's
+       own entry with the lap bit of the SQ tail at its allocation
+   * - ``d_wait_o[4]``
+     - out
+     - ``nh_mdp_wait_t``
+     - D, from a register. ``valid`` and the SQ position of the store the
+       lane's uop waits on. Not gated by a flush in the D cycle
+   * - ``d_wait_kept_i[4]``
+     - in
+     - 1 per lane
+     - D. The lane's uop was written into the scheduler with its wait. Set
+       only where ``d_wait_o`` is valid. Feeds the wait counters
+   * - ``st_issue_i``
+     - in
+     - ``nh_issue_t``
+     - the store port after poison suppression. ``valid``, ``thread`` and
+       bits 5:0 of ``sq_idx`` are used
+   * - ``flush_i[2]``
+     - in
+     - ``nh_flush_t``
+     - a thread flush clears the thread's LFST entries. Branch flushes are
+       not used
+   * - ``train_i``
+     - in
+     - ``nh_mdp_train_t``
+     - one violation per cycle at most: ``thread``, ``load_pc``,
+       ``store_pc``
+   * - ``cnt_load_wait_o[T]``, ``cnt_store_wait_o[T]``,
+       ``cnt_train_drop_o[T]``
+     - out
+     - ``mdp_cnt_t``, 32
+     - the NH_CNT_MDP counters, wrapping, from registers
+
+The D stage keeps lane j's wait when ``d_wait_o[j].valid`` is set, the SQ's
+issued bit of entry ``d_wait_o[j].sq_idx[5:0]`` is clear, and ``st_issue_i``
+in the same cycle does not name that entry for the lane's thread. It then
+writes the wait into the scheduler entry and sets ``d_wait_kept_i[j]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A store issues in the R2 cycle of a uop that reads its set's LFST
+       entry
+     - The uop's wait names the store. The SQ's issued bit is set by D, so
+       the D stage drops the wait.
+   * - A store issues in the D cycle of a uop that waits on it
+     - The D stage drops the wait by its compare with ``st_issue_i``.
+   * - A store issue and an R2 write of the same LFST entry
+     - The write is kept. The issuing store is always the older one.
+   * - A thread flush in the R2 cycle of its thread
+     - The group is killed through ``uop_valid``, takes no wait and writes
+       nothing. The thread's LFST entries are cleared.
+   * - A training write and the interval clear in one cycle
+     - The written entries stay valid. Every other entry is cleared.
+   * - A training request for a thread whose request is still held
+     - Dropped and counted, unless the held request moves to T0 in that
+       cycle, in which case the new one is held.
+   * - An enable change while a group is in R1 or R2
+     - The enable as it stands in the R2 cycle decides, and the tables of a
+       disabled thread are cleared at the end of that cycle.
+   * - An SSIT write by training and the R1 read of the same entry
+     - The read sees the entry as it stood at the start of the cycle.
 
 Reset
 -----

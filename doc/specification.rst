@@ -67,8 +67,13 @@ Units
    * - nh_regs
      - APB3 slave, shadow configuration, status and event counters
      - nh_reconfig
+   * - nh_mdp
+     - store-set predictor: SSIT and LFST in per-thread partitions, training
+       requests
+     - nh_rename, nh_sched, nh_lq, nh_sq
 
-The top is ``nh_smt``. Shared types, the configuration struct ``nh_cfg_t`` and
+The top is ``nh_smt``. nh_mdp is built and tested as a unit but is not yet
+connected in ``nh_smt``. Shared types, the configuration struct ``nh_cfg_t`` and
 the register map live in ``nh_pkg``. The front-end payload and tag, and the cache
 request and response types, are type parameters of the top.
 
@@ -647,6 +652,285 @@ tails, taken at allocation as the LQ position of the branch's lane, which
 takes no LQ entry. Assertions check that every one of these kill terms equals
 the decoded window for its entry whenever it is used. The entry states still
 take their kill from the decoded window, since those paths end in flops.
+
+Memory-dependence prediction
+----------------------------
+
+A load whose older store brings its address in late goes to the cache first.
+The violation check then marks it, and its thread is flushed when the load
+reaches the ROB head. In a loop this happens again on every iteration. The
+store-set predictor nh_mdp learns such load and store pairs from the
+violations and makes the load wait in the scheduler until the store has
+issued. The violation check is unchanged, so the predictor never changes what
+a program computes. It only trades flushes for waits, and with the predictor
+disabled the block behaves exactly as without it.
+
+nh_mdp sits beside rename and is trained by nh_lq. Its ports are listed in
+*Newhaven-SMT interface*, and the SQ, scheduler and D-stage parts described
+below belong to those units.
+
+Tables and partitions
+~~~~~~~~~~~~~~~~~~~~~
+
+Both tables are in flops. The store-set id table (SSIT) has 512 entries, each
+a valid bit and a 6-bit store-set id, and is indexed by the uop's ``pc`` field
+(instruction address bits 16:1). The last-fetched-store table (LFST) has one
+entry per store-set id, 64 in all, each a valid bit and the SQ position of the
+youngest renamed store of the set, lap bit included.
+
+Each thread owns a partition of both tables, which follows the mode like the
+ROB partitions. A thread's loads therefore never wait because of another
+thread's training, and the same PC in two threads trains two separate
+entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per thread t
+     - SMT1
+     - SMT2
+     - SMT4
+   * - SSIT entries
+     - 512 (0 to 511)
+     - 256 (256t to 256t + 255)
+     - 128 (128t to 128t + 127)
+   * - Index width n
+     - 9
+     - 8
+     - 7
+   * - Store-set ids
+     - 64 (0 to 63)
+     - 32 (32t to 32t + 31)
+     - 16 (16t to 16t + 15)
+
+The SSIT entry of a PC is the partition's first entry plus the XOR of the PC's
+n-bit chunks, taken from bit 0 up with the last chunk zero-extended:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - Index within the partition
+   * - SMT1
+     - ``pc[8:0] ^ pc[15:9]``
+   * - SMT2
+     - ``pc[7:0] ^ pc[15:8]``
+   * - SMT4
+     - ``pc[6:0] ^ pc[13:7] ^ pc[15:14]``
+
+For example, ``pc`` = 0x1234 of thread 2 in SMT4 gives 0x34 ^ 0x24 ^ 0 = 16,
+so it uses SSIT entry 272. The LFST is indexed by the store-set id itself.
+
+Prediction in rename
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - R1
+     - SSIT read for the four lanes of the taken group, registered into R2.
+       Rename's thread select is late in R1, so the four indices of every
+       thread are folded from its offered group before the select, and the
+       select only picks one thread's indices ahead of the read
+   * - R2
+     - LFST read, group bypass and age check. The youngest store of each set
+       in the group is written into the LFST. Each lane's wait is registered
+       into D
+   * - D
+     - the wait is merged with the SQ's issued bits and written into the
+       scheduler entry with the uop
+
+A load or store whose SSIT entry is valid is in a set. In R2 it takes as its
+wait the youngest store of its set in the lower lanes of its own group, or,
+when there is none, the store named by the set's LFST entry if that entry is
+valid and the store is older than the uop. Uops that are neither loads nor
+stores are not looked up, and a uop killed in R2 neither takes a wait nor
+writes the LFST.
+
+For example, take the group ``sd A; sd B; ld C; sd D`` with all four in set 5,
+and LFST entry 5 holding a store at SQ position 20, lap 0. A waits on the store
+at 20, B waits on A, C and D both wait on B, and D is written into LFST entry 5.
+In the group ``ld C; sd D`` the load waits on the LFST's store and not on D,
+which is younger.
+
+Each uop brings its SQ position into R2 from the allocation, and a store
+brings its own entry with the lap of its allocation (the ``sq_idx`` a store
+carries on the issue port has a lap bit of 0, which is not enough here). A
+store at position s is older than a uop at position u of the same thread when
+their lap bits are equal and the entry of s is below that of u, or when the
+lap bits differ and the entry of s is at or above that of u. The compare
+needs neither the partition's base nor its size.
+
+The age check is what makes a stale LFST entry harmless. A branch flush leaves
+the LFST as it is, so an entry can name a store that the flush killed. Until
+the SQ tail passes that position again, the position is at or above every new
+uop's position and the check rejects it. Once the tail has passed it, the SQ
+entry holds a store older than the uop, which is either still queued or has
+committed. A wait can therefore name an empty entry or an older store of the
+thread, but never a younger one, so it can never close a cycle through a
+register dependence. A wait on an older store outside the set only costs time.
+
+D stage and scheduler
+~~~~~~~~~~~~~~~~~~~~~
+
+The SQ keeps an issued bit per entry. The bit is cleared when the entry is
+written in D and set in the cycle the store issues. In D, a uop keeps the wait
+from nh_mdp only if the issued bit of the named entry is clear and the store
+port does not issue that entry for the uop's thread in the same cycle. A store
+that issues in the cycle between the LFST read and the scheduler write is
+therefore never waited on. A committed store's entry keeps its bit set until
+the entry is written again, so a wait on it is dropped too. A store in the
+same D group is written at the end of the cycle, so it never hides the bit of
+the entry's older store.
+
+A scheduler entry with a wait is not ready. The wait clears when the store
+port issues the named SQ entry for the entry's thread. The match leaves out
+the lap bit, because an SQ entry holds at most one live store. A store that is
+selected but suppressed at issue by poison has not issued and clears nothing.
+Each scheduler entry needs one SQ-entry comparator against the store port and
+one more term in its ready bit.
+
+The LFST entry that names a store is cleared in the cycle the store issues,
+by the same match on thread and entry. A write of the set by the R2 group in
+that cycle wins, because the issuing store is always the older one.
+
+Training
+~~~~~~~~
+
+When nh_lq marks a load for a memory-order violation against a store (a
+violation, not a snoop hit), it sends the thread, the load's ``pc`` and the
+store's ``pc``, which the SQ keeps for each entry. At most one request arrives
+per cycle. nh_mdp holds one request per thread. A request that finds its
+thread's register holding one that does not move on in the same cycle is
+dropped and counted. A rotating pick moves one held request into T0 whenever
+T1 is free. T0 reads both SSIT entries and T1 writes them, so at most one
+training completes every second cycle and each training reads the writes of
+the one before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load's entry
+     - Store's entry
+     - Both entries take
+   * - invalid
+     - invalid
+     - a new id, the thread's round-robin pointer, which then advances
+   * - valid
+     - invalid
+     - the load's id
+   * - invalid
+     - valid
+     - the store's id
+   * - valid
+     - valid
+     - the smaller of the two ids
+
+The pointer runs over the thread's own ids and wraps from the last to the
+first. For example, the first two new sets of thread 1 in SMT2 get ids 32 and
+33. A later training whose load is in set 35 and whose store is in set 33 puts
+both in set 33, and the other members of set 35 keep their id. When both PCs
+fold to one entry, that entry is written once.
+
+Requests of a thread that is disabled or outside the mode are ignored and not
+counted.
+
+Clears
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 20 32
+
+   * - Event
+     - SSIT
+     - LFST
+     - Held request, training, pointer
+   * - Reset
+     - all
+     - all
+     - all cleared, pointers to the first id
+   * - Mode change
+     - all
+     - all
+     - all cleared, pointers to the first id
+   * - Thread disabled
+     - the thread's, in every cycle while disabled
+     - the thread's
+     - the thread's cleared, pointer to the first id
+   * - Clear interval
+     - the valid bits of every entry
+     - none
+     - none
+   * - Thread flush
+     - none
+     - the thread's
+     - none
+   * - Store issue
+     - none
+     - the entry naming the store
+     - none
+
+Every mode gives each thread a different partition, so a mode change clears
+the whole of both tables, in the cycle in which the live mode changes. No
+group is renamed in that cycle. A clear by reset, mode change or disable wins
+over every write. A training write wins over the interval clear of its cycle,
+and T0 reads an entry cleared in its own cycle as invalid. The R1 read sees the
+SSIT as it stands at the start of the cycle.
+
+With a clear interval N, the SSIT valid bits of every thread are cleared at
+the end of each cycle whose number is a non-zero multiple of 2^N, counting the
+first cycle after reset as cycle 0. The count is not restarted when N changes,
+so the first clear after a change comes within 2^N cycles.
+
+Registers
+~~~~~~~~~
+
+NH_MDP_CTRL takes effect at NH_COMMIT without a quiesce, like NH_SCHED_POLICY.
+It is disabled at reset, so software that does not know the predictor sees
+the block of release 1.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 8 10 42
+
+   * - Name
+     - Address
+     - Access
+     - Reset
+     - Content
+   * - NH_MDP_CTRL
+     - 0x010
+     - RW
+     - 0
+     - bits 3:0, enable of thread 0 to 3. Bits 12:8, clear interval N
+   * - NH_CNT_MDP_LOAD_WAIT(t)
+     - 0x300 + 0x10 t
+     - R
+     - 0
+     - loads written into the scheduler with a wait, 32 bits, wrapping
+   * - NH_CNT_MDP_STORE_WAIT(t)
+     - 0x304 + 0x10 t
+     - R
+     - 0
+     - stores written into the scheduler with a wait, 32 bits, wrapping
+   * - NH_CNT_MDP_TRAIN_DROP(t)
+     - 0x308 + 0x10 t
+     - R
+     - 0
+     - training requests dropped, 32 bits, wrapping
+
+N = 0 never clears, and N = 8 to 24 clears every 2^N cycles (256 cycles to
+about 47 ms at 360 MHz). Values 1 to 7 and 25 to 31 are reserved, and a write
+of one is refused with PSLVERR like the other reserved values. Shorter
+intervals would empty the table faster than violations train it, and the
+cycle count is 24 bits wide. Enable bits of threads above the configured
+thread count read as 0 and are ignored. The wait counters count at D, from
+the D stage's report of the waits it kept.
 
 Store buffer
 ------------

@@ -339,6 +339,76 @@ endmodule
 
 // Binds
 
+// Store-set predictor: waits, clears and modes
+module nh_cover_mdp
+  import nh_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input smt_mode_e                        mode_q,
+    input logic                             mode_change,
+    input logic                             interval_clear_q,
+    input logic            [MaxThreads-1:0] thread_flush,
+    input logic            [   MdpSets-1:0] lfst_valid_q,
+    input mdp_ssit_entry_t [GroupWidth-1:0] r2_entry_q,
+    input logic            [GroupWidth-1:0] member,
+    input logic            [GroupWidth-1:0] group_hit,
+    input logic            [GroupWidth-1:0] lfst_hit,
+    input logic            [GroupWidth-1:0] wait_valid,
+    input nh_issue_t                        st_issue_i
+);
+
+  logic [GroupWidth-1:0] stale;
+
+  always_comb begin
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      stale[j] = member[j] && !group_hit[j] && lfst_valid_q[r2_entry_q[j].set] && !lfst_hit[j];
+    end
+  end
+
+  c_mdp_group_wait : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |(wait_valid & group_hit));
+  c_mdp_lfst_wait : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |(wait_valid & ~group_hit & lfst_hit));
+  c_mdp_stale_rejected : cover property (@(posedge clk_i) disable iff (!rst_ni) |stale);
+  c_mdp_wait_smt1 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_q == SMT1 && |wait_valid);
+  c_mdp_wait_smt2 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_q == SMT2 && |wait_valid);
+  c_mdp_wait_smt4 : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_q == SMT4 && |wait_valid);
+  c_mdp_issue_clear : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    st_issue_i.valid && |lfst_valid_q);
+  c_mdp_flush_clear : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |thread_flush && |lfst_valid_q);
+  c_mdp_interval_clear : cover property (@(posedge clk_i) disable iff (!rst_ni) interval_clear_q);
+  c_mdp_mode_change : cover property (@(posedge clk_i) disable iff (!rst_ni) mode_change);
+
+endmodule
+
+// Store-set training rules and dropped requests
+module nh_cover_mdp_train
+  import nh_pkg::*;
+#(
+    parameter int unsigned Threads = 4
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        t1_live,
+    input logic                        t1_new,
+    input mdp_ssit_entry_t [      1:0] t1_entry_q,
+    input logic            [Threads-1:0] drop_o
+);
+
+  c_mdp_train_new : cover property (@(posedge clk_i) disable iff (!rst_ni) t1_live && t1_new);
+  c_mdp_train_join : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    t1_live && t1_entry_q[0].valid != t1_entry_q[1].valid);
+  c_mdp_train_merge : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    t1_live && t1_entry_q[0].valid && t1_entry_q[1].valid && t1_entry_q[0].set != t1_entry_q[1].set);
+  c_mdp_train_drop : cover property (@(posedge clk_i) disable iff (!rst_ni) |drop_o);
+
+endmodule
+
 bind nh_reconfig nh_cover_reconfig u_cover (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
@@ -437,4 +507,31 @@ bind nh_regs nh_cover_regs #(
     .busy_i     (busy_i),
     .hit_thread (hit_thread),
     .drain_legal(drain_legal)
+);
+
+bind nh_mdp nh_cover_mdp u_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .mode_q          (mode_q),
+    .mode_change     (mode_change),
+    .interval_clear_q(interval_clear_q),
+    .thread_flush    (thread_flush),
+    .lfst_valid_q    (lfst_valid_q),
+    .r2_entry_q      (r2_entry_q),
+    .member          (member),
+    .group_hit       (group_hit),
+    .lfst_hit        (lfst_hit),
+    .wait_valid      (wait_valid),
+    .st_issue_i      (st_issue_i)
+);
+
+bind nh_mdp_train nh_cover_mdp_train #(
+    .Threads(Threads)
+) u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .t1_live   (t1_live),
+    .t1_new    (t1_new),
+    .t1_entry_q(t1_entry_q),
+    .drop_o    (drop_o)
 );

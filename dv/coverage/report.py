@@ -20,6 +20,7 @@ UNITS = {
     "recover": ["nh_recover.sv"],
     "reconfig": ["nh_reconfig.sv"],
     "regs": ["nh_regs.sv"],
+    "mdp": ["nh_mdp*.sv"],
     "top": ["nh_smt.sv", "nh_ram_1r1w.sv", "nh_pkg.sv"],
 }
 

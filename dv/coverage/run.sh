@@ -41,6 +41,7 @@ proof_configs=$(lsq_configs PROOF_CONFIGS) || exit 1
     for size in full proof; do
       echo "sb_$size.$seed ^PASS $dir/unit/sb_$size/tb +seed=$seed"
     done
+    echo "mdp.$seed ^PASS $dir/unit/mdp/tb +SEED=$seed"
   done
   echo "reconfig ^PASS $dir/unit/reconfig/tb"
 } >"$dir/runs.txt"

@@ -147,6 +147,7 @@ module tb_mdp;
   int ev_drop;
   int ev_wait_mode[3];
   int ev_cross_thread_pc;
+  int ev_issue_in_r2;
 
   task automatic model_reset();
     for (int i = 0; i < SsitSize; i++) m_ssit_valid[i] = 1'b0;
@@ -238,6 +239,9 @@ module tb_mdp;
           wait_valid[j] = 1'b1;
           wait_pos[j] = m_lfst_pos[m_r2_set[j]];
           ev_lfst_wait++;
+          if (st_issue.valid && st_issue.thread == alloc.thread &&
+              (st_issue.sq_idx & 'h3f) == (wait_pos[j] & 'h3f))
+            ev_issue_in_r2++;
         end else begin
           ev_stale_rejected++;
         end
@@ -816,6 +820,7 @@ module tb_mdp;
     if (ev_interval_clear == 0) begin errors++; $display("ERROR no interval clear"); end
     if (ev_mode_clear == 0) begin errors++; $display("ERROR no clear by a mode change"); end
     if (ev_drop == 0) begin errors++; $display("ERROR no dropped training"); end
+    if (ev_issue_in_r2 == 0) begin errors++; $display("ERROR no store issue in the R2 cycle of its waiter"); end
     if (ev_cross_thread_pc == 0) begin errors++; $display("ERROR no PC trained in two threads"); end
     for (int m = 0; m < 3; m++) begin
       if (ev_wait_mode[m] == 0) begin errors++; $display("ERROR no wait in SMT%0d", 1 << m); end
@@ -828,6 +833,7 @@ module tb_mdp;
     $display("lfst %0d stale %0d issue-clear %0d flush-clear %0d disable %0d interval %0d mode %0d",
              ev_lfst_wait, ev_stale_rejected, ev_issue_clear, ev_flush_clear, ev_disable_clear,
              ev_interval_clear, ev_mode_clear);
+    $display("issue in R2 %0d, same PC in two threads %0d", ev_issue_in_r2, ev_cross_thread_pc);
     $display("drops %0d waits SMT1 %0d SMT2 %0d SMT4 %0d, %0d waits checked", ev_drop,
              ev_wait_mode[0], ev_wait_mode[1], ev_wait_mode[2], checked_waits);
     if (errors == 0) $display("PASS");
