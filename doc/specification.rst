@@ -747,9 +747,8 @@ Prediction in rename
 A load or store whose SSIT entry is valid is in a set. In R2 it takes as its
 wait the youngest store of its set in the lower lanes of its own group, or,
 when there is none, the store named by the set's LFST entry if that entry is
-valid and the store is older than the uop. Uops that are neither loads nor
-stores are not looked up, and a uop killed in R2 neither takes a wait nor
-writes the LFST.
+valid and the store is older than the uop. Other uops take no wait, and a
+uop killed in R2 neither takes a wait nor writes the LFST.
 
 For example, take the group ``sd A; sd B; ld C; sd D`` with all four in set 5,
 and LFST entry 5 holding a store at SQ position 20, lap 0. A waits on the store
@@ -884,8 +883,9 @@ SSIT as it stands at the start of the cycle.
 
 With a clear interval N, the SSIT valid bits of every thread are cleared at
 the end of each cycle whose number is a non-zero multiple of 2^N, counting the
-first cycle after reset as cycle 0. The count is not restarted when N changes,
-so the first clear after a change comes within 2^N cycles.
+first cycle after reset as cycle 0. N is taken from the cycle before. The
+count is not restarted when N changes, so the first clear after a change
+comes within 2^N cycles.
 
 Registers
 ~~~~~~~~~
