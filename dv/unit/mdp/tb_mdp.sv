@@ -219,14 +219,14 @@ module tb_mdp;
     for (int j = 0; j < GroupWidth; j++) begin
       int older_stores;
       wait_valid[j] = 1'b0;
-      wait_pos[j] = 0;
-      older_stores = 0;
+      wait_pos[j]   = 0;
+      older_stores  = 0;
       if (!member[j]) continue;
       for (int k = j - 1; k >= 0; k--) begin
         if (store_member[k] && m_r2_set[k] == m_r2_set[j]) begin
           if (older_stores == 0) begin
             wait_valid[j] = 1'b1;
-            wait_pos[j] = r2_sq_pos[k];
+            wait_pos[j]   = r2_sq_pos[k];
           end
           older_stores++;
         end
@@ -237,7 +237,7 @@ module tb_mdp;
       end else if (m_lfst_valid[m_r2_set[j]]) begin
         if (store_older(m_mode, alloc.thread, m_lfst_pos[m_r2_set[j]], r2_sq_pos[j])) begin
           wait_valid[j] = 1'b1;
-          wait_pos[j] = m_lfst_pos[m_r2_set[j]];
+          wait_pos[j]   = m_lfst_pos[m_r2_set[j]];
           ev_lfst_wait++;
           if (st_issue.valid && st_issue.thread == alloc.thread &&
               (st_issue.sq_idx & 'h3f) == (wait_pos[j] & 'h3f))
@@ -266,7 +266,7 @@ module tb_mdp;
     for (int t = 0; t < Threads; t++) if (r1_select[t]) sel = t;
     for (int j = 0; j < GroupWidth; j++) begin
       next_r2_valid[j] = 1'b0;
-      next_r2_set[j] = 0;
+      next_r2_set[j]   = 0;
       if (sel >= 0) begin
         int index;
         index = ssit_index(m_mode, sel, r1_pc[sel][j]);
@@ -277,7 +277,7 @@ module tb_mdp;
 
     // Training: held requests, the T1 rule, then T0
     for (int t = 0; t < Threads; t++) begin
-      accept[t] = train.valid && train.thread == t && enabled[t];
+      accept[t]  = train.valid && train.thread == t && enabled[t];
       dropped[t] = 1'b0;
     end
     take = -1;
@@ -308,7 +308,7 @@ module tb_mdp;
       t0_index[1] = ssit_index(m_mode, take, m_held_store_pc[take]);
       for (int p = 0; p < 2; p++) begin
         t0_valid[p] = m_ssit_valid[t0_index[p]] && !m_interval_clear;
-        t0_set[p] = m_ssit_set[t0_index[p]];
+        t0_set[p]   = m_ssit_set[t0_index[p]];
       end
     end
 
@@ -340,7 +340,7 @@ module tb_mdp;
         m_ssit_valid[i] = 1'b0;
       end else if (write && (m_t1_index[0] == i || m_t1_index[1] == i)) begin
         m_ssit_valid[i] = 1'b1;
-        m_ssit_set[i] = write_set;
+        m_ssit_set[i]   = write_set;
       end else if (m_interval_clear) begin
         if (m_ssit_valid[i]) ev_interval_clear++;
         m_ssit_valid[i] = 1'b0;
@@ -355,7 +355,7 @@ module tb_mdp;
         m_lfst_valid[e] = 1'b0;
       end else if (lfst_written[e]) begin
         m_lfst_valid[e] = 1'b1;
-        m_lfst_pos[e] = lfst_new_pos[e];
+        m_lfst_pos[e]   = lfst_new_pos[e];
       end else if (m_lfst_valid[e] && st_issue.valid && st_issue.thread == owner &&
                    (m_lfst_pos[e] & 'h3f) == (st_issue.sq_idx & 'h3f)) begin
         m_lfst_valid[e] = 1'b0;
@@ -416,7 +416,15 @@ module tb_mdp;
   task automatic check(string what, longint seen, longint expected);
     if (seen != expected) begin
       errors++;
-      if (errors <= 20) $display("ERROR %0t %s: seen %0d expected %0d", $time, what, seen, expected);
+      if (errors <= 20)
+        $display("ERROR %0t %s: seen %0d expected %0d", $time, what, seen, expected);
+    end
+  endtask
+
+  task automatic require(int count, string what);
+    if (count == 0) begin
+      errors++;
+      $display("ERROR no %s", what);
     end
   endtask
 
@@ -439,7 +447,8 @@ module tb_mdp;
     end
     for (int e = 0; e < Sets; e++) begin
       check($sformatf("LFST %0d valid", e), u_dut.lfst_valid_q[e], m_lfst_valid[e]);
-      if (m_lfst_valid[e]) check($sformatf("LFST %0d position", e), u_dut.lfst_pos_q[e], m_lfst_pos[e]);
+      if (m_lfst_valid[e])
+        check($sformatf("LFST %0d position", e), u_dut.lfst_pos_q[e], m_lfst_pos[e]);
     end
   endtask
 
@@ -464,11 +473,9 @@ module tb_mdp;
   bit r1_store[GroupWidth];
   bit r1_used[GroupWidth];
   int r1_pos[GroupWidth];
-  // Group now in R2, and the thread of the group in D
+  // Group now in R2
   bit r2_valid;
   int r2_thread;
-  bit d_valid;
-  int d_thread;
 
   // Knobs of the phase
   int take_percent;
@@ -482,7 +489,7 @@ module tb_mdp;
     int entry;
     int lap;
     entry = pos & 'h3f;
-    lap = (pos >> SqIdxW) & 1;
+    lap   = (pos >> SqIdxW) & 1;
     entry++;
     if (entry == (thread + 1) * sq_part(mode)) begin
       entry = thread * sq_part(mode);
@@ -556,12 +563,12 @@ module tb_mdp;
         sq_kill_from(flush_thread, first);
       end
       r2_killed = r1_valid && r1_thread == flush_thread;
-      d_killed = r2_valid && r2_thread == flush_thread;
+      d_killed  = r2_valid && r2_thread == flush_thread;
     end
 
     // R2: the group selected in the last cycle
     if (r1_valid) begin
-      alloc.valid = !r2_killed;
+      alloc.valid  = !r2_killed;
       alloc.thread = thread_t'(r1_thread);
       for (int j = 0; j < GroupWidth; j++) begin
         alloc.uop_taken[j] = r1_used[j];
@@ -583,9 +590,7 @@ module tb_mdp;
     for (int j = 0; j < GroupWidth; j++) begin
       d_wait_kept[j] = m_d_valid[j] && !d_killed && $urandom_range(9) < 8;
     end
-    d_valid = r2_valid;
-    d_thread = r2_thread;
-    r2_valid = r1_valid && !r2_killed;
+    r2_valid  = r1_valid && !r2_killed;
     r2_thread = r1_thread;
 
     // Store issue, at the earliest two cycles after R2
@@ -600,7 +605,7 @@ module tb_mdp;
         int pick;
         int t;
         int s;
-        pick = candidates[$urandom_range(candidates.size() - 1)];
+        pick = candidates[$urandom_range(candidates.size()-1)];
         t = pick / 1000;
         s = pick % 1000;
         sq[t][s].issued = 1'b1;
@@ -653,8 +658,7 @@ module tb_mdp;
     end
 
     // Training, in bursts at times
-    if ($urandom_range(999) < train_percent ||
-        ($urandom_range(99) < burst_percent)) begin
+    if ($urandom_range(999) < train_percent || ($urandom_range(99) < burst_percent)) begin
       int thread;
       thread = $urandom_range(mode_threads(mode) - 1);
       train.valid = 1'b1;
@@ -733,7 +737,7 @@ module tb_mdp;
         for (int j = 0; j < GroupWidth; j++) d_wait_kept[j] = m_d_valid[j];
       end
       live.smt_mode = phase.mode;
-      live.active = nh_active_mask(phase.mode);
+      live.active   = nh_active_mask(phase.mode);
       sq_reset(phase.mode);
     end
     ctrl.interval = mdp_interval_t'(phase.interval);
@@ -757,12 +761,54 @@ module tb_mdp;
     checked_waits = 0;
     cycle = 0;
 
-    phases[0] = '{mode: SMT1, cycles: 3000, interval: 0, burst: 0, toggle: 0, reset_before: 0};
-    phases[1] = '{mode: SMT4, cycles: 4000, interval: 8, burst: 0, toggle: 5, reset_before: 0};
-    phases[2] = '{mode: SMT2, cycles: 3000, interval: 9, burst: 0, toggle: 5, reset_before: 1};
-    phases[3] = '{mode: SMT4, cycles: 2000, interval: 0, burst: 60, toggle: 0, reset_before: 0};
-    phases[4] = '{mode: SMT2, cycles: 2000, interval: 10, burst: 5, toggle: 10, reset_before: 0};
-    phases[5] = '{mode: SMT1, cycles: 3000, interval: 8, burst: 20, toggle: 0, reset_before: 0};
+    phases[0] = '{
+        mode: SMT1,
+        cycles: 3000,
+        interval: 0,
+        burst: 0,
+        toggle: 0,
+        reset_before: 0
+    };
+    phases[1] = '{
+        mode: SMT4,
+        cycles: 4000,
+        interval: 8,
+        burst: 0,
+        toggle: 5,
+        reset_before: 0
+    };
+    phases[2] = '{
+        mode: SMT2,
+        cycles: 3000,
+        interval: 9,
+        burst: 0,
+        toggle: 5,
+        reset_before: 1
+    };
+    phases[3] = '{
+        mode: SMT4,
+        cycles: 2000,
+        interval: 0,
+        burst: 60,
+        toggle: 0,
+        reset_before: 0
+    };
+    phases[4] = '{
+        mode: SMT2,
+        cycles: 2000,
+        interval: 10,
+        burst: 5,
+        toggle: 10,
+        reset_before: 0
+    };
+    phases[5] = '{
+        mode: SMT1,
+        cycles: 3000,
+        interval: 8,
+        burst: 20,
+        toggle: 0,
+        reset_before: 0
+    };
 
     take_percent = 85;
     train_percent = 20;
@@ -805,27 +851,25 @@ module tb_mdp;
     check_state();
 
     // Every case the test is meant to show must have happened
-    if (ev_new == 0) begin errors++; $display("ERROR no new store set"); end
-    if (ev_join == 0) begin errors++; $display("ERROR no join"); end
-    if (ev_merge == 0) begin errors++; $display("ERROR no merge"); end
-    if (ev_wrap == 0) begin errors++; $display("ERROR no round-robin wrap"); end
-    if (ev_group_wait == 0) begin errors++; $display("ERROR no wait from the group"); end
-    if (ev_group_two_stores == 0) begin errors++; $display("ERROR no group with two older stores of a set"); end
-    if (ev_load_before_store == 0) begin errors++; $display("ERROR no load before a store of its set"); end
-    if (ev_lfst_wait == 0) begin errors++; $display("ERROR no wait from the LFST"); end
-    if (ev_stale_rejected == 0) begin errors++; $display("ERROR no LFST pointer rejected by age"); end
-    if (ev_issue_clear == 0) begin errors++; $display("ERROR no LFST clear by a store issue"); end
-    if (ev_flush_clear == 0) begin errors++; $display("ERROR no LFST clear by a thread flush"); end
-    if (ev_disable_clear == 0) begin errors++; $display("ERROR no clear by a disable"); end
-    if (ev_interval_clear == 0) begin errors++; $display("ERROR no interval clear"); end
-    if (ev_mode_clear == 0) begin errors++; $display("ERROR no clear by a mode change"); end
-    if (ev_drop == 0) begin errors++; $display("ERROR no dropped training"); end
-    if (ev_issue_in_r2 == 0) begin errors++; $display("ERROR no store issue in the R2 cycle of its waiter"); end
-    if (ev_cross_thread_pc == 0) begin errors++; $display("ERROR no PC trained in two threads"); end
-    for (int m = 0; m < 3; m++) begin
-      if (ev_wait_mode[m] == 0) begin errors++; $display("ERROR no wait in SMT%0d", 1 << m); end
-    end
-    if (checked_waits == 0) begin errors++; $display("ERROR no wait checked"); end
+    require(ev_new, "new store set");
+    require(ev_join, "join");
+    require(ev_merge, "merge");
+    require(ev_wrap, "round-robin wrap");
+    require(ev_group_wait, "wait from the group");
+    require(ev_group_two_stores, "group with two older stores of a set");
+    require(ev_load_before_store, "load before a store of its set");
+    require(ev_lfst_wait, "wait from the LFST");
+    require(ev_stale_rejected, "LFST pointer rejected by age");
+    require(ev_issue_clear, "LFST clear by a store issue");
+    require(ev_flush_clear, "LFST clear by a thread flush");
+    require(ev_disable_clear, "clear by a disable");
+    require(ev_interval_clear, "interval clear");
+    require(ev_mode_clear, "clear by a mode change");
+    require(ev_drop, "dropped training");
+    require(ev_issue_in_r2, "store issue in the R2 cycle of its waiter");
+    require(ev_cross_thread_pc, "PC trained in two threads");
+    require(checked_waits, "wait checked");
+    for (int m = 0; m < 3; m++) require(ev_wait_mode[m], $sformatf("wait in SMT%0d", 1 << m));
 
     $display("new %0d join %0d merge %0d wrap %0d group %0d (two stores %0d) load-before-store %0d",
              ev_new, ev_join, ev_merge, ev_wrap, ev_group_wait, ev_group_two_stores,
