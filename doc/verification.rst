@@ -682,6 +682,16 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
      - nh_sb against a program-order model (sync and overlap order, nothing
        lost or duplicated, forwarding answers), and nh_regs with nh_reconfig
        (reset build, refused accesses, mode and cap changes, retained release)
+   * - unit-mdp
+     - nh_mdp against a cycle model of the predictor, full size only: every
+       wait and counter, and every SSIT and LFST entry, in every cycle.
+       Random groups, trainings, store issues, branch and thread flushes and
+       enable changes run through SMT1, SMT4, SMT2 and back, with a clear
+       interval in some phases and a reset in mid-traffic. New sets, joins,
+       merges, the round-robin wrap, group bypass over two stores, a load
+       ahead of a store of its set, stale LFST entries rejected by age, a
+       store issuing in its waiter's R2 cycle, every clear and dropped
+       trainings are each required to occur
 
 Formal
 ------
@@ -1222,8 +1232,27 @@ data, and a point with no data or no hit fails the target.
      - a reserved SMT mode or drain policy value is refused
    * - ``c_error_commit_busy``
      - a write to NH_COMMIT while a change is in progress is refused
+   * - ``c_mdp_group_wait``, ``c_mdp_lfst_wait``
+     - a uop takes its wait from an older store of its group, or from the
+       LFST
+   * - ``c_mdp_stale_rejected``
+     - a valid LFST entry names a store that is not older than the uop
+   * - ``c_mdp_wait_smt1``, ``c_mdp_wait_smt2``, ``c_mdp_wait_smt4``
+     - a wait is predicted in each mode
+   * - ``c_mdp_issue_clear``, ``c_mdp_flush_clear``
+     - a store issues, or a thread is flushed, while the LFST holds entries
+   * - ``c_mdp_interval_clear``, ``c_mdp_mode_change``
+     - the clear interval expires, or the mode changes
+   * - ``c_mdp_train_new``, ``c_mdp_train_join``, ``c_mdp_train_merge``
+     - a training makes a new set, joins one entry to the other's set, or
+       merges two different sets
+   * - ``c_mdp_train_drop``
+     - a training request is dropped
 
-``make coverage`` hit all 69 cover points. Snoop flushes came on all four
+``make coverage`` hit all 69 cover points of the release. The 14 ``c_mdp``
+points were added later and ``make coverage`` has not been run with them. The
+coverage build of the nh_mdp unit testbench alone, on seed 1, hits all 14
+and every line and branch of nh_mdp and nh_mdp_train. Snoop flushes came on all four
 threads in the top-level tests (25 on thread 2 and 34 on thread 3, the most
 on threads 0 and 1 from ``snoop_windows``), and also in the ROB unit
 testbench. Two points are hit only by the unit testbenches: the held and the
@@ -1547,3 +1576,9 @@ than one store is due at a time, and the stream is checked against the commit
 rate rather than with a backlog in the SB. The head load wakeup of
 ``head_load_wait_smt1`` and ``head_load_wait_smt4`` is checked at the issue of
 the dependent, because the ports do not show the completion.
+
+nh_mdp is not connected in ``nh_smt`` yet, so no top-level test runs the
+predictor. The D-stage merge with the SQ's issued bits, the scheduler's wait
+bit and the training from nh_lq are outside the unit and untested, and the
+unit testbench stands in for them with its own stimulus. Its reference model
+was written by the unit's designer, not by a second engineer.
