@@ -267,7 +267,7 @@ Port types
    * - ``nh_mdp_train_t``
      - valid, thread, load_pc (16), store_pc (16)
    * - ``nh_mdp_wait_t``
-     - valid, sq_idx (7)
+     - valid, group, sq_idx (7)
 
 ``sq_idx`` is an SQ position: the SQ entry in bits 5:0 and a lap bit in bit 6.
 It is set once, when the uop is allocated, and every port below shows that
@@ -549,8 +549,9 @@ carries the lap of the store's allocation.
    * - ``d_wait_o[4]``
      - out
      - ``nh_mdp_wait_t``
-     - D, from a register. ``valid`` and the SQ position of the store the
-       lane's uop waits on. Not gated by a flush in the D cycle
+     - D, from a register. ``valid``, ``group`` (the store is in the lane's
+       own group) and the SQ position of the store the lane's uop waits on.
+       Not gated by a flush in the D cycle
    * - ``d_wait_kept_i[4]``
      - in
      - 1 per lane
@@ -577,10 +578,11 @@ carries the lap of the store's allocation.
      - ``mdp_cnt_t``, 32
      - the NH_CNT_MDP counters, wrapping, from registers
 
-The D stage keeps lane j's wait when ``d_wait_o[j].valid`` is set, the SQ's
-issued bit of entry ``d_wait_o[j].sq_idx[5:0]`` is clear, and ``st_issue_i``
-in the same cycle does not name that entry for the lane's thread. It then
-writes the wait into the scheduler entry and sets ``d_wait_kept_i[j]``.
+The D stage keeps lane j's wait when ``d_wait_o[j].valid`` is set and either
+``d_wait_o[j].group`` is set, or the SQ's issued bit of entry
+``d_wait_o[j].sq_idx[5:0]`` is clear and ``st_issue_i`` in the same cycle
+does not name that entry for the lane's thread. It then writes the wait into
+the scheduler entry and sets ``d_wait_kept_i[j]``.
 
 .. list-table::
    :header-rows: 1

@@ -772,19 +772,23 @@ entry holds a store older than the uop, which is either still queued or has
 committed. A wait can therefore name an empty entry or an older store of the
 thread, but never a younger one, so it can never close a cycle through a
 register dependence. A wait on an older store outside the set only costs time.
+A stale entry also goes away when the store that next takes its SQ entry
+issues, because the LFST clear matches the entry without the lap.
 
 D stage and scheduler
 ~~~~~~~~~~~~~~~~~~~~~
 
 The SQ keeps an issued bit per entry. The bit is cleared when the entry is
-written in D and set in the cycle the store issues. In D, a uop keeps the wait
-from nh_mdp only if the issued bit of the named entry is clear and the store
-port does not issue that entry for the uop's thread in the same cycle. A store
-that issues in the cycle between the LFST read and the scheduler write is
-therefore never waited on. A committed store's entry keeps its bit set until
-the entry is written again, so a wait on it is dropped too. A store in the
-same D group is written at the end of the cycle, so it never hides the bit of
-the entry's older store.
+written in D and set in the cycle the store issues. nh_mdp marks each wait as
+taken from the group or from the LFST. In D, a wait on a store of the uop's
+own group is always kept, because that store is being written in the same
+cycle and cannot have issued, while the issued bit of its entry still belongs
+to the entry's previous store. A wait from the LFST is kept only if the issued
+bit of the named entry is clear and the store port does not issue that entry
+for the uop's thread in the same cycle. A store that issues in the cycle
+between the LFST read and the scheduler write is therefore never waited on. A
+committed store's entry keeps its bit set until the entry is written again,
+so a wait on it is dropped too.
 
 A scheduler entry with a wait is not ready. The wait clears when the store
 port issues the named SQ entry for the entry's thread. The match leaves out

@@ -302,6 +302,7 @@ module nh_mdp
     end else begin
       for (int unsigned j = 0; j < GroupWidth; j++) begin
         d_wait_q[j].valid  <= wait_valid[j];
+        d_wait_q[j].group  <= group_hit[j];
         d_wait_q[j].sq_idx <= wait_pos[j];
       end
       d_load_q   <= alloc_i.is_load;

@@ -655,9 +655,11 @@ package nh_pkg;
     pc_t store_pc;
   } nh_mdp_train_t;
 
-  // Predicted wait of a D-stage uop: the SQ position of the store, lap included
+  // Predicted wait of a D-stage uop: the SQ position of the store, lap
+  // included, and whether the store is in the uop's own group
   typedef struct packed {
     logic valid;
+    logic group;
     sq_idx_t sq_idx;
   } nh_mdp_wait_t;
 

@@ -122,6 +122,7 @@ module tb_mdp;
   bit m_r2_valid[GroupWidth];
   int m_r2_set[GroupWidth];
   bit m_d_valid[GroupWidth];
+  bit m_d_group[GroupWidth];
   int m_d_pos[GroupWidth];
   bit m_d_load[GroupWidth];
   int m_d_thread;
@@ -167,6 +168,7 @@ module tb_mdp;
     for (int j = 0; j < GroupWidth; j++) begin
       m_r2_valid[j] = 1'b0;
       m_d_valid[j]  = 1'b0;
+      m_d_group[j]  = 1'b0;
       m_d_load[j]   = 1'b0;
     end
     m_d_thread = 0;
@@ -183,6 +185,7 @@ module tb_mdp;
     bit member[GroupWidth];
     bit store_member[GroupWidth];
     bit wait_valid[GroupWidth];
+    bit wait_group[GroupWidth];
     int wait_pos[GroupWidth];
     bit lfst_new_valid[Sets];
     int lfst_new_pos[Sets];
@@ -219,6 +222,7 @@ module tb_mdp;
     for (int j = 0; j < GroupWidth; j++) begin
       int older_stores;
       wait_valid[j] = 1'b0;
+      wait_group[j] = 1'b0;
       wait_pos[j]   = 0;
       older_stores  = 0;
       if (!member[j]) continue;
@@ -226,6 +230,7 @@ module tb_mdp;
         if (store_member[k] && m_r2_set[k] == m_r2_set[j]) begin
           if (older_stores == 0) begin
             wait_valid[j] = 1'b1;
+            wait_group[j] = 1'b1;
             wait_pos[j]   = r2_sq_pos[k];
           end
           older_stores++;
@@ -390,6 +395,7 @@ module tb_mdp;
 
     for (int j = 0; j < GroupWidth; j++) begin
       m_d_valid[j] = wait_valid[j];
+      m_d_group[j] = wait_group[j];
       m_d_pos[j] = wait_pos[j];
       m_d_load[j] = alloc.is_load[j];
       m_r2_valid[j] = next_r2_valid[j];
@@ -432,6 +438,7 @@ module tb_mdp;
     for (int j = 0; j < GroupWidth; j++) begin
       check($sformatf("wait valid lane %0d", j), d_wait[j].valid, m_d_valid[j]);
       if (m_d_valid[j]) begin
+        check($sformatf("wait group lane %0d", j), d_wait[j].group, m_d_group[j]);
         check($sformatf("wait position lane %0d", j), d_wait[j].sq_idx, m_d_pos[j]);
         checked_waits++;
       end
@@ -586,9 +593,10 @@ module tb_mdp;
       end
     end
 
-    // D: the stage keeps a wait unless its store has issued
+    // D: the stage keeps a wait on a store of the group, and another wait
+    // unless its store has issued
     for (int j = 0; j < GroupWidth; j++) begin
-      d_wait_kept[j] = m_d_valid[j] && !d_killed && $urandom_range(9) < 8;
+      d_wait_kept[j] = m_d_valid[j] && !d_killed && (m_d_group[j] || $urandom_range(9) < 8);
     end
     r2_valid  = r1_valid && !r2_killed;
     r2_thread = r1_thread;
