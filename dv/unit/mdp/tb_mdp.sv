@@ -673,6 +673,11 @@ module tb_mdp;
       train.thread = thread_t'(thread);
       train.load_pc = pc_t'(load_pool[thread][$urandom_range(PoolSize-1)]);
       train.store_pc = pc_t'(store_pool[thread][$urandom_range(PoolSize-1)]);
+      // PCs from outside the pools make new sets, so the id pointer wraps
+      if ($urandom_range(4) == 0) begin
+        train.load_pc  = pc_t'($urandom_range(16'hffff));
+        train.store_pc = pc_t'($urandom_range(16'hffff));
+      end
     end
 
     // Rare enable toggles
