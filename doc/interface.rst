@@ -517,6 +517,11 @@ carries the lap of the store's allocation.
      - Dir
      - Type, width
      - Timing and meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1 each
+     - the block's clock and reset. Reset clears both tables, the requests
+       and the counters
    * - ``live_i``
      - in
      - ``nh_live_t``
