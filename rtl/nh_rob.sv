@@ -614,6 +614,21 @@ module nh_rob
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         commit_o[s].valid |-> thread_active[commit_o[s].thread[ThreadIdxW-1:0]]);
   end
+
+  // A thread flush request holds its thread's commit until the flush
+  logic [Threads-1:0] commit_thread;
+
+  always_comb begin
+    commit_thread = '0;
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      if (out_valid[s]) commit_thread[out_thread[s][ThreadIdxW-1:0]] = 1'b1;
+    end
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : g_flush_commit_checks
+    a_request_blocks_commit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) commit_block[t] |-> !commit_thread[t]);
+  end
 `endif
 
 endmodule

@@ -536,6 +536,41 @@ module nh_smt
   a_commit_report_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_port == $past(commit_valid))
   else $error("commit port valid bits are not the internal ones of the cycle before");
+
+  // Every thread flush is asked for by the ROB head, which stops the thread's
+  // commit from the cycle of the request, and nh_recover sends it no earlier
+  // than three cycles later. So a thread flush never meets a commit of its
+  // thread in its own cycle or the three before, and the free lists' flush in
+  // the capture cycle of a commit is never reached from here.
+  localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
+  logic [Threads-1:0] commit_thread;
+  logic [Threads-1:0] flush_thread;
+
+  always_comb begin
+    commit_thread = '0;
+    flush_thread  = '0;
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      if (commit[s].valid) commit_thread[commit[s].thread[ThreadIdxW-1:0]] = 1'b1;
+    end
+    for (int unsigned s = 0; s < NumFlushes; s++) begin
+      if (flush[s].valid && flush[s].kind == FLUSH_THREAD) begin
+        flush_thread[flush[s].thread[ThreadIdxW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : g_thread_checks
+    a_thread_flush_clear_of_commit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flush_thread[t] |-> !commit_thread[t] && !$past(
+        commit_thread[t], 1
+    ) && !$past(
+        commit_thread[t], 2
+    ) && !$past(
+        commit_thread[t], 3
+    ))
+    else $error("thread %0d flushed within three cycles of its commit", t);
+  end
 `endif
 
 endmodule

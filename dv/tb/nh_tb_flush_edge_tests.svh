@@ -188,7 +188,8 @@ endtask
 
 // SMT4 with ROB cap changes of thread 3 alone while it commits in bursts, so that the
 // reconfiguration flush meets a commit at its own edge, one edge later and two edges later.
-// Threads 0 to 2 run random traffic throughout.
+// Threads 0 to 2 run random traffic throughout. The ROB stops a thread's commit four cycles
+// or more before its thread flush, so this fails and is listed as a known issue.
 task automatic run_cap_change_commit_flush(int changes);
   bit used[Threads];
   int rob_caps[Threads];
