@@ -15,10 +15,11 @@ The timing changes that take this cycle's flush off the scheduler's binding,
 off the ROB room and off rename's kill checks, and that delay the free lists'
 commit pushes by a cycle, had the same review before their RTL was written
 (TM-1 to TM-8). The ROB room change was worked through eight cases without a
-fault. The store buffer's registered store request, its room and drain
-summaries with the committing store added late, and the done that performs at
-once when it meets a hit had the same review before their RTL was written
-(SR-1 to SR-5). The scheduler room that rename now reads as per-thread bits, worked out
+fault. The quiesce of a thread whose ROB is already empty had the same review
+(RC-1), and the RTL was kept as it was. The store buffer's registered store
+request, its room and drain summaries with the committing store added late,
+and the done that performs at once when it meets a hit had the same review
+before their RTL was written (SR-1 to SR-5). The scheduler room that rename now reads as per-thread bits, worked out
 from the entries of the cycle, registered bounds for the D group and the R2
 group, had the same review before its RTL was written (RT-1 and RT-2).
 
@@ -339,9 +340,14 @@ counterexamples`` shows that each model check fails with its fix turned off.
        pop head and sequence along with the committed head and is taken off
        the free count. An assertion checks that the thread does not pop in
        that next cycle.
-     - commit_release_flush, mode_change, reconfig_smt4_to_smt2 (the case
-       itself, a commit and a thread flush of one thread in one cycle, is not
-       shown to occur)
+     - ``a_thread_flush_clear_of_commit`` in nh_smt, in every top-level
+       test. The case cannot occur in the block: every thread flush is asked
+       for by the ROB head, whose request stops the thread's commit from the
+       cycle it is raised, and the flush reaches ``flush_o`` three cycles
+       later at the earliest, so the thread's last commit is at least four
+       cycles before it. cap_change_commit_flush asks for the case and is
+       listed as a known issue for that reason. The free-list handling stays
+       for the unit's own harness, whose flushes are free.
    * - TM-7
      - A mode change whose rebuild starts while a push from the last commits is
        still pending. The push would land after the walk listed the same
@@ -360,6 +366,22 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The ``reg_state`` harness and its SVA twin count a register as awaiting
        release in the cycle after its commit.
      - make formal (reg_state, depth 16)
+   * - RC-1
+     - SMT2, a ROB cap change of thread 1 after its program has ended, or after
+       it has committed every uop it took before the flush point. Its ROB is
+       empty, so a reconfiguration flush would have no uop to name on
+       ``flush_tag_o``, and any tag sent would redirect the front end to a
+       wrong place (a finished thread would fetch again from it).
+     - data corruption
+     - A thread whose ROB is empty at the flush point is not flushed. Its
+       front end keeps the offered group, which is still its next uop, and
+       the thread restarts from it in its new partition. The specification
+       and the interface state the rule, and ``a_quiesced_empty`` in
+       nh_reconfig checks that every thread past the flush point holds nothing
+       in its ROB, LQ or SQ.
+     - cap_change_empty_rob (at most one flush per change, none for an
+       empty ROB, and unflushed restarts of a running thread checked by the
+       reference model)
    * - SR-1
      - The request register's one-hot slot copy is loaded from the pick even
        when a held done drops the request. In the next cycle the cache's

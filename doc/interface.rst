@@ -321,7 +321,9 @@ always has ``kind = FLUSH_BRANCH`` and a thread flush ``kind = FLUSH_THREAD``.
        another thread's SB perform, or an atomic write)
    * - ``REASON_RECONFIG``
      - thread
-     - nh_reconfig quiesces the thread
+     - nh_reconfig quiesces the thread and its ROB still holds a uop. A
+       quiesced thread with an empty ROB is not flushed, and its front end
+       keeps the group it offers
 
 For example, thread 1 runs ``ld flag; ld data`` with no stores, the flag load
 misses and the data line is invalidated after the data load has read. The data

@@ -928,6 +928,15 @@ load rather than at the widely loaded flush bus. A checkpoint younger than the
 flushed one is found from rename's own masks in the flush cycle, which
 includes a checkpoint taken in R2 in the cycle before.
 
+A thread flush never meets a commit of its thread. Every thread flush is asked
+for by the ROB head, whose request stops the thread's commit from the cycle it
+is raised, and nh_recover sends it on ``flush_o`` three cycles later at the
+earliest. The thread's last commit is therefore at least four cycles before
+its flush, and the free lists' handling of a thread flush in the cycle of a
+commit (see Rename, free lists and checkpoints) is never reached in the block.
+The lists still handle it, and their formal harness, whose flushes are free
+stimulus, can drive it.
+
 For example, mispredicts on threads 0, 1 and 2 and a violation on thread 3 in
 one cycle are all latched. Two of them are serviced in that cycle and the other
 two in the next, and none of the four threads commits past its flush point in
@@ -956,11 +965,23 @@ issued and its cache write must not be made twice. Its write is a store, so the
 bound below counts from it. An LR is flushed like any load. nh_reconfig then waits until every
 SB entry of the thread has performed again and releases its retained entries.
 
-It then rebuilds partitions and caps and, on a mode change, the free lists from
-the surviving RMTs at four registers per class per cycle (72 cycles for 287
-registers). It resets the maps of started threads to register 0, clears their
-region flags and applies their pending drain policy, and restarts the threads.
-Continuing threads keep their region flag. Unaffected threads rename and commit
+A thread whose ROB holds no uop when its flush is due (the flush point) is not
+flushed, and nothing for it appears on ``flush_o``. Such a flush would kill
+nothing and name no uop, so there is no tag to redirect the front end to. The
+front end keeps the group it offers, which is still the thread's next uop
+because rename has taken nothing since the stop, and the thread takes it after
+the restart in its new partition. This covers a finished thread, a thread whose
+uops all committed before the flush point, and a thread whose last uop was an
+AMO or SC that completed at the head. A thread that holds a uop at that point
+is flushed once, with ``REASON_RECONFIG``, unless its head raises an exception
+or memory-order flush first, which then takes its place.
+
+Once every affected thread has drained, nh_reconfig rebuilds partitions and
+caps and, on a mode change, the free lists from the surviving RMTs at four
+registers per class per cycle (72 cycles for 287 registers). It resets the maps
+of started threads to register 0, clears their region flags and applies their
+pending drain policy, and restarts the threads. Continuing threads keep their
+region flag. Unaffected threads rename and commit
 throughout. NH_STATUS shows busy from NH_COMMIT until the restart, then done.
 
 The whole change must end within 256 cycles of the later of NH_COMMIT and the
@@ -968,12 +989,12 @@ last affected store performing.
 
 For example, take SMT4 to SMT2 with thread 2 inside a retaining region that
 fills its four slots. Every partition changes, so all four threads stop
-renaming and are flushed after their stores stop committing. Thread 2's
-retained entries are released once all have performed, the free lists are
-rebuilt for two threads, and threads 0 and 1 restart in their new, larger
-partitions. Only a cap change leaves other threads running. A ROB cap change of
-thread 3 stops thread 3 alone, while threads 0 to 2 keep renaming and
-committing.
+renaming, and each one that still holds uops is flushed after its stores stop
+committing. Thread 2's retained entries are released once all have performed,
+the free lists are rebuilt for two threads, and threads 0 and 1 restart in
+their new, larger partitions. Only a cap change leaves other threads running.
+A ROB cap change of thread 3 stops thread 3 alone, while threads 0 to 2 keep
+renaming and committing.
 
 Reset
 -----

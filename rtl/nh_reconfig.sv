@@ -370,6 +370,14 @@ module nh_reconfig
 
   a_busy_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy_o && done_o));
+
+  // Past the flush point a thread holds nothing in the ROB, LQ or SQ, whether
+  // it was flushed or had drained before the flush was due
+  for (genvar t = 0; t < Threads; t++) begin : g_quiesce_checks
+    a_quiesced_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      qstate_q[t] inside {Q_DRAIN, Q_RELEASE, Q_READY} |-> thread_idle[t]);
+  end
 `endif
 
 endmodule

@@ -103,3 +103,127 @@ task automatic run_cap_sq_sched();
   cap_sched_check(200, 2 * int'(Cfg.sched_half_entries));
   cap_sched_check(0, 2 * int'(Cfg.sched_half_entries));
 endtask
+
+
+// Reconfiguration flushes on flush_o per thread, and the uops the ROB mirror held at the
+// last one. The mirror is read at the falling edge, before it takes the flush, and the
+// thread's last commit report came at least three cycles earlier.
+int reconfig_flushes[Threads];
+int reconfig_flush_held[Threads];
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    for (int t = 0; t < Threads; t++) begin
+      reconfig_flushes[t] = 0;
+      reconfig_flush_held[t] = 0;
+    end
+  end else begin
+    for (int f = 0; f < NumFlushes; f++) begin
+      if (flush[f].valid && flush[f].kind == FLUSH_THREAD && flush[f].reason == REASON_RECONFIG)
+      begin
+        reconfig_flushes[flush[f].thread]++;
+        reconfig_flush_held[flush[f].thread] = track_on ? track_count[flush[f].thread] : -1;
+      end
+    end
+  end
+end
+
+// Short runs of independent writes with a divide now and then, so that the ROB has often
+// drained when the quiesce flush is due and sometimes still waits on the divide
+function automatic void empty_rob_program(int thread, int length);
+  gen[thread].start(thread);
+  while (gen[thread].code.size() < length) begin
+    emit_independent_run(thread, 4 + int'($urandom % 40));
+    if ($urandom % 4 == 0)
+      emit_div(thread, 1 + int'($urandom % 20), 21 + int'($urandom % 5), 21 + int'($urandom % 5));
+  end
+  gen[thread].finish();
+endfunction
+
+// One ROB cap change of thread 1, with the number of its reconfiguration flushes. A flush
+// must find uops in the ROB, and a thread with none is not flushed. The mirror allows the
+// larger cap until done reads back.
+task automatic empty_rob_cap_change(output int flushes);
+  int cap;
+  int count_before;
+  int other_before;
+  do cap = 8 + 4 * int'($urandom % 11); while (cap == track_cap_next[1]);
+  nh_cfg_write(NH_CAP_ROB(1), 32'(cap));
+  wait_not_busy(200);
+  if (cap > track_rob_cap[1]) track_rob_cap[1] = cap;
+  track_cap_next[1] = cap;
+  count_before = reconfig_flushes[1];
+  other_before = reconfig_flushes[0];
+  nh_cfg_write(NH_COMMIT, 1);
+  wait_config_done(400);
+  track_rob_cap[1] = cap;
+  flushes = reconfig_flushes[1] - count_before;
+  $display("cycle %0d: NH_CAP_ROB(1) = %0d done, %0d flushes of thread 1%s", cycle, cap, flushes,
+           thread_done[1] ? ", program ended" : "");
+  if (flushes > 1)
+    nh_tb_log::error($sformatf("cap change flushed thread 1 %0d times", flushes));
+  if (flushes == 1 && reconfig_flush_held[1] <= 0)
+    nh_tb_log::error("reconfiguration flush of thread 1 with nothing in its ROB");
+  if (reconfig_flushes[0] != other_before)
+    nh_tb_log::error("cap change of thread 1 flushed thread 0");
+endtask
+
+// SMT2. ROB cap changes of thread 1 while thread 0 runs on. Thread 1 first runs a program
+// that drains fast behind a sparse fetch, so that some changes find its ROB empty at the
+// flush point and restart it unflushed, with its held group as the next uop. The reference model checks that it
+// carries on from there. It then sits finished, and further changes must not flush it.
+task automatic run_cap_change_empty_rob(int final_changes);
+  bit used[Threads];
+  int caps[Threads];
+  int flushes;
+  int running_changes;
+  int running_flushed;
+  int running_unflushed;
+  set_mode(SMT2);
+  nh_tb_knobs::pred_random_pct = 10;
+  nh_tb_knobs::ld_miss_pct = 5;
+  nh_tb_knobs::div_lat_min = 20;
+  nh_tb_knobs::div_lat_max = 40;
+  // A sparse fetch leaves the ROB empty between groups
+  nh_tb_knobs::fe_bubble_pct = 85;
+  mix(50, 5, 2, 15, 8, 10, 2, 0, 0, 0, 0, 0, 0);
+  window(64);
+  for (int t = 0; t < Threads; t++) begin
+    used[t] = t < 2;
+    caps[t] = 0;
+  end
+  gen[0].length = 6000;
+  gen[0].gen_random(0);
+  empty_rob_program(1, 2500);
+  track_start(SMT2, caps, caps);
+  start_programs(used);
+
+  running_changes = 0;
+  running_flushed = 0;
+  running_unflushed = 0;
+  while (!thread_done[1] && running_changes < 40) begin
+    repeat (30 + int'($urandom % 90)) @(posedge clk);
+    empty_rob_cap_change(flushes);
+    running_changes++;
+    if (thread_done[1]) continue;
+    if (flushes == 0) running_unflushed++;
+    else running_flushed++;
+  end
+  for (int n = 0; n < 200000 && !thread_done[1]; n++) @(posedge clk);
+  if (!thread_done[1]) nh_tb_log::error("thread 1 did not end");
+  repeat (20) @(posedge clk);
+
+  for (int n = 0; n < final_changes; n++) begin
+    empty_rob_cap_change(flushes);
+    if (flushes != 0)
+      nh_tb_log::error("cap change flushed thread 1 after its program ended");
+    repeat (20) @(posedge clk);
+  end
+  measure("cap_changes_running", real'(running_changes));
+  track_require("cap_change_flushed", running_flushed);
+  track_require("cap_change_unflushed_running", running_unflushed);
+
+  wait_programs(400000);
+  finish_check();
+  track_report();
+endtask

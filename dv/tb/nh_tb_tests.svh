@@ -1019,6 +1019,7 @@ task automatic run_test(string name);
     "flush_after_commit_smt1": run_flush_after_commit(SMT1, 1500);
     "flush_after_commit_smt4": run_flush_after_commit(SMT4, 500);
     "cap_change_commit_flush": run_cap_change_commit_flush(60);
+    "cap_change_empty_rob": run_cap_change_empty_rob(4);
     "flush_take_cycle": run_flush_take_cycle();
     "store_stream": run_store_stream();
     "head_load_wait_smt1": run_head_load_wait(SMT1, 400, 3000);
