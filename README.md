@@ -275,7 +275,7 @@ even at the proof size, and the proof-size whole block 170,112.
 | Register-state proof bounded | `reg_state` holds to depth 16, about 7 cycles after the reset build. Two laps of a free list need a depth of 28, which does not fit the CPU budget of `make formal`, and the invariants for an unbounded proof are not written. |
 | Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished. nh_lq, nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched is 75,270 cells even at the proof size, beyond this machine, so the cell breakdown in Layout at 360 MHz is the first step there. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
 | Netlist test not on the final RTL | `make netlist-test` passes 14 tests on the whole-block netlist of the RTL before the last two rounds of timing changes, built unit by unit, and `make netlist-reset` passes on the same netlist. Neither was run on the final RTL's netlist. The stale load data that nh_lq gave behind the library wrapper was a race in the testbench: the execution model drove its atomic write report straight from state that the same clock edge updates, so whether nh_lq saw the report depended on process order. The model now holds the report from the falling edge (see the gate-level notes in `dv/netlist`). nh_lq stays built into the testbench model (`NET_INLINE_UNITS`) until the netlist runs again with every unit a library. |
-| Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section now states (review row RC-1, test `cap_change_empty_rob`). |
+| Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | LQ picks rotate rather than go by age | Each thread's oldest load was given priority in the LQ's re-send and wakeup picks, with bounds and assertions, and it passed its unit and top-level tests. `make synth` of the whole block then failed by 577 ps on the LQ's load wakeup into the scheduler's ready tables (`u_lq/u_ring/mode_q` to `u_sched/u_half_b/ready2_q`), 2464 endpoints in all, so the rotating picks were restored. A ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. `head_load_wait_smt1` and `head_load_wait_smt4` check the bounds that priority would give and stay in the test list, with their failing seeds listed as known issues. The priority has to be rebuilt off the wakeup path, for example from a head pick registered a cycle ahead. |
 | Back-to-back stores need an SB cap of 4 | With the registered store request a store is sent two cycles after it enters the SB, so a thread needs an SB cap of at least 4 to send hitting stores one per cycle (review row SR-5, stated in the specification). The default caps (16, 8 and 4) meet it. `store_stream` measures the rate in SMT1 only, and no test measures it in SMT4 at the default cap of 4. |
 | CI time on two cores not measured | `.ci/run` on a clean clone of the final RTL with an empty HOME passed in 17 minutes of wall time and 97 CPU-minutes (5543 s user and 273 s system, from `/usr/bin/time`) on 8 cores shared with one layout. Spread evenly over 2 cores that would be about 50 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (18.5 CPU-minutes), formal (10), and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
