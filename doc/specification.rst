@@ -1242,12 +1242,16 @@ A scheduling-policy change applies at once, and a drain-policy
 change is handed to nh_sb, which applies it at the thread's next region
 boundary.
 
-For each affected thread, nh_reconfig stops rename and lets commit run. Once
-every SB entry of the thread has performed and no store has committed for 16
-cycles (at the ports, 15 cycles after the last store's commit report, which
-comes a cycle after its commit), the thread is flushed from its ROB head,
-uncommitted stores included, and its front end is redirected to the oldest
-flushed uop. An AMO or SC at the ROB
+For each affected thread, nh_reconfig stops rename and lets commit run. Four
+cycles after the stop and after the thread's last store commit, the rename
+pipeline has emptied into the ROB, and if no store is left in the ROB the
+thread is flushed from its ROB head at that point. Its SB entries need not have
+performed, because they hold committed stores only. A store that stays in the
+ROB does not hold the change up: once no store of the thread has committed for
+16 cycles (at the ports, 15 cycles after the last store's commit report, which
+comes a cycle after its commit) and every SB entry of the thread has performed,
+the thread is flushed from its ROB head, uncommitted stores included. In both
+cases its front end is redirected to the oldest flushed uop. An AMO or SC at the ROB
 head completes before the flush, because the ROB does not track whether it has
 issued and its cache write must not be made twice. Its write is a store, so the
 bound below counts from it. An LR is flushed like any load. nh_reconfig then waits until every
