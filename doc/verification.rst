@@ -1017,6 +1017,13 @@ that matches no line fails the target.
    * - Five branch lines in ``nh_lq``, ``nh_reconfig``, ``nh_rename_map``,
        ``nh_rob_ptr`` and ``nh_sched``
      - Unreachable by design, as argued under the next table
+   * - The six ``case`` arms of ``part_row`` and ``last_row`` in
+       ``nh_rob_ptr``, each a one-line ``return``
+     - Verilator 5.052 never counts a ``case`` arm that returns from a
+       function, as the one-line ``if`` returns above
+   * - The two shift clamps ``(shift > MaxShift) ? MaxShift : shift`` in
+       ``row_in_mode`` and ``last_in_mode`` of ``nh_rob_ptr``
+     - Unreachable by design, as argued after the next table
 
 ``make coverage`` on the RTL before the LQ head-load priority (since taken
 out again) and the scheduler room rework passed with every test and unit run, and gave the
@@ -1127,6 +1134,21 @@ Each of the five exclusions rests on one of these arguments:
 * ``nh_lq`` is the only driver of the load wakeup, and it drives the shadow
   bits to zero, because the wakeup it sends (after a fill, or one held back
 from pipe cycle 4) is never speculative.
+
+The row functions of ``nh_rob_ptr`` gave eight more misses, six lines and two
+branches. The lines are the ``case`` arms of ``part_row`` and ``last_row``
+(one arm per mode shift), which run at reset and at every mode change. A
+small case, a function with the same three ``return`` arms called with every
+shift in turn, got a count of zero on all three arms from Verilator 5.052
+while the function line itself counted every call, so the count is missing,
+not the run. The two branches are the taken arms of the clamp in
+``row_in_mode`` and ``last_in_mode``. Every caller passes a constant shift
+from one of those arms. The shift-2 arm is chosen only by a mode shift of 2,
+and ``mode_shift_next`` is already clamped to ``MaxShift``. At full size
+``MaxShift`` is 2, so no shift passes it, and at proof size (``MaxShift`` 1)
+the shift-2 arm is never chosen. Both rules are one-line rules, so they also
+drop the line points of those lines and the untaken-clamp arms, which were
+hit.
 
 The ``nh_recover`` arm guards the head lookup of a branch port. At full size
 the thread field has two bits and four threads are built, so the arm cannot be

@@ -270,7 +270,7 @@ even at the proof size, and the proof-size whole block 170,112.
 |---|---|
 | Whole block misses 360 MHz | `make synth` gives the whole block a WNS of -153 ps and a TNS of -1545 ps over eighteen endpoints, all on the path from the scheduler's entry valid flops through the in-cycle room count and rename's take to `fe_take_thread_o` (-153), `fe_take_count_o` (-134 to -150), `fe_take_valid_o` (-48) and `u_rename/ckpt_used_q` (-11 to -92). This is the third attempt at the take path. The best figure it has reached is -52 ps, with the room answer of the release before, and the exact room of this release is slower. The store-buffer paths that failed by 175 ps now close. The figures come from a run made in two steps (see Synthesis at 360 MHz). |
 | Unit-level setup misses | `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-345 ps, `live_i` and `alloc_i` to the room outputs) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no ROB endpoint fails and the only scheduler-sourced failures are the take paths above. |
-| Coverage gaps | The six branches that were never taken in the last release are named in the Coverage part of the Verification document. Five cannot be reached by design and are excluded with their reasons, and the sixth (a branch port naming thread 2 or 3 at the proof size) is now taken by the ROB unit testbench. The drain-policy change held inside a region and taken at the region end is now made to happen at the top level by `drain_policy_region_end`. The row functions of nh_rob_ptr, rewritten without a modulo, leave six lines and two branches uncounted: the case arms that return a row, which run at every mode change, although Verilator counts none of those returns, and the clamp of a mode shift above the largest built one, which cannot happen. Neither is excluded yet. |
+| Coverage gaps | The six branches that were never taken in the last release are named in the Coverage part of the Verification document. Five cannot be reached by design and are excluded with their reasons, and the sixth (a branch port naming thread 2 or 3 at the proof size) is now taken by the ROB unit testbench. The drain-policy change held inside a region and taken at the region end is now made to happen at the top level by `drain_policy_region_end`. The row functions of nh_rob_ptr, rewritten without a modulo, leave six lines and two branches uncounted: the case arms that return a row, which run at every mode change, although Verilator counts none of those returns, and the clamp of a mode shift above the largest built one, which cannot happen. Both are now excluded with their reasons, and `make coverage` has not been run again since. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state` holds to depth 16, about 7 cycles after the reset build. Two laps of a free list need a depth of 28, which does not fit the CPU budget of `make formal`, and the invariants for an unbounded proof are not written. |
 | Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished. nh_lq, nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched is 75,270 cells even at the proof size, beyond this machine, so the cell breakdown in Layout at 360 MHz is the first step there. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
