@@ -928,11 +928,70 @@ budget of ``make formal``. The SMT1 list of 23 registers is not in the
 harness.
 
 k-induction at depth 3 fails its step from states in which the free lists,
-the rename maps and checkpoints, and the ROB model disagree. An unbounded
-proof needs invariants that tie the list contents between head and tail, the
-speculative map, the checkpointed maps and heads, and the delayed commit push
-to the harness model, as the ROB and SB harnesses do for theirs. They have not
-been written.
+the rename maps and checkpoints, and the ROB model disagree. The harness
+therefore holds strengthening invariants, written as the ROB and SB harnesses
+do theirs, which hold from the first cycle after reset:
+
+* During the reset build nothing renames, commits or flushes, the maps are
+  zero, and the rebuild runs as it does from reset. The lists take the SMT2
+  geometry (11 slots per thread), and the walk has written register r at
+  position r - 1 for every register it has passed.
+* The pushes and the advance pending in each list are exactly last cycle's
+  commits of that class, and the pending releases of our model are their
+  superseded registers.
+* Each list's head, committed head and tail lie in its partition. The head is
+  the committed head plus the pops in flight, the tail is the head plus the
+  free count, and the free count, the pops in flight less the advance, the
+  pending pushes and the thread's committed mappings add up to 11. The kept
+  read positions are the four slots from the head.
+* Per class, a register is held at most once by a committed mapping, a live
+  ROB entry, the D group, a pending push or a free slot of either list, and
+  each of them is a register from 1 to 23.
+* The undispatched entries of the ROB model are exactly the D group, a prefix
+  of lanes of one thread in its youngest entries. The R2 group is a prefix of
+  lanes that fits in the ROB model and in the free counts, with the pop lanes,
+  ranks and destination bypass that R1 works out for it.
+* In program order per thread (committed map, live ROB entries, D group),
+  the list holds the destination of every uop in flight from its committed
+  head past the advance. Each uop's old destination is the mapping before it.
+  Each unresolved branch holds a busy checkpoint of its thread, whose map,
+  list snapshots and mask of older checkpoints are those after the branch,
+  and a checkpoint is busy exactly while one branch in flight holds it. The
+  speculative map is the one after the youngest uop, and the committed map of
+  ``nh_rename_map`` equals ours.
+
+The Verilator run checks all of them as concurrent SVA in every cycle
+(``a_reg_state_build`` to ``a_reg_state_ckpt``), and seeds 1 to 3 pass. They
+did not yet close the induction in our runs. With every invariant asserted,
+the first one-step induction failed on the harness flaw described below.
+After the fix, k-induction over one step had no answer after 16 CPU-minutes
+with yices or 8 with bitwuzla, and abc pdr had not converged after 4.5
+minutes. In a copy of the harness kept outside the repository, we also
+split the step so that each group of invariants is proved in its own task,
+with all groups assumed in the cycle before.
+The build and group invariants close that way in under a minute each, while
+the list pointers and the checkpoints had no answer after about 7
+CPU-minutes each, and the uniqueness, program-order and ``reg_state`` tasks
+were not run. A BMC
+with the invariants asserted spent 10 minutes of wall time on step 14 alone
+on a loaded machine, so
+``reg_state.sby`` asserts them only when ``NH_FV_REG_INVARIANTS`` is defined,
+and its run stays the BMC of ``reg_state`` to depth 16. By
+``/usr/bin/time -v``, ``make formal PROP=reg_state`` took 121 s of wall time
+and 170 s of CPU time before these changes and 224 s and 270 s after them,
+both on the shared machine. The larger harness takes longer to read and to
+build for Verilator, and the BMC itself took 174 s of sby process time
+against 116 s.
+
+Writing the invariants exposed a flaw in the ROB model of the harness, which
+is fixed. It never cleared an entry's resolved flag when the entry was reused,
+so a branch dispatched into an entry that had held a resolved branch counted
+as resolved. Such a branch could commit without a resolve and was never
+flushed, and its checkpoint stayed busy in ``nh_rename`` for good. After two
+of them a thread could rename no more branches. On seed 1 the Verilator run
+gave 6 branch flushes in 20,000 cycles with the flaw and 1,139 without it.
+Every earlier result of this harness, including the depth-16 BMC, was taken
+with the flaw.
 
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

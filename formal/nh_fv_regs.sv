@@ -579,6 +579,7 @@ module nh_fv_regs
         if (disp_uop[k].valid && live_entry(32'(disp_uop[k].rob_idx[EntryW-1:0]))) begin
           disp_q[disp_uop[k].rob_idx[EntryW-1:0]] <= 1'b1;
           ckpt_valid_q[disp_uop[k].rob_idx[EntryW-1:0]] <= disp_uop[k].ckpt_valid;
+          resolved_q[disp_uop[k].rob_idx[EntryW-1:0]] <= 1'b0;
           ckpt_q[disp_uop[k].rob_idx[EntryW-1:0]] <= disp_uop[k].ckpt;
           dst_q[disp_uop[k].rob_idx[EntryW-1:0]] <= disp_uop[k].dst;
           old_dst_q[disp_uop[k].rob_idx[EntryW-1:0]] <= disp_uop[k].old_dst;
@@ -610,6 +611,659 @@ module nh_fv_regs
     end
   end
 
+  // Strengthening invariants for the induction, over rename, the free lists
+  // and our ROB model. In program order a thread holds its committed map,
+  // then its live ROB entries, then the D group, and the R2 group pops next.
+  // From its committed head each list holds the registers of last cycle's
+  // commits (the advance it has yet to apply), then those of the uops in
+  // flight in that order, then the free registers. During the reset build we
+  // pin the walk to the values it takes from reset.
+  localparam int unsigned Regs = Cfg.int_pregs;
+  localparam int unsigned Slots = Regs - 1;
+  localparam int unsigned Ckpts = Cfg.ckpts;
+  localparam int unsigned WalkSteps = (Regs + GroupWidth - 2) / GroupWidth;
+
+  // Encodings of the rebuild states of nh_freelist
+  localparam logic [1:0] RebuildIdle = 2'd0;
+  localparam logic [1:0] RebuildLaunch = 2'd2;
+  localparam logic [1:0] RebuildWalk = 2'd3;
+
+  typedef logic [PregW:0] seq_t;
+  typedef logic [1:0] holders_t;
+
+  // Last cycle's commits and thread flushes
+  nh_commit_t [CommitWidth-1:0] commit_q;
+  logic [Threads-1:0] thread_flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= '0;
+      thread_flush_q <= '0;
+    end else begin
+      commit_q <= commit;
+      thread_flush_q <= flush_thread_now;
+    end
+  end
+
+  // Free-list state of both classes, indexed by class
+  preg_t [1:0] fl_quota;
+  preg_t [1:0][Threads-1:0] fl_base;
+  preg_t [1:0][Threads-1:0] fl_limit;
+  logic [1:0][Threads-1:0] fl_part;
+  preg_t [1:0][Threads-1:0] fl_head;
+  preg_t [1:0][Threads-1:0] fl_head_now;
+  preg_t [1:0][Threads-1:0] fl_commit_head;
+  preg_t [1:0][Threads-1:0] fl_tail;
+  logic [1:0][Threads-1:0][PregW-1:0] fl_count;
+  logic [1:0][Threads-1:0][PregW-1:0] fl_count_now;
+  seq_t [1:0][Threads-1:0] fl_pop_seq;
+  seq_t [1:0][Threads-1:0] fl_pop_seq_now;
+  seq_t [1:0][Threads-1:0] fl_commit_seq;
+  logic [1:0][Threads-1:0] fl_follow;
+  logic [1:0][Threads-1:0][GroupCntW-1:0] fl_push_count;
+  logic [1:0][Threads-1:0][GroupCntW-1:0] fl_adv_count;
+  logic [1:0][CommitWidth-1:0] fl_push_slot;
+  logic [1:0][CommitWidth-1:0][GroupCntW-1:0] fl_push_rank;
+  logic [1:0][CommitWidth-1:0] fl_push_thread;
+  preg_t [1:0][CommitWidth-1:0] fl_push_data;
+  preg_t [1:0][Ckpts-1:0] fl_snap_head;
+  seq_t [1:0][Ckpts-1:0] fl_snap_seq;
+  preg_t [1:0][Threads-1:0][GroupWidth-1:0] fl_head_ahead;
+  logic [1:0] fl_rd_idx;
+  preg_t [1:0][Slots-1:0] fl_list;
+  logic [1:0] fl_walking;
+  logic [1:0][PregW:0] fl_walk_reg;
+  logic [1:0] fl_filling;
+  logic [1:0][ThreadW:0] fl_fill_thread;
+  preg_t [1:0] fl_fill_pos;
+  preg_t [1:0] fl_fill_end;
+  logic [1:0][Regs-1:0] fl_owned;
+  logic [1:0][Threads-1:0][PregW-1:0] fl_owned_count;
+
+  // Checkpointed maps, indexed by checkpoint, class and register
+  preg_t [Ckpts-1:0][1:0][Aregs-1:0] ckpt_map;
+
+  always_comb begin
+    fl_quota[RC_INT] = u_freelist.u_int.quota_q;
+    fl_quota[RC_FP] = u_freelist.u_fp.quota_q;
+    fl_base[RC_INT] = u_freelist.u_int.base_q;
+    fl_base[RC_FP] = u_freelist.u_fp.base_q;
+    fl_limit[RC_INT] = u_freelist.u_int.limit_q;
+    fl_limit[RC_FP] = u_freelist.u_fp.limit_q;
+    fl_part[RC_INT] = u_freelist.u_int.part_q;
+    fl_part[RC_FP] = u_freelist.u_fp.part_q;
+    fl_head[RC_INT] = u_freelist.u_int.head_q;
+    fl_head[RC_FP] = u_freelist.u_fp.head_q;
+    fl_head_now[RC_INT] = u_freelist.u_int.head_now;
+    fl_head_now[RC_FP] = u_freelist.u_fp.head_now;
+    fl_commit_head[RC_INT] = u_freelist.u_int.commit_head_q;
+    fl_commit_head[RC_FP] = u_freelist.u_fp.commit_head_q;
+    fl_tail[RC_INT] = u_freelist.u_int.tail_q;
+    fl_tail[RC_FP] = u_freelist.u_fp.tail_q;
+    fl_count[RC_INT] = u_freelist.u_int.count_q;
+    fl_count[RC_FP] = u_freelist.u_fp.count_q;
+    fl_count_now[RC_INT] = u_freelist.u_int.count_now;
+    fl_count_now[RC_FP] = u_freelist.u_fp.count_now;
+    fl_pop_seq[RC_INT] = u_freelist.u_int.pop_seq_q;
+    fl_pop_seq[RC_FP] = u_freelist.u_fp.pop_seq_q;
+    fl_pop_seq_now[RC_INT] = u_freelist.u_int.pop_seq_now;
+    fl_pop_seq_now[RC_FP] = u_freelist.u_fp.pop_seq_now;
+    fl_commit_seq[RC_INT] = u_freelist.u_int.commit_seq_q;
+    fl_commit_seq[RC_FP] = u_freelist.u_fp.commit_seq_q;
+    fl_follow[RC_INT] = u_freelist.u_int.follow_q;
+    fl_follow[RC_FP] = u_freelist.u_fp.follow_q;
+    fl_push_count[RC_INT] = u_freelist.u_int.push_count_q;
+    fl_push_count[RC_FP] = u_freelist.u_fp.push_count_q;
+    fl_adv_count[RC_INT] = u_freelist.u_int.adv_count_q;
+    fl_adv_count[RC_FP] = u_freelist.u_fp.adv_count_q;
+    fl_push_slot[RC_INT] = u_freelist.u_int.push_slot_q;
+    fl_push_slot[RC_FP] = u_freelist.u_fp.push_slot_q;
+    fl_push_rank[RC_INT] = u_freelist.u_int.push_rank_q;
+    fl_push_rank[RC_FP] = u_freelist.u_fp.push_rank_q;
+    fl_push_thread[RC_INT] = u_freelist.u_int.push_thread_q;
+    fl_push_thread[RC_FP] = u_freelist.u_fp.push_thread_q;
+    fl_push_data[RC_INT] = u_freelist.u_int.push_data_q;
+    fl_push_data[RC_FP] = u_freelist.u_fp.push_data_q;
+    fl_snap_head[RC_INT] = u_freelist.u_int.snap_head_q;
+    fl_snap_head[RC_FP] = u_freelist.u_fp.snap_head_q;
+    fl_snap_seq[RC_INT] = u_freelist.u_int.snap_seq_q;
+    fl_snap_seq[RC_FP] = u_freelist.u_fp.snap_seq_q;
+    fl_head_ahead[RC_INT] = u_freelist.u_int.head_ahead_q;
+    fl_head_ahead[RC_FP] = u_freelist.u_fp.head_ahead_q;
+    fl_rd_idx[RC_INT] = u_freelist.u_int.rd_idx_q;
+    fl_rd_idx[RC_FP] = u_freelist.u_fp.rd_idx_q;
+    fl_walking[RC_INT] = u_freelist.u_int.walking_q;
+    fl_walking[RC_FP] = u_freelist.u_fp.walking_q;
+    fl_walk_reg[RC_INT] = u_freelist.u_int.walk_reg_q;
+    fl_walk_reg[RC_FP] = u_freelist.u_fp.walk_reg_q;
+    fl_filling[RC_INT] = u_freelist.u_int.filling_q;
+    fl_filling[RC_FP] = u_freelist.u_fp.filling_q;
+    fl_fill_thread[RC_INT] = u_freelist.u_int.fill_thread_q;
+    fl_fill_thread[RC_FP] = u_freelist.u_fp.fill_thread_q;
+    fl_fill_pos[RC_INT] = u_freelist.u_int.fill_pos_q;
+    fl_fill_pos[RC_FP] = u_freelist.u_fp.fill_pos_q;
+    fl_fill_end[RC_INT] = u_freelist.u_int.fill_end_q;
+    fl_fill_end[RC_FP] = u_freelist.u_fp.fill_end_q;
+    fl_owned[RC_INT] = u_freelist.u_int.owned_q;
+    fl_owned[RC_FP] = u_freelist.u_fp.owned_q;
+    fl_owned_count[RC_INT] = u_freelist.u_int.owned_count_q;
+    fl_owned_count[RC_FP] = u_freelist.u_fp.owned_count_q;
+    for (int unsigned p = 0; p < Slots; p++) begin
+      fl_list[RC_INT][p] = u_freelist.u_int.list_q[p];
+      fl_list[RC_FP][p]  = u_freelist.u_fp.list_q[p];
+    end
+    for (int unsigned k = 0; k < Ckpts; k++) begin
+      for (int unsigned a = 0; a < Aregs; a++) begin
+        ckpt_map[k][RC_INT][a] = u_rename.u_map.ckpt_int_q[k][a];
+        ckpt_map[k][RC_FP][a]  = u_rename.u_map.ckpt_fp_q[k][a];
+      end
+    end
+  end
+
+  // Position in a thread's list a number of steps past a pointer
+  function automatic preg_t wrap(int unsigned thread, preg_t ptr, seq_t step);
+    logic [PregW+1:0] sum;
+    sum = (PregW + 2)'(ptr) + (PregW + 2)'(step);
+    if (sum >= (PregW + 2)'((thread + 1) * Quota)) sum = sum - (PregW + 2)'(Quota);
+    return sum[PregW-1:0];
+  endfunction
+
+  // Steps from a pointer to a position of the same thread's list
+  function automatic seq_t steps(preg_t position, preg_t from);
+    if (position >= from) return seq_t'(position - from);
+    return seq_t'(position + preg_t'(Quota) - from);
+  endfunction
+
+  function automatic logic legal(preg_t preg);
+    return preg != '0 && 32'(preg) < Regs;
+  endfunction
+
+  // A register held or free, for the uniqueness check
+  function automatic logic [Regs-1:0] mark(logic held, preg_t preg);
+    logic [Regs-1:0] vector;
+    vector = '0;
+    for (int unsigned p = 1; p < Regs; p++) begin
+      if (held && preg == preg_t'(p)) vector[p] = 1'b1;
+    end
+    return vector;
+  endfunction
+
+  logic build_ok;
+  logic list_ok;
+  logic unique_ok;
+  logic group_ok;
+  logic order_ok;
+  logic ckpt_ok;
+
+  // Reset build and commit bookkeeping
+  always_comb begin
+    build_ok = 1'b1;
+
+    // Nothing renames, commits or flushes before the threads start
+    if (build_q != B_RUN) begin
+      if (count_q != '0 || rmt_q != '0 || release_valid_q != '0 || thread_flush_q != '0) begin
+        build_ok = 1'b0;
+      end
+      for (int unsigned s = 0; s < CommitWidth; s++) begin
+        if (commit_q[s].valid) build_ok = 1'b0;
+      end
+      if (u_rename.r2_valid_q || u_rename.ckpt_busy_q != '0 || u_rename.ckpt_used_q != '0 ||
+          u_rename.u_map.map_int_q != '0 || u_rename.u_map.map_fp_q != '0 ||
+          u_rename.u_map.rmt_int_q != '0 || u_rename.u_map.rmt_fp_q != '0) begin
+        build_ok = 1'b0;
+      end
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        if (u_rename.disp_q[j].valid) build_ok = 1'b0;
+      end
+    end
+
+    // Rebuild sequence of the free lists
+    case (build_q)
+      B_START: if (u_freelist.state_q != RebuildIdle || u_freelist.built_q) build_ok = 1'b0;
+      B_WAIT: begin
+        if (!(u_freelist.state_q inside {RebuildLaunch, RebuildWalk}) || u_freelist.built_q) begin
+          build_ok = 1'b0;
+        end
+      end
+      default: if (u_freelist.state_q != RebuildIdle || !u_freelist.built_q) build_ok = 1'b0;
+    endcase
+
+    for (int unsigned c = 0; c < 2; c++) begin
+      logic launched;
+      launched = build_q != B_START && !(build_q == B_WAIT && u_freelist.state_q == RebuildLaunch);
+      if (build_q != B_RUN && (fl_push_slot[c] != '0 || fl_push_count[c] != '0 ||
+                               fl_adv_count[c] != '0 || fl_follow[c] != '0)) begin
+        build_ok = 1'b0;
+      end
+      if (build_q != B_RUN && (fl_owned[c] != '0 || fl_owned_count[c] != '0)) build_ok = 1'b0;
+      if (fl_walking[c] && !(build_q == B_WAIT && u_freelist.state_q == RebuildWalk)) begin
+        build_ok = 1'b0;
+      end
+
+      // Geometry of SMT2, set by the clear
+      if (build_q != B_START) begin
+        if (fl_quota[c] != preg_t'(Quota)) build_ok = 1'b0;
+        for (int unsigned t = 0; t < Threads; t++) begin
+          if (fl_base[c][t] != preg_t'(t * Quota) || fl_limit[c][t] != preg_t'((t + 1) * Quota) ||
+              !fl_part[c][t]) begin
+            build_ok = 1'b0;
+          end
+        end
+      end
+
+      // The walk writes register r at position r - 1, four a cycle, and the
+      // last register is left out as the reserve
+      if (fl_walking[c]) begin
+        if (fl_walk_reg[c][1:0] != 2'd1 || 32'(fl_walk_reg[c]) > 1 + GroupWidth * (WalkSteps - 1) ||
+            !fl_filling[c] || 32'(fl_fill_pos[c]) != 32'(fl_walk_reg[c]) - 1 ||
+            32'(fl_fill_thread[c]) != (32'(fl_walk_reg[c]) > Quota ? 1 : 0) ||
+            32'(fl_fill_end[c]) != (32'(fl_fill_thread[c]) + 1) * Quota) begin
+          build_ok = 1'b0;
+        end
+      end
+      for (int unsigned p = 0; p < Slots; p++) begin
+        if (launched && build_q != B_RUN && (!fl_walking[c] || p + 1 < 32'(fl_walk_reg[c])) &&
+            p < Threads * Quota && fl_list[c][p] != preg_t'(p + 1)) begin
+          build_ok = 1'b0;
+        end
+      end
+      if (launched && build_q != B_RUN) begin
+        for (int unsigned t = 0; t < Threads; t++) begin
+          if (fl_head[c][t] != preg_t'(t * Quota) || fl_commit_head[c][t] != preg_t'(t * Quota) ||
+              fl_tail[c][t] != preg_t'(t * Quota) || fl_count[c][t] != PregW'(Quota) ||
+              fl_pop_seq[c][t] != '0 || fl_commit_seq[c][t] != '0) begin
+            build_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Pushes and the advance pending in the lists are last cycle's commits
+    for (int unsigned c = 0; c < 2; c++) begin
+      logic [Threads-1:0][GroupCntW-1:0] pushes;
+      logic [Threads-1:0][GroupCntW-1:0] advances;
+      pushes   = '0;
+      advances = '0;
+      for (int unsigned s = 0; s < CommitWidth; s++) begin
+        logic advance;
+        logic push;
+        advance = commit_q[s].valid && commit_q[s].dst.valid && commit_q[s].dst.rclass == rclass_e'(c);
+        push = advance && commit_q[s].old_dst != '0;
+        if (commit_q[s].valid && 32'(commit_q[s].thread) >= Threads) build_ok = 1'b0;
+        if (fl_push_slot[c][s] != push) build_ok = 1'b0;
+        if (push && (fl_push_data[c][s] != commit_q[s].old_dst ||
+                     fl_push_thread[c][s] != commit_q[s].thread[0] ||
+                     fl_push_rank[c][s] != pushes[commit_q[s].thread[0]])) begin
+          build_ok = 1'b0;
+        end
+        if (push) pushes[commit_q[s].thread[0]] = pushes[commit_q[s].thread[0]] + GroupCntW'(1);
+        if (advance) begin
+          advances[commit_q[s].thread[0]] = advances[commit_q[s].thread[0]] + GroupCntW'(1);
+        end
+      end
+      if (fl_push_count[c] != pushes || fl_adv_count[c] != advances) build_ok = 1'b0;
+      if (fl_follow[c] != thread_flush_q) build_ok = 1'b0;
+    end
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      logic push;
+      push = commit_q[s].valid && commit_q[s].dst.valid && commit_q[s].old_dst != '0;
+      if (release_valid_q[s] != push) build_ok = 1'b0;
+      if (push && (release_preg_q[s].rclass != commit_q[s].dst.rclass ||
+                   release_preg_q[s].idx != commit_q[s].old_dst ||
+                   release_thread_q[s] != commit_q[s].thread)) begin
+        build_ok = 1'b0;
+      end
+    end
+  end
+
+  // List pointers and counts
+  always_comb begin
+    list_ok = 1'b1;
+    begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        for (int unsigned t = 0; t < Threads; t++) begin
+          seq_t in_flight;
+          seq_t in_flight_now;
+          logic [PregW:0] mapped;
+          in_flight = fl_pop_seq[c][t] - fl_commit_seq[c][t];
+          in_flight_now = fl_pop_seq_now[c][t] - fl_commit_seq[c][t];
+          mapped = '0;
+          for (int unsigned a = 0; a < Aregs; a++) begin
+            if (rmt_q[t][c][a] != '0) mapped = mapped + (PregW + 1)'(1);
+          end
+          if (fl_head[c][t] < preg_t'(t * Quota) || fl_head[c][t] >= preg_t'((t + 1) * Quota) ||
+              fl_commit_head[c][t] < preg_t'(t * Quota) ||
+              fl_commit_head[c][t] >= preg_t'((t + 1) * Quota) ||
+              fl_tail[c][t] < preg_t'(t * Quota) || fl_tail[c][t] >= preg_t'((t + 1) * Quota)) begin
+            list_ok = 1'b0;
+          end
+          if (32'(in_flight) > Quota || 32'(fl_count[c][t]) > Quota ||
+              32'(in_flight_now) + 32'(fl_count_now[c][t]) > Quota ||
+              32'(in_flight_now) < 32'(fl_adv_count[c][t])) begin
+            list_ok = 1'b0;
+          end
+          if (fl_head[c][t] != wrap(
+                  t, fl_commit_head[c][t], in_flight
+              ) || fl_tail[c][t] != wrap(
+                  t, fl_head[c][t], seq_t'(fl_count[c][t])
+              )) begin
+            list_ok = 1'b0;
+          end
+          if (32'(in_flight_now) - 32'(fl_adv_count[c][t]) + 32'(fl_count_now[c][t]) +
+              32'(fl_push_count[c][t]) + 32'(mapped) != Quota) begin
+            list_ok = 1'b0;
+          end
+          for (int unsigned k = 0; k < GroupWidth; k++) begin
+            if (fl_head_ahead[c][t][k] != wrap(t, fl_head[c][t], seq_t'(k))) list_ok = 1'b0;
+          end
+        end
+        if (u_rename.r2_valid_q && fl_rd_idx[c] != u_rename.r2_thread_q[0]) list_ok = 1'b0;
+      end
+    end
+    if (build_q != B_RUN) list_ok = 1'b1;
+  end
+
+  // Every register is committed, in flight, pending a push or free at most
+  // once, and each is a real register
+  always_comb begin
+    unique_ok = 1'b1;
+    begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        logic [Regs-1:0] seen;
+        logic [Regs-1:0] twice;
+        seen  = '0;
+        twice = '0;
+        for (int unsigned t = 0; t < Threads; t++) begin
+          for (int unsigned a = 0; a < Aregs; a++) begin
+            if (rmt_q[t][c][a] != '0 && !legal(rmt_q[t][c][a])) unique_ok = 1'b0;
+            twice = twice | (seen & mark(1'b1, rmt_q[t][c][a]));
+            seen  = seen | mark(1'b1, rmt_q[t][c][a]);
+          end
+        end
+        for (int unsigned e = 0; e < Entries; e++) begin
+          logic held;
+          held  = live_entry(e) && disp_q[e] && dst_q[e].valid && dst_q[e].rclass == rclass_e'(c);
+          twice = twice | (seen & mark(held, dst_q[e].idx));
+          seen  = seen | mark(held, dst_q[e].idx);
+        end
+        for (int unsigned j = 0; j < GroupWidth; j++) begin
+          logic held;
+          held = u_rename.disp_q[j].valid && u_rename.disp_q[j].dst.valid &&
+              u_rename.disp_q[j].dst.rclass == rclass_e'(c);
+          twice = twice | (seen & mark(held, u_rename.disp_q[j].dst.idx));
+          seen = seen | mark(held, u_rename.disp_q[j].dst.idx);
+        end
+        for (int unsigned s = 0; s < CommitWidth; s++) begin
+          if (fl_push_slot[c][s] && !legal(fl_push_data[c][s])) unique_ok = 1'b0;
+          twice = twice | (seen & mark(fl_push_slot[c][s], fl_push_data[c][s]));
+          seen  = seen | mark(fl_push_slot[c][s], fl_push_data[c][s]);
+        end
+        for (int unsigned t = 0; t < Threads; t++) begin
+          seq_t in_flight_now;
+          in_flight_now = fl_pop_seq_now[c][t] - fl_commit_seq[c][t];
+          for (int unsigned p = t * Quota; p < (t + 1) * Quota; p++) begin
+            seq_t offset;
+            logic free;
+            offset = steps(preg_t'(p), fl_commit_head[c][t]);
+            free = offset >= in_flight_now && 32'(offset) < 32'(in_flight_now) + 32'(fl_count_now[c][t]);
+            if (free && !legal(fl_list[c][p])) unique_ok = 1'b0;
+            twice = twice | (seen & mark(free, fl_list[c][p]));
+            seen  = seen | mark(free, fl_list[c][p]);
+          end
+        end
+        if (twice != '0) unique_ok = 1'b0;
+      end
+    end
+    if (build_q != B_RUN) unique_ok = 1'b1;
+  end
+
+  // ROB model, D group and R2 group
+  always_comb begin
+    int unsigned group_thread;
+    count_t group_size;
+    logic open;
+    int unsigned r2_thread;
+    logic [GroupCntW-1:0] lanes;
+    logic [GroupCntW-1:0] int_rank;
+    logic [GroupCntW-1:0] fp_rank;
+    logic r2_ok;
+    group_ok = 1'b1;
+
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (32'(head_q[t]) >= Part || 32'(count_q[t]) > Part) group_ok = 1'b0;
+      if (thread_flush_q[t] && count_q[t] != '0) group_ok = 1'b0;
+    end
+
+    // The D group is a prefix of lanes of one thread, in the youngest
+    // entries of its partition, which are exactly the undispatched ones
+    group_thread = 32'(u_rename.disp_q[0].thread);
+    group_size = '0;
+    open = 1'b1;
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      if (u_rename.disp_q[j].valid) begin
+        if (!open || 32'(u_rename.disp_q[j].thread) != group_thread) group_ok = 1'b0;
+        group_size = group_size + count_t'(1);
+      end else begin
+        open = 1'b0;
+      end
+    end
+    if (group_size != '0) begin
+      if (group_thread >= Threads || thread_flush_q[group_thread[0]] ||
+          group_size > count_q[group_thread[0]]) begin
+        group_ok = 1'b0;
+      end
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        if (u_rename.disp_q[j].valid && u_rename.disp_q[j].rob_idx != rob_idx_t'(entry_of(
+                32'(group_thread[0]),
+                head_q[group_thread[0]] + count_q[group_thread[0]] - group_size + count_t'(j)
+            ))) begin
+          group_ok = 1'b0;
+        end
+      end
+    end
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned i = 0; i < Part; i++) begin
+        logic [EntryW-1:0] entry;
+        logic in_group;
+        entry = entry_of(t, head_q[t] + count_t'(i));
+        in_group = group_size != '0 && group_thread == t && count_t'(i) >= count_q[t] - group_size;
+        if (count_t'(i) < count_q[t] && disp_q[entry] == in_group) group_ok = 1'b0;
+      end
+    end
+
+    // The R2 group: a prefix of lanes that fits in the ROB and the free
+    // lists, with ranks and destination bypass as R1 worked them out
+    r2_thread = 32'(u_rename.r2_thread_q);
+    lanes = '0;
+    int_rank = '0;
+    fp_rank = '0;
+    open = 1'b1;
+    r2_ok = 1'b1;
+    if (r2_thread >= Threads || thread_flush_q[r2_thread[0]] || !u_rename.r2_uop_q[0].valid)
+      r2_ok = 1'b0;
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      nh_uop_t uop;
+      logic want_int;
+      logic want_fp;
+      logic [GroupWidth-1:0] bypass;
+      uop = u_rename.r2_uop_q[j];
+      if (uop.valid && !open) r2_ok = 1'b0;
+      if (!uop.valid) open = 1'b0;
+      if (uop.valid) lanes = lanes + GroupCntW'(1);
+      want_int = uop.valid && uop.dst.valid && uop.dst.rclass == RC_INT && uop.dst.idx != '0;
+      want_fp  = uop.valid && uop.dst.valid && uop.dst.rclass == RC_FP;
+      if (u_rename.r2_pop_int_q[j] != want_int || u_rename.r2_pop_fp_q[j] != want_fp) r2_ok = 1'b0;
+      if ((want_int || want_fp) && 32'(uop.dst.idx) >= Aregs) r2_ok = 1'b0;
+      if (u_rename.r2_int_rank_q[j] != int_rank[1:0] || u_rename.r2_fp_rank_q[j] != fp_rank[1:0]) begin
+        r2_ok = 1'b0;
+      end
+      int_rank = int_rank + GroupCntW'(want_int);
+      fp_rank  = fp_rank + GroupCntW'(want_fp);
+      bypass   = '0;
+      for (int unsigned i = 0; i < j; i++) begin
+        if ((u_rename.r2_pop_int_q[i] || u_rename.r2_pop_fp_q[i]) &&
+            u_rename.r2_uop_q[i].dst.rclass == uop.dst.rclass &&
+            u_rename.r2_uop_q[i].dst.idx == uop.dst.idx) begin
+          bypass = GroupWidth'(1) << i;
+        end
+      end
+      if (!(want_int || want_fp)) bypass = '0;
+      if (u_rename.r2_bypass_q[j][2] != bypass) r2_ok = 1'b0;
+    end
+    if (u_rename.r2_ckpt_valid_q && (!u_rename.r2_uop_q[u_rename.r2_ckpt_slot_q].valid ||
+                                     32'(u_rename.r2_ckpt_q) >= Ckpts)) begin
+      r2_ok = 1'b0;
+    end
+    if (32'(count_q[r2_thread[0]]) + 32'(lanes) > Part) r2_ok = 1'b0;
+    if (32'(int_rank) > 32'(fl_count_now[RC_INT][r2_thread[0]]) ||
+        32'(fp_rank) > 32'(fl_count_now[RC_FP][r2_thread[0]])) begin
+      r2_ok = 1'b0;
+    end
+    if (u_rename.r2_valid_q && !r2_ok) group_ok = 1'b0;
+  end
+
+  // Program order per thread: the list holds the destinations in flight
+  // from its committed head past the pending advance, and the old
+  // destination, checkpointed map, list snapshot and branch mask of each uop
+  // are those of the uops before it
+  holders_t [Ckpts-1:0] ckpt_holders;
+
+  always_comb begin
+    order_ok = 1'b1;
+    ckpt_ok = 1'b1;
+    ckpt_holders = '0;
+
+    for (int unsigned t = 0; t < Threads; t++) begin
+      preg_t [1:0][Aregs-1:0] expected;
+      seq_t [1:0] rank;
+      br_mask_t older;
+      expected = rmt_q[t];
+      rank = '0;
+      older = '0;
+
+      for (int unsigned i = 0; i < Part + GroupWidth; i++) begin
+        logic in_rob;
+        logic in_group;
+        logic [EntryW-1:0] entry;
+        preg_ref_t dst;
+        areg_ref_t dst_areg;
+        preg_t old_dst;
+        logic branch;
+        ckpt_t ckpt;
+        logic [AregSelW-1:0] areg;
+        int unsigned lane;
+        lane = (i >= Part) ? i - Part : 0;
+        entry = entry_of(t, head_q[t] + count_t'(i));
+        in_rob = i < Part && count_t'(i) < count_q[t] && disp_q[entry];
+        in_group = i >= Part && u_rename.disp_q[lane].valid &&
+            32'(u_rename.disp_q[lane].thread) == t;
+        if (i < Part) begin
+          dst = dst_q[entry];
+          dst_areg = dst_areg_q[entry];
+          old_dst = old_dst_q[entry];
+          branch = ckpt_valid_q[entry] && !resolved_q[entry];
+          ckpt = ckpt_q[entry];
+        end else begin
+          dst = u_rename.disp_q[lane].dst;
+          dst_areg = u_rename.disp_q[lane].dst_areg;
+          old_dst = u_rename.disp_q[lane].old_dst;
+          branch = u_rename.disp_q[lane].ckpt_valid;
+          ckpt = u_rename.disp_q[lane].ckpt;
+          if (in_group && u_rename.disp_q[lane].br_mask != older) ckpt_ok = 1'b0;
+        end
+        areg = dst_areg.idx[AregSelW-1:0];
+
+        if ((in_rob || in_group) && dst.valid) begin
+          if (!dst_areg.valid || dst_areg.rclass != dst.rclass || 32'(dst_areg.idx) >= Aregs ||
+              (dst.rclass == RC_INT && dst_areg.idx == '0) || !legal(
+                  dst.idx
+              )) begin
+            order_ok = 1'b0;
+          end
+          if (old_dst != expected[dst.rclass][areg]) order_ok = 1'b0;
+          if (fl_list[dst.rclass][wrap(
+                  t,
+                  fl_commit_head[dst.rclass][t],
+                  seq_t'(fl_adv_count[dst.rclass][t])+rank[dst.rclass]
+              )] != dst.idx) begin
+            order_ok = 1'b0;
+          end
+          expected[dst.rclass][areg] = dst.idx;
+          rank[dst.rclass] = rank[dst.rclass] + seq_t'(1);
+        end
+
+        if ((in_rob || in_group) && branch) begin
+          if (32'(ckpt) >= Ckpts) begin
+            ckpt_ok = 1'b0;
+          end else begin
+            ckpt_holders[ckpt[1:0]] = ckpt_holders[ckpt[1:0]] + holders_t'(1);
+            if (!u_rename.ckpt_busy_q[ckpt[1:0]] || 32'(u_rename.ckpt_owner_q[ckpt[1:0]]) != t ||
+                u_rename.ckpt_mask_q[ckpt[1:0]] != older || ckpt_map[ckpt[1:0]] != expected) begin
+              ckpt_ok = 1'b0;
+            end
+            for (int unsigned c = 0; c < 2; c++) begin
+              if (fl_snap_seq[c][ckpt[1:0]] != fl_commit_seq[c][t] + seq_t'(fl_adv_count[c][t]) + rank[c] ||
+                  fl_snap_head[c][ckpt[1:0]] != wrap(
+                      t, fl_commit_head[c][t], seq_t'(fl_adv_count[c][t]) + rank[c]
+                  )) begin
+                ckpt_ok = 1'b0;
+              end
+            end
+            older[ckpt] = 1'b1;
+          end
+        end
+      end
+
+      // The speculative map is that of the youngest uop, and the list holds
+      // exactly the uops in flight past the advance
+      if (build_q == B_RUN) begin
+        if (u_rename.u_map.map_int_q[t] != expected[RC_INT] ||
+            u_rename.u_map.map_fp_q[t] != expected[RC_FP] ||
+            u_rename.u_map.rmt_int_q[t] != rmt_q[t][RC_INT] ||
+            u_rename.u_map.rmt_fp_q[t] != rmt_q[t][RC_FP] || rmt_q[t][RC_INT][0] != '0) begin
+          order_ok = 1'b0;
+        end
+        for (int unsigned c = 0; c < 2; c++) begin
+          if (fl_pop_seq_now[c][t] - fl_commit_seq[c][t] != seq_t'(fl_adv_count[c][t]) + rank[c]) begin
+            order_ok = 1'b0;
+          end
+        end
+      end
+
+      // The R2 group comes after all of them
+      if (u_rename.r2_valid_q && 32'(u_rename.r2_thread_q) == t) begin
+        if (u_rename.r2_mask_q != older) ckpt_ok = 1'b0;
+        if (u_rename.r2_ckpt_valid_q && 32'(u_rename.r2_ckpt_q) < Ckpts) begin
+          ckpt_holders[u_rename.r2_ckpt_q[1:0]] = ckpt_holders[u_rename.r2_ckpt_q[1:0]] + holders_t'(1);
+          if (!u_rename.ckpt_busy_q[u_rename.r2_ckpt_q[1:0]] ||
+              32'(u_rename.ckpt_owner_q[u_rename.r2_ckpt_q[1:0]]) != t ||
+              u_rename.ckpt_mask_q[u_rename.r2_ckpt_q[1:0]] != older) begin
+            ckpt_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    // A checkpoint is busy exactly while one branch in flight holds it
+    for (int unsigned k = 0; k < Ckpts; k++) begin
+      if (ckpt_holders[k] > holders_t'(1) || u_rename.ckpt_busy_q[k] != (ckpt_holders[k] != '0)) begin
+        ckpt_ok = 1'b0;
+      end
+    end
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic [GroupCntW-1:0] used;
+      used = '0;
+      for (int unsigned k = 0; k < Ckpts; k++) begin
+        if (u_rename.ckpt_busy_q[k] && 32'(u_rename.ckpt_owner_q[k]) == t)
+          used = used + GroupCntW'(1);
+      end
+      if (32'(u_rename.ckpt_used_q[t]) != 32'(used)) ckpt_ok = 1'b0;
+    end
+  end
+
+  // The invariants make the bounded run several times slower, so sby asserts
+  // them only when NH_FV_REG_INVARIANTS is set, for an induction attempt.
+  // The Verilator run checks them in every cycle.
 `ifdef FORMAL
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -618,11 +1272,37 @@ module nh_fv_regs
     assume (rst_ni == !init_q);
     if (rst_ni) begin
       assert (reg_ok);
+`ifdef NH_FV_REG_INVARIANTS
+      assert (build_ok);
+      assert (list_ok);
+      assert (unique_ok);
+      assert (group_ok);
+      assert (order_ok);
+      assert (ckpt_ok);
+`endif
     end
   end
 `else
   a_reg_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_ok);
+
+  a_reg_state_build :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) build_ok);
+
+  a_reg_state_list :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_ok);
+
+  a_reg_state_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unique_ok);
+
+  a_reg_state_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_ok);
+
+  a_reg_state_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+
+  a_reg_state_ckpt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_ok);
 `endif
 
 endmodule
