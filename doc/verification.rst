@@ -1209,6 +1209,14 @@ the shift-2 arm is never chosen. Both rules are one-line rules, so they also
 drop the line points of those lines and the untaken-clamp arms, which were
 hit.
 
+We did not run ``make coverage`` again for these two rules. Instead we built
+the full-size coverage binary of ``tb_rob``, ran it on seed 1, and ran
+``dv/coverage/report.py`` on its data with ``nh_rob_ptr.sv`` as the only
+file, once with and once without the two rules. Without them it listed the
+six lines and the two clamp arms among its misses, and with them those misses
+were gone and the rules dropped 6 points each. That single run also left the
+two ``offset >= rows_per_part`` arms untaken, which the last whole run took.
+
 The ``nh_recover`` arm guards the head lookup of a branch port. At full size
 the thread field has two bits and four threads are built, so the arm cannot be
 taken. At proof size it is taken by an idle result whose thread field names
