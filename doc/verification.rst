@@ -961,8 +961,11 @@ do theirs, which hold from the first cycle after reset:
   ``nh_rename_map`` equals ours.
 
 The Verilator run checks all of them as concurrent SVA in every cycle
-(``a_reg_state_build`` to ``a_reg_state_ckpt``), and seeds 1 to 3 pass. They
-did not yet close the induction in our runs. With every invariant asserted,
+(``a_reg_state_build`` to ``a_reg_state_ckpt``), and seeds 1 to 3 pass. As
+a check that they can fail, a copy of the harness that forgets to add a
+branch's checkpoint to the older set stopped the run on seed 1 with
+``a_reg_state_ckpt`` in cycle 15. The invariants did not yet close the
+induction in our runs. With every invariant asserted,
 the first one-step induction failed on the harness flaw described below.
 After the fix, k-induction over one step had no answer after 16 CPU-minutes
 with yices or 8 with bitwuzla, and abc pdr had not converged after 4.5
