@@ -958,11 +958,73 @@ budget of ``make formal``. The SMT1 list of 23 registers is not in the
 harness.
 
 k-induction at depth 3 fails its step from states in which the free lists,
-the rename maps and checkpoints, and the ROB model disagree. An unbounded
-proof needs invariants that tie the list contents between head and tail, the
-speculative map, the checkpointed maps and heads, and the delayed commit push
-to the harness model, as the ROB and SB harnesses do for theirs. They have not
-been written.
+the rename maps and checkpoints, and the ROB model disagree. The harness
+therefore holds strengthening invariants, written as the ROB and SB harnesses
+do theirs, which hold from the first cycle after reset:
+
+* During the reset build nothing renames, commits or flushes, the maps are
+  zero, and the rebuild runs as it does from reset. The lists take the SMT2
+  geometry (11 slots per thread), and the walk has written register r at
+  position r - 1 for every register it has passed.
+* The pushes and the advance pending in each list are exactly last cycle's
+  commits of that class, and the pending releases of our model are their
+  superseded registers.
+* Each list's head, committed head and tail lie in its partition. The head is
+  the committed head plus the pops in flight, the tail is the head plus the
+  free count, and the free count, the pops in flight less the advance, the
+  pending pushes and the thread's committed mappings add up to 11. The kept
+  read positions are the four slots from the head.
+* Per class, a register is held at most once by a committed mapping, a live
+  ROB entry, the D group, a pending push or a free slot of either list, and
+  each of them is a register from 1 to 23.
+* The undispatched entries of the ROB model are exactly the D group, a prefix
+  of lanes of one thread in its youngest entries. The R2 group is a prefix of
+  lanes that fits in the ROB model and in the free counts, with the pop lanes,
+  ranks and destination bypass that R1 works out for it.
+* In program order per thread (committed map, live ROB entries, D group),
+  the list holds the destination of every uop in flight from its committed
+  head past the advance. Each uop's old destination is the mapping before it.
+  Each unresolved branch holds a busy checkpoint of its thread, whose map,
+  list snapshots and mask of older checkpoints are those after the branch,
+  and a checkpoint is busy exactly while one branch in flight holds it. The
+  speculative map is the one after the youngest uop, and the committed map of
+  ``nh_rename_map`` equals ours.
+
+The Verilator run checks all of them as concurrent SVA in every cycle
+(``a_reg_state_build`` to ``a_reg_state_ckpt``), and seeds 1 to 3 pass. As
+a check that they can fail, a copy of the harness that forgets to add a
+branch's checkpoint to the older set stopped the run on seed 1 with
+``a_reg_state_ckpt`` in cycle 15. The invariants did not yet close the
+induction in our runs. With every invariant asserted,
+the first one-step induction failed on the harness flaw described below.
+After the fix, k-induction over one step had no answer after 16 CPU-minutes
+with yices or 8 with bitwuzla, and abc pdr had not converged after 4.5
+minutes. In a copy of the harness kept outside the repository, we also
+split the step so that each group of invariants is proved in its own task,
+with all groups assumed in the cycle before.
+The build and group invariants close that way in under a minute each, while
+the list pointers and the checkpoints had no answer after about 7
+CPU-minutes each, and the uniqueness, program-order and ``reg_state`` tasks
+were not run. A BMC
+with the invariants asserted spent 10 minutes of wall time on step 14 alone
+on a loaded machine, so
+``reg_state.sby`` asserts them only when ``NH_FV_REG_INVARIANTS`` is defined,
+and its run stays the BMC of ``reg_state`` to depth 16. By
+``/usr/bin/time -v``, ``make formal PROP=reg_state`` took 121 s of wall time
+and 170 s of CPU time before these changes and 224 s and 270 s after them,
+both on the shared machine. The larger harness takes longer to read and to
+build for Verilator, and the BMC itself took 174 s of sby process time
+against 116 s.
+
+Writing the invariants exposed a flaw in the ROB model of the harness, which
+is fixed. It never cleared an entry's resolved flag when the entry was reused,
+so a branch dispatched into an entry that had held a resolved branch counted
+as resolved. Such a branch could commit without a resolve and was never
+flushed, and its checkpoint stayed busy in ``nh_rename`` for good. After two
+of them a thread could rename no more branches. On seed 1 the Verilator run
+gave 6 branch flushes in 20,000 cycles with the flaw and 1,139 without it.
+Every earlier result of this harness, including the depth-16 BMC, was taken
+with the flaw.
 
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1047,6 +1109,13 @@ that matches no line fails the target.
    * - Five branch lines in ``nh_lq``, ``nh_reconfig``, ``nh_rename_map``,
        ``nh_rob_ptr`` and ``nh_sched``
      - Unreachable by design, as argued under the next table
+   * - The six ``case`` arms of ``part_row`` and ``last_row`` in
+       ``nh_rob_ptr``, each a one-line ``return``
+     - Verilator 5.052 never counts a ``case`` arm that returns from a
+       function, as the one-line ``if`` returns above
+   * - The two shift clamps ``(shift > MaxShift) ? MaxShift : shift`` in
+       ``row_in_mode`` and ``last_in_mode`` of ``nh_rob_ptr``
+     - Unreachable by design, as argued after the next table
 
 ``make coverage`` on the RTL before the LQ head-load priority (since taken
 out again) and the scheduler room rework passed with every test and unit run, and gave the
@@ -1157,6 +1226,29 @@ Each of the five exclusions rests on one of these arguments:
 * ``nh_lq`` is the only driver of the load wakeup, and it drives the shadow
   bits to zero, because the wakeup it sends (after a fill, or one held back
 from pipe cycle 4) is never speculative.
+
+The row functions of ``nh_rob_ptr`` gave eight more misses, six lines and two
+branches. The lines are the ``case`` arms of ``part_row`` and ``last_row``
+(one arm per mode shift), which run at reset and at every mode change. A
+small case, a function with the same three ``return`` arms called with every
+shift in turn, got a count of zero on all three arms from Verilator 5.052
+while the function line itself counted every call, so the count is missing,
+not the run. The two branches are the taken arms of the clamp in
+``row_in_mode`` and ``last_in_mode``. Every caller passes a constant shift
+from one of those arms. The shift-2 arm is chosen only by a mode shift of 2,
+and ``mode_shift_next`` is already clamped to ``MaxShift``. At full size
+``MaxShift`` is 2, so no shift passes it, and at proof size (``MaxShift`` 1)
+the shift-2 arm is never chosen. Both rules are one-line rules, so they also
+drop the line points of those lines and the untaken-clamp arms, which were
+hit.
+
+We did not run ``make coverage`` again for these two rules. Instead we built
+the full-size coverage binary of ``tb_rob``, ran it on seed 1, and ran
+``dv/coverage/report.py`` on its data with ``nh_rob_ptr.sv`` as the only
+file, once with and once without the two rules. Without them it listed the
+six lines and the two clamp arms among its misses, and with them those misses
+were gone and the rules dropped 6 points each. That single run also left the
+two ``offset >= rows_per_part`` arms untaken, which the last whole run took.
 
 The ``nh_recover`` arm guards the head lookup of a branch port. At full size
 the thread field has two bits and four threads are built, so the arm cannot be
