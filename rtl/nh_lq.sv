@@ -3,10 +3,12 @@
 // Loads take consecutive entries of their thread's partition at rename and
 // run through one of two fixed load pipes. A load that misses waits here for
 // its miss data, and one that fails to forward or is told to retry waits and
-// is sent again through a slot we reserve three cycles ahead on its pipe. The
-// entries keep what the ordering checks need: whether a load has searched the
-// store queues and whether it has read memory, so that snoops and late store
-// addresses can mark it for a flush at commit.
+// is sent again through a slot we reserve three cycles ahead on its pipe. Each
+// thread's oldest incomplete load goes first in the re-send and wakeup picks,
+// from requests registered a cycle ahead. The entries keep what the ordering
+// checks need: whether a load has searched the store queues and whether it has
+// read memory, so that snoops and late store addresses can mark it for a flush
+// at commit.
 module nh_lq
   import nh_pkg::*;
 #(
@@ -166,6 +168,33 @@ module nh_lq
     return index;
   endfunction
 
+  typedef logic [Threads-1:0] thread_vec_t;
+
+  function automatic thread_vec_t lowest_thread(thread_vec_t vector);
+    thread_vec_t result;
+    logic found;
+    result = '0;
+    found  = 1'b0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      result[t] = vector[t] && !found;
+      found = found || vector[t];
+    end
+    return result;
+  endfunction
+
+  function automatic thread_vec_t first_thread_from(thread_vec_t vector, thread_vec_t upper);
+    thread_vec_t ahead;
+    ahead = vector & upper;
+    return |ahead ? lowest_thread(ahead) : lowest_thread(vector);
+  endfunction
+
+  function automatic thread_vec_t threads_above(thread_vec_t onehot);
+    thread_vec_t result;
+    result = '0;
+    for (int unsigned t = 1; t < Threads; t++) result[t] = result[t-1] || onehot[t-1];
+    return result;
+  endfunction
+
   // Entries
   ld_state_e [Entries-1:0] state_q;
   thread_t [Entries-1:0] thread_q;
@@ -182,6 +211,8 @@ module nh_lq
   paddr_t [Entries-1:0] paddr_q;
   byte_mask_t [Entries-1:0] mask_q;
 
+  ld_state_e [Entries-1:0] state_d;
+  entry_vec_t stale_d;
   entry_vec_t valid;
 
   always_comb begin
@@ -297,11 +328,60 @@ module nh_lq
     end
   end
 
+  // Priority loads, registered a cycle ahead from the next state before
+  // commit, kill and dispatch. None of those can reach a load that is ready
+  // or waiting, except a kill, for which the thread's flush clears its
+  // requests.
+  ld_state_e [Entries-1:0] state_early;
+  entry_vec_t stale_early;
+  entry_vec_t prio_pending;
+  entry_vec_t resend_ready_next;
+  entry_vec_t wake_ready_next;
+  thread_vec_t prio_valid_q;
+  lq_idx_t [Threads-1:0] prio_idx_q;
+  thread_vec_t prio_resend_q;
+  thread_vec_t prio_wake_q;
+  entry_vec_t resend_mask_q;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      prio_pending[e] = valid[e] && state_q[e] != LD_DONE;
+      resend_ready_next[e] = state_early[e] == LD_RESEND && !stale_early[e];
+      wake_ready_next[e] = state_early[e] == LD_WAKE;
+    end
+  end
+
+  nh_lq_prio #(
+      .Cfg(Cfg)
+  ) u_prio (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pending_i    (prio_pending),
+      .thread_i     (thread_q),
+      .head_i       (ring_head),
+      .resend_next_i(resend_ready_next),
+      .wake_next_i  (wake_ready_next),
+      .flush_i      (flush_i),
+      .valid_o      (prio_valid_q),
+      .idx_o        (prio_idx_q),
+      .resend_o     (prio_resend_q),
+      .wake_o       (prio_wake_q),
+      .resend_mask_o(resend_mask_q)
+  );
+
   // Re-send slots. A pick in cycle S reserves the pipe's cache request slot
   // of cycle S+3, which the entry then enters through cycle 2 of the pipe.
-  // Pipe 0 takes the first ready entry from the rotating pointer and pipe 1
-  // the next one, and the pointer moves past the later pick.
+  // Two or more requests take both pipes in thread order. One request takes
+  // pipe 1 and leaves pipe 0 to the rotation, so that each pipe only selects
+  // between a registered pick and one rotation pick. The rotation takes the
+  // first ready entries without a request from the pointer, which moves past
+  // the later rotation pick taken.
   entry_vec_t resend_ready;
+  thread_vec_t head_first;
+  thread_vec_t head_second;
+  entry_vec_t head_first_vec;
+  entry_vec_t head_second_vec;
+  entry_vec_t [NumLoadPipes-1:0] rotate_pick;
   entry_vec_t [NumLoadPipes-1:0] resend_pick;
   entry_vec_t resend_picked;
   entry_vec_t resend_last;
@@ -314,15 +394,39 @@ module nh_lq
     for (int unsigned e = 0; e < Entries; e++) begin
       resend_ready[e] = state_q[e] == LD_RESEND && !stale_q[e];
     end
-    left = resend_ready;
-    resend_last = '0;
-    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
-      resend_pick[p] = first_from(left, resend_upper_q);
-      left = left & ~resend_pick[p];
-      ld_reserve_o[p] = |resend_pick[p];
-      if (|resend_pick[p]) resend_last = resend_pick[p];
+
+    // Registered picks
+    head_first = lowest_thread(prio_resend_q);
+    head_second = lowest_thread(prio_resend_q & ~head_first);
+    head_first_vec = '0;
+    head_second_vec = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (head_first[t]) head_first_vec = onehot_of(1'b1, prio_idx_q[t]);
+      if (head_second[t]) head_second_vec = onehot_of(1'b1, prio_idx_q[t]);
     end
-    resend_picked = resend_ready & ~left;
+
+    // Rotation picks
+    left = resend_ready & ~resend_mask_q;
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      rotate_pick[p] = first_from(left, resend_upper_q);
+      left = left & ~rotate_pick[p];
+    end
+
+    if (|head_second) begin
+      resend_pick[0] = head_first_vec;
+      resend_pick[1] = head_second_vec;
+      resend_last = '0;
+    end else if (|head_first) begin
+      resend_pick[0] = rotate_pick[0];
+      resend_pick[1] = head_first_vec;
+      resend_last = rotate_pick[0];
+    end else begin
+      resend_pick = rotate_pick;
+      resend_last = |rotate_pick[1] ? rotate_pick[1] : rotate_pick[0];
+    end
+    ld_reserve_o[0] = |head_second || |rotate_pick[0];
+    ld_reserve_o[1] = |head_first || |rotate_pick[1];
+    resend_picked   = resend_pick[0] | resend_pick[1];
   end
 
   // Load pipes
@@ -428,18 +532,34 @@ module nh_lq
   assign fill_kill = nh_flush_kills(fill_q.thread, fill_q.kills, flush_i);
   assign fill_out  = fill_q.valid && !fill_kill;
 
-  // Non-speculative wakeup: miss data first, then re-sent loads that hit, by
-  // a rotating pointer
+  // Non-speculative wakeup: miss data first, then a registered request by a
+  // rotating thread pointer, then the other re-sent loads that hit by a
+  // rotating entry pointer
   entry_vec_t wake_ready;
+  entry_vec_t wake_rotate;
+  entry_vec_t wake_head_vec;
   entry_vec_t wake_pick;
   entry_vec_t wake_upper_q;
+  thread_vec_t wake_head_pick;
+  thread_vec_t wake_thread_upper_q;
+  logic wake_head_out;
   lq_idx_t wake_idx;
   thread_t wake_thread;
   logic wake_out;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) wake_ready[e] = state_q[e] == LD_WAKE;
-    wake_pick = fill_q.valid ? '0 : first_from(wake_ready, wake_upper_q);
+    wake_head_pick = first_thread_from(prio_wake_q, wake_thread_upper_q);
+    wake_head_vec  = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (wake_head_pick[t]) wake_head_vec = onehot_of(1'b1, prio_idx_q[t]);
+    end
+    wake_head_out = !fill_q.valid && |prio_wake_q;
+    wake_rotate   = first_from(wake_ready, wake_upper_q);
+
+    if (fill_q.valid) wake_pick = '0;
+    else if (|prio_wake_q) wake_pick = wake_head_vec;
+    else wake_pick = wake_rotate;
     wake_idx = index_of(wake_pick);
     wake_out = |wake_pick;
     wake_thread = thread_q[esel(wake_idx)];
@@ -521,6 +641,53 @@ module nh_lq
     end
   end
 
+  // Next entry state, in two steps. The early step has every change that can
+  // make a live load ready for a re-send or a wakeup, and the priority
+  // requests read it. Miss data, commit, kill and dispatch follow, and of
+  // those only a kill can reach a load in the pipe or waiting, which the
+  // requests cover by the thread's flush.
+  always_comb begin
+    state_early = state_q;
+    stale_early = stale_q;
+
+    // Pipe events
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      if (addr_result_i[p].valid) state_early[esel(addr_result_i[p].lq_idx)] = LD_PIPE;
+      if (resend_bounce[p]) state_early[esel(resend2_q[p].idx)] = LD_RESEND;
+      if (s4_event[p]) begin
+        if (s4_done[p]) state_early[esel(s4_idx[p])] = LD_DONE;
+        if (s4_wake[p]) state_early[esel(s4_idx[p])] = LD_WAKE;
+        if (s4_miss[p]) state_early[esel(s4_idx[p])] = LD_MISS;
+        if (s4_wait_store[p]) state_early[esel(s4_idx[p])] = LD_WAIT_STORE;
+        if (s4_resend[p]) state_early[esel(s4_idx[p])] = LD_RESEND;
+      end
+      if (stale_set[p]) stale_early[esel(s4_idx[p])] = 1'b1;
+    end
+
+    // Re-send picks and the waits that end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (resend_picked[e]) state_early[e] = LD_PIPE;
+      if (state_q[e] == LD_WAIT_STORE && sb_perform_i.valid &&
+          sb_perform_i.thread == thread_q[e]) begin
+        state_early[e] = LD_RESEND;
+      end
+      if (wake_pick[e]) state_early[e] = LD_DONE;
+    end
+    if (fill_drop) stale_early[esel(ld_fill_i.lq_idx)] = 1'b0;
+
+    // Miss return, commit, flush and dispatch. A stale kill never meets the
+    // dropped return of its own entry.
+    state_d = state_early;
+    stale_d = stale_early | stale_kill;
+    if (fill_take) state_d[esel(ld_fill_i.lq_idx)] = LD_DONE;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (commit_free[e] || kill[e]) state_d[e] = LD_IDLE;
+    end
+    for (int unsigned i = 0; i < GroupWidth; i++) begin
+      if (disp_write[i]) state_d[esel(disp_uop_i[i].lq_idx)] = LD_WAIT;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned e = 0; e < Entries; e++) state_q[e] <= LD_IDLE;
@@ -534,42 +701,23 @@ module nh_lq
       resend2_q <= '0;
       resend_upper_q <= '1;
       wake_upper_q <= '1;
+      wake_thread_upper_q <= '1;
       fill_q <= '0;
     end else begin
+      state_q <= state_d;
+      stale_q <= stale_d;
+
       // Pipe events
       for (int unsigned p = 0; p < NumLoadPipes; p++) begin
-        if (addr_result_i[p].valid) state_q[esel(addr_result_i[p].lq_idx)] <= LD_PIPE;
-        if (resend_bounce[p]) state_q[esel(resend2_q[p].idx)] <= LD_RESEND;
         if (search[p]) searched_q[esel(s3_idx[p])] <= 1'b1;
         if (s4_event[p]) begin
-          if (s4_done[p]) state_q[esel(s4_idx[p])] <= LD_DONE;
-          if (s4_wake[p]) state_q[esel(s4_idx[p])] <= LD_WAKE;
-          if (s4_miss[p]) state_q[esel(s4_idx[p])] <= LD_MISS;
-          if (s4_wait_store[p]) state_q[esel(s4_idx[p])] <= LD_WAIT_STORE;
-          if (s4_resend[p]) state_q[esel(s4_idx[p])] <= LD_RESEND;
           if (s4_wait_store[p] || s4_resend[p]) searched_q[esel(s4_idx[p])] <= 1'b0;
           if (s4_read[p]) read_q[esel(s4_idx[p])] <= 1'b1;
         end
-        if (stale_set[p]) stale_q[esel(s4_idx[p])] <= 1'b1;
-      end
-
-      // Re-send picks and the waits that end
-      for (int unsigned e = 0; e < Entries; e++) begin
-        if (resend_picked[e]) state_q[e] <= LD_PIPE;
-        if (state_q[e] == LD_WAIT_STORE && sb_perform_i.valid &&
-            sb_perform_i.thread == thread_q[e]) begin
-          state_q[e] <= LD_RESEND;
-        end
-        if (wake_pick[e]) state_q[e] <= LD_DONE;
-        if (stale_kill[e]) stale_q[e] <= 1'b1;
       end
 
       // Miss return
-      if (fill_drop) stale_q[esel(ld_fill_i.lq_idx)] <= 1'b0;
-      if (fill_take) begin
-        state_q[esel(ld_fill_i.lq_idx)] <= LD_DONE;
-        read_q[esel(ld_fill_i.lq_idx)]  <= 1'b1;
-      end
+      if (fill_take) read_q[esel(ld_fill_i.lq_idx)] <= 1'b1;
       fill_q.valid <= fill_take;
       fill_q.idx <= ld_fill_i.lq_idx;
       fill_q.thread <= thread_q[esel(ld_fill_i.lq_idx)];
@@ -579,7 +727,8 @@ module nh_lq
       fill_q.data <= ld_fill_i.data;
 
       if (|resend_last) resend_upper_q <= above(resend_last);
-      if (wake_out) wake_upper_q <= above(wake_pick);
+      if (wake_head_out) wake_thread_upper_q <= threads_above(wake_head_pick);
+      else if (wake_out) wake_upper_q <= above(wake_pick);
 
       for (int unsigned p = 0; p < NumLoadPipes; p++) begin
         resend1_q[p].valid <= ld_reserve_o[p] && !kill[esel(index_of(resend_pick[p]))];
@@ -596,14 +745,12 @@ module nh_lq
       // Commit, flush and dispatch
       for (int unsigned e = 0; e < Entries; e++) begin
         if (commit_free[e] || kill[e]) begin
-          state_q[e] <= LD_IDLE;
           redo_q[e]  <= 1'b0;
           snoop_q[e] <= 1'b0;
         end
       end
       for (int unsigned i = 0; i < GroupWidth; i++) begin
         if (disp_write[i]) begin
-          state_q[esel(disp_uop_i[i].lq_idx)] <= LD_WAIT;
           thread_q[esel(disp_uop_i[i].lq_idx)] <= disp_uop_i[i].thread;
           searched_q[esel(disp_uop_i[i].lq_idx)] <= 1'b0;
           read_q[esel(disp_uop_i[i].lq_idx)] <= 1'b0;
@@ -724,28 +871,39 @@ module nh_lq
       wake_idx
   )]);
 
-  // Pick bounds. Each cycle that a ready entry is passed over, the pointer
-  // moves at least one pick closer to it, so a load ready for a re-send waits
-  // at most Entries/2 - 1 cycles, and one ready for its wakeup at most
-  // Entries - 1 cycles in which the miss-return register is empty.
-  localparam int unsigned ResendWaitMax = Entries / NumLoadPipes - 1;
+  // Rotation bounds. Each rotation pick that passes a ready entry without a
+  // request lies between the pointer and that entry, and the pointer moves
+  // past it, so the entry is passed by at most Entries - 1 rotation picks in
+  // all. With no priority pick that is Entries/2 - 1 cycles. A waiting entry
+  // is passed for its wakeup in at most Entries - 1 cycles with the
+  // miss-return register empty and no wakeup request.
+  localparam int unsigned ResendPassMax = Entries - 1;
   localparam int unsigned WakeWaitMax = Entries - 1;
 
-  int unsigned resend_wait[Entries];
-  int unsigned wake_wait  [Entries];
+  int unsigned resend_passed[Entries];
+  int unsigned wake_wait[Entries];
+  int unsigned rotate_count;
+  entry_vec_t rotate_ready;
+
+  always_comb begin
+    rotate_ready = resend_ready & ~resend_mask_q;
+    rotate_count = 0;
+    if (!(|head_second)) rotate_count = 32'(|rotate_pick[0]);
+    if (!(|head_first)) rotate_count = rotate_count + 32'(|rotate_pick[1]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned e = 0; e < Entries; e++) begin
-        resend_wait[e] <= 0;
-        wake_wait[e]   <= 0;
+        resend_passed[e] <= 0;
+        wake_wait[e] <= 0;
       end
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
-        if (!resend_ready[e] || resend_picked[e]) resend_wait[e] <= 0;
-        else resend_wait[e] <= resend_wait[e] + 1;
+        if (!rotate_ready[e] || resend_picked[e]) resend_passed[e] <= 0;
+        else resend_passed[e] <= resend_passed[e] + rotate_count;
         if (!wake_ready[e] || wake_pick[e]) wake_wait[e] <= 0;
-        else if (!fill_q.valid) wake_wait[e] <= wake_wait[e] + 1;
+        else if (!fill_q.valid && !(|prio_wake_q)) wake_wait[e] <= wake_wait[e] + 1;
       end
     end
   end
@@ -753,11 +911,124 @@ module nh_lq
   for (genvar e = 0; e < Entries; e++) begin : gen_pick_checks
     a_resend_within_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      resend_ready[e] && !resend_picked[e] |-> resend_wait[e] < ResendWaitMax);
+      rotate_ready[e] && !resend_picked[e] |-> resend_passed[e] + rotate_count <= ResendPassMax);
 
     a_wake_within_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wake_ready[e] && !fill_q.valid && !wake_pick[e] |-> wake_wait[e] < WakeWaitMax);
+      wake_ready[e] && !fill_q.valid && !(|prio_wake_q) && !wake_pick[e] |->
+      wake_wait[e] < WakeWaitMax);
+  end
+
+  // Requests. A request bit is exactly the state of the entry it names, but
+  // for a flush of the thread in the cycle before, and that entry is a live
+  // load of the thread. A thread's head load, once it is ready or waiting,
+  // is the entry its requests name.
+  thread_vec_t flushed_q;
+  entry_vec_t wake_requested;
+  entry_vec_t [Threads-1:0] head_onehot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        flushed_q[t] <= 1'b0;
+        for (int unsigned f = 0; f < NumFlushes; f++) begin
+          if (flush_i[f].valid && flush_i[f].thread == thread_t'(t)) flushed_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A thread outside the mode keeps its head at entry 0, which belongs to
+  // thread 0, and it is told apart by its base, which is then 0 as well
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      head_onehot[t] = onehot_of(t == 0 || ring_base[t] != '0, ring_head[t]);
+    end
+    wake_requested = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      wake_requested = wake_requested | onehot_of(prio_wake_q[t], prio_idx_q[t]);
+    end
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_request_checks
+    a_resend_request_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prio_resend_q[t] == (prio_valid_q[t] && !flushed_q[t] && resend_ready[esel(
+        prio_idx_q[t]
+    )]));
+
+    a_wake_request_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prio_wake_q[t] == (prio_valid_q[t] && !flushed_q[t] && wake_ready[esel(
+        prio_idx_q[t]
+    )]));
+
+    a_request_own_thread :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prio_valid_q[t] && !flushed_q[t] |-> valid[esel(
+        prio_idx_q[t]
+    )] && thread_q[esel(
+        prio_idx_q[t]
+    )] == thread_t'(t));
+
+    a_head_is_priority :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |(head_onehot[t] & (resend_ready | wake_ready)) && !flushed_q[t] |->
+      prio_valid_q[t] && prio_idx_q[t] == ring_head[t]);
+  end
+
+  // Priority bounds. A re-send request is passed over only when more than two
+  // threads request, and never twice in a row. A wakeup request is passed
+  // over at most once for each other requesting thread.
+  thread_vec_t resend_served;
+  thread_vec_t resend_passed_q;
+  thread_vec_t [Threads-1:0] wake_passed_by_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      resend_served[t] = |(resend_picked & onehot_of(1'b1, prio_idx_q[t]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_passed_q  <= '0;
+      wake_passed_by_q <= '0;
+    end else begin
+      resend_passed_q <= prio_resend_q & ~resend_served;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (!prio_wake_q[t] || (wake_head_out && wake_head_pick[t])) wake_passed_by_q[t] <= '0;
+        else if (wake_head_out) wake_passed_by_q[t] <= wake_passed_by_q[t] | wake_head_pick;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_priority_checks
+    a_resend_request_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prio_resend_q[t] && !resend_served[t] |->
+      $countones(
+        prio_resend_q
+    ) > int'(NumLoadPipes) && !resend_passed_q[t]);
+
+    a_wake_request_rotates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prio_wake_q[t] && wake_head_out && !wake_head_pick[t] |->
+      !(|(wake_head_pick & wake_passed_by_q[t])));
+  end
+
+  a_wake_request_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |prio_wake_q && !fill_q.valid |-> |(wake_pick & wake_requested));
+
+  a_resend_one_pipe_each :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (resend_pick[0] & resend_pick[1]) == '0);
+
+  // The registered picks are written out for two load pipes
+  if (NumLoadPipes != 2) begin : gen_pipe_count_check
+    $error("nh_lq re-send picks are built for two load pipes");
   end
 `endif
 

@@ -25,6 +25,7 @@ rtl/nh_sched.sv
 rtl/nh_replay.sv
 rtl/nh_lq_ring.sv
 rtl/nh_lq_order.sv
+rtl/nh_lq_prio.sv
 rtl/nh_lq_pipe.sv
 rtl/nh_lq.sv
 rtl/nh_sq.sv
