@@ -25,7 +25,13 @@
 // StormCycles cycles and hit after that. Doubleword loads pile up behind a
 // byte store that performs late, and its perform makes them all ready for a
 // re-send at once, far more than the two picks a cycle can serve. Every load
-// must be sent again within the re-send bound of the specification.
+// must be sent again within the re-send bound of the specification. The head
+// load of each thread, as our ROB model has it, must be sent again and later
+// complete within the tighter head load bounds, and the bound of the other
+// loads leaves out the cycles in which a priority load (a thread's oldest
+// load not yet complete) was picked. Stores
+// perform in per-thread slots five cycles apart, so that in SMT4 the head
+// loads of several threads retry in step and more than two meet.
 module nh_lsq_tb
   import nh_pkg::*;
 #(
@@ -43,6 +49,7 @@ module nh_lsq_tb
   localparam int StormPerformDelay = 150;
   localparam int ResendWaitMax = Cfg.lq_entries / NumLoadPipes - 1;
   localparam int ResendGapMax = 4 + ResendWaitMax;
+  localparam int HeadHistory = 8;
 
   // Uop kinds of the test programs
   localparam int KindAlu = 0;
@@ -164,6 +171,7 @@ module nh_lsq_tb
   logic [NumLoadPipes-1:0] probe_resend;
   logic [NumLoadPipes-1:0] probe_wait;
   lq_idx_t [NumLoadPipes-1:0] probe_s4_idx;
+  logic [NumLoadPipes-1:0] probe_wake;
 
   for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_probe
     assign probe_first[p]  = u_lq.gen_pipe[p].u_pipe.s3_q.first;
@@ -173,6 +181,7 @@ module nh_lsq_tb
     assign probe_resend[p] = u_lq.gen_pipe[p].u_pipe.s4_resend_o;
     assign probe_wait[p]   = u_lq.gen_pipe[p].u_pipe.s4_wait_store_o;
     assign probe_s4_idx[p] = u_lq.gen_pipe[p].u_pipe.s4_idx_o;
+    assign probe_wake[p]   = u_lq.gen_pipe[p].u_pipe.s4_wake_o;
   end
 
   // Pipe cycle 3 and 4 loads for the failed-forward check at the end of the file
@@ -344,6 +353,22 @@ module nh_lsq_tb
   bit store_wait[Cfg.lq_entries];
   int n_storm_gaps;
   int storm_gap_max;
+
+  // Head loads of the retry storm. A re-send request in cycle R was picked in
+  // R-3, so we keep the head and the oldest incomplete load each thread had in
+  // the last few cycles, and the cycles in which one of them was picked.
+  int head_history[HeadHistory][Threads];
+  int prio_history[HeadHistory][Threads];
+  bit retry_from_head[Cfg.lq_entries];
+  bit prio_picked_in[int];
+  int wake_due[Cfg.lq_entries];
+  int wake_start[Cfg.lq_entries];
+  bit fill_was_valid;
+  int n_head_gaps;
+  int head_gap_max;
+  int storm_wait_max;
+  int n_head_wakes;
+  int head_wake_max;
 
   // Event counts, checked for a minimum at the end
   int n_commit_load;
@@ -672,6 +697,10 @@ module nh_lsq_tb
       uop_t victim;
       victim = rob_q[thread].pop_back();
       if (victim.ckpt >= 0) ckpt_busy[victim.ckpt] = 1'b0;
+      if (victim.kind == KindLoad) begin
+        wake_due[int'(victim.lq_idx)] = -1;
+        retry_request[int'(victim.lq_idx)] = -1;
+      end
       next_rob[thread] = int'(victim.rob_idx);
     end
     for (int p = 0; p < NumLoadPipes; p++) begin
@@ -1240,13 +1269,17 @@ module nh_lsq_tb
 
     // Re-send waits of the retry storm. A load becomes ready in the cycle after
     // a re-send outcome, or after a store of its thread performs while it
-    // waits for one.
+    // waits for one. It is a head load when every older load of its thread has
+    // committed by this cycle.
     if (mode == "retry_storm") begin
+      int head_now[Threads];
+      for (int t = 0; t < Threads; t++) head_now[t] = oldest_load(t);
+
       if (sb_perform.valid) begin
         for (int e = 0; e < Cfg.lq_entries; e++) begin
           if (store_wait[e] && e / (Cfg.lq_entries / threads_used) == int'(sb_perform.thread)) begin
             store_wait[e] = 1'b0;
-            retry_request[e] = cycle;
+            start_resend_wait(e, head_now);
           end
         end
       end
@@ -1255,9 +1288,64 @@ module nh_lsq_tb
           retry_request[ld_req[p].lq_idx] = -1;
           store_wait[ld_req[p].lq_idx] = 1'b0;
         end
+        // The LQ finds the priority load from the entry states of the cycle
+        // before the pick, which lag the completions we see by up to a cycle
+        if (ld_req[p].valid && !probe_first[p]) begin
+          int thread;
+          thread = int'(ld_req[p].thread);
+          if (head_history[(cycle - 3) % HeadHistory][thread] == int'(ld_req[p].lq_idx))
+            prio_picked_in[cycle-3] = 1'b1;
+          for (int back = 3; back <= 5; back++) begin
+            if (prio_history[(cycle - back) % HeadHistory][thread] == int'(ld_req[p].lq_idx))
+              prio_picked_in[cycle-3] = 1'b1;
+          end
+        end
+      end
+      for (int p = 0; p < NumLoadPipes; p++) begin
         if (ld_req[p].valid && !probe_first[p]) check_resend_gap(int'(ld_req[p].lq_idx));
-        if (probe_event[p] && probe_resend[p]) retry_request[probe_s4_idx[p]] = cycle;
+        if (probe_event[p] && probe_resend[p]) start_resend_wait(int'(probe_s4_idx[p]), head_now);
         if (probe_event[p] && probe_wait[p]) store_wait[probe_s4_idx[p]] = 1'b1;
+        if (probe_event[p] && probe_wake[p] && is_head(int'(probe_s4_idx[p]), head_now)) begin
+          wake_due[probe_s4_idx[p]]   = cycle + threads_used;
+          wake_start[probe_s4_idx[p]] = cycle;
+        end
+      end
+
+      // Head load completions. A cycle in which the miss-return register
+      // holds data moves every deadline on by one.
+      if (lq_complete[NumLoadResults-1].valid) begin
+        int t;
+        int position;
+        t = int'(lq_complete[NumLoadResults-1].thread);
+        position = find_uop(t, lq_complete[NumLoadResults-1].rob_idx);
+        if (position >= 0) begin
+          int index;
+          index = int'(rob_q[t][position].lq_idx);
+          if (wake_due[index] >= 0) begin
+            n_head_wakes++;
+            if (cycle - wake_start[index] > head_wake_max)
+              head_wake_max = cycle - wake_start[index];
+            wake_due[index] = -1;
+          end
+        end
+      end
+      for (int e = 0; e < Cfg.lq_entries; e++) begin
+        if (wake_due[e] >= 0 && wake_start[e] < cycle && fill_was_valid) wake_due[e]++;
+        if (wake_due[e] >= 0 && wake_due[e] <= cycle) begin
+          error($sformatf(
+                "head load at LQ entry %0d not complete %0d cycles after its hit",
+                e,
+                cycle - wake_start[e]
+                ));
+          wake_due[e] = -1;
+        end
+      end
+      fill_was_valid = fill.valid;
+
+      // The head and oldest incomplete load each thread will have in the next cycle
+      for (int t = 0; t < Threads; t++) begin
+        head_history[(cycle+1)%HeadHistory][t] = head_now[t];
+        prio_history[(cycle+1)%HeadHistory][t] = oldest_incomplete_load(t);
       end
     end
 
@@ -1354,7 +1442,7 @@ module nh_lsq_tb
       sb_q[t].push_back('{paddr: op.paddr, mask: mask, data: placed,
                         perform_at: cycle + 1 + ($urandom_range(3) == 0 ? $urandom_range(40) : 0),
                         leave_at: 0, performed: 1'b0});
-      if (mode == "retry_storm") sb_q[t][$].perform_at = cycle + StormPerformDelay;
+      if (mode == "retry_storm") sb_q[t][$].perform_at = storm_perform_cycle(t);
     end else if (sb_enq.valid) begin
       error("SB entry without a committed store");
     end
@@ -1424,21 +1512,85 @@ module nh_lsq_tb
     end
   endtask
 
+  // Storm stores perform in a slot of their own thread, five cycles apart
+  // from the next thread's, so the head loads that retry every five cycles
+  // after them come ready in the same cycles and more than two can meet
+  function automatic int storm_perform_cycle(int thread);
+    int frame;
+    int at;
+    frame = 5 * threads_used;
+    at = cycle + StormPerformDelay;
+    while (at % frame != 5 * thread) at++;
+    return at;
+  endfunction
+
+  // LQ index of the oldest load of a thread not yet committed, or -1
+  function automatic int oldest_load(int thread);
+    foreach (rob_q[thread][i]) begin
+      if (rob_q[thread][i].kind == KindLoad) return int'(rob_q[thread][i].lq_idx);
+    end
+    return -1;
+  endfunction
+
+  // LQ index of the oldest load of a thread not yet complete, or -1
+  function automatic int oldest_incomplete_load(int thread);
+    foreach (rob_q[thread][i]) begin
+      if (rob_q[thread][i].kind == KindLoad && !rob_q[thread][i].completed)
+        return int'(rob_q[thread][i].lq_idx);
+    end
+    return -1;
+  endfunction
+
+  function automatic bit is_head(int index, int head_now[Threads]);
+    for (int t = 0; t < Threads; t++) if (head_now[t] == index) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void start_resend_wait(int index, int head_now[Threads]);
+    retry_request[index]   = cycle;
+    retry_from_head[index] = is_head(index, head_now);
+  endfunction
+
+  // A head load is sent again within four cycles of its outcome, five in
+  // SMT4. Any other load waits at most ResendWaitMax cycles in which no
+  // priority load was picked, from the cycle after its outcome to its pick.
   function automatic void check_resend_gap(int index);
     int gap;
     if (retry_request[index] < 0) return;
     gap = cycle - retry_request[index];
-    retry_request[index] = -1;
     n_storm_gaps++;
     if (gap > storm_gap_max) storm_gap_max = gap;
-    if (gap > ResendGapMax) begin
-      error($sformatf(
-            "LQ entry %0d sent again %0d cycles after its re-send outcome, bound %0d",
-            index,
-            gap,
-            ResendGapMax
-            ));
+    if (retry_from_head[index]) begin
+      int head_gap;
+      head_gap = threads_used == 4 ? 5 : 4;
+      n_head_gaps++;
+      if (gap > head_gap_max) head_gap_max = gap;
+      if (gap > head_gap) begin
+        error($sformatf(
+              "head load at LQ entry %0d sent again %0d cycles after its outcome, bound %0d",
+              index,
+              gap,
+              head_gap
+              ));
+      end
+    end else begin
+      int excused;
+      excused = 0;
+      for (int c = retry_request[index] + 1; c <= cycle - 4; c++) begin
+        if (prio_picked_in.exists(c)) excused++;
+      end
+      if (gap - 4 - excused > storm_wait_max) storm_wait_max = gap - 4 - excused;
+      if (gap - 4 - excused > ResendWaitMax) begin
+        error($sformatf(
+              "LQ entry %0d sent again %0d cycles after its re-send outcome, %0d of them with a priority pick, bound %0d",
+              index,
+              gap,
+              excused,
+              ResendGapMax
+              ));
+      end
     end
+    retry_request[index] = -1;
   endfunction
 
   function automatic bit sb_pending();
@@ -1506,6 +1658,13 @@ module nh_lsq_tb
     for (int e = 0; e < Cfg.lq_entries; e++) begin
       retry_request[e] = -1;
       store_wait[e] = 1'b0;
+      wake_due[e] = -1;
+    end
+    for (int h = 0; h < HeadHistory; h++) begin
+      for (int t = 0; t < Threads; t++) begin
+        head_history[h][t] = -1;
+        prio_history[h][t] = -1;
+      end
     end
     for (int t = 0; t < threads_used; t++) begin
       sq_committed[t] = 0;
@@ -1650,9 +1809,16 @@ module nh_lsq_tb
         mode != "wrap_branch" && mode != "retry_storm")
       error($sformatf("unknown mode %s", mode));
     if (mode == "retry_storm") begin
-      $display("retry storm: %0d re-sends, longest gap %0d cycles, bound %0d", n_storm_gaps,
-               storm_gap_max, ResendGapMax);
+      $display("retry storm: %0d re-sends, longest gap %0d cycles", n_storm_gaps, storm_gap_max);
+      $display("retry storm: longest wait without a priority pick %0d cycles, bound %0d",
+               storm_wait_max, ResendWaitMax);
+      $display("retry storm: %0d head re-sends, longest gap %0d cycles", n_head_gaps, head_gap_max);
+      $display("retry storm: %0d head completions, longest %0d cycles after the hit", n_head_wakes,
+               head_wake_max);
       if (storm_gap_max <= 2 * ResendGapMax / 3) error("the re-sends never queued up");
+      if (n_head_gaps == 0) error("no head load was sent again");
+      if (n_head_wakes == 0) error("no head load completed after a re-send hit");
+      if (threads_used == 4 && head_gap_max < 5) error("no head load waited behind two others");
     end
     if (mode == "random" && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
                        n_resend == 0 || n_stale_drop == 0 || n_redo_flush == 0 ||
