@@ -597,31 +597,116 @@ A load waits for a re-send after a retry, or after a failed forward once a
 store of its thread has performed. Each cycle the LQ picks up to two such
 loads, one for each load pipe, and reserves that pipe's cache request slot
 three cycles later. A load whose index is stale is not ready and is not
-picked. The picks rotate. A pointer names an entry, pipe 0 takes the first
-ready load at or after it (wrapping from the last entry to entry 0), pipe 1
-takes the next ready load after that one, and the pointer then moves to the
-entry after the later pick. In every cycle that a ready load is passed over,
-both picks lie between the pointer and that load, so the pointer comes at
-least two entries closer to it. A ready load therefore waits at most
-Entries/2 - 1 cycles for its pick, which is 31 cycles at full size and 3 at
-the proof size. Seen at the ports, a load answered retry sends its next
-request no more than 36 cycles (5 + 31) after the retried request at full
-size.
+picked. A load that hits on a re-send writes its result from the pipe in cycle
+4, and its non-speculative wakeup and completion go out later on the
+miss-return port. Miss data has priority there, so no wakeup is picked in a
+cycle in which the miss-return register holds data, and in any other cycle one
+waiting load is picked.
 
-For example, with the pointer at entry 10 and loads ready at entries 3, 12
-and 40, pipe 0 takes 12, pipe 1 takes 40 and the pointer moves to 41. In the
-next cycle entry 3 is taken by pipe 0 unless a load from 41 up, or at 0 to 2,
-has become ready in between.
+Both picks serve each thread's priority load first and the other loads by
+rotation. The priority load of a thread is its oldest load that has not
+completed. As long as the head load (the entry at the thread's LQ head, its
+oldest load that has not committed) has not completed, it is the priority
+load.
 
-A load that hits on a re-send writes its result from the pipe in cycle 4, and
-its non-speculative wakeup and completion go out later on the miss-return port.
-Miss data has priority there, so no wakeup is picked in a cycle in which the
-miss-return register holds data. Otherwise one waiting load is picked by a
-second rotating pointer, and it waits at most Entries - 1 such free cycles (63
-at full size). How long miss data keeps the port busy depends on the cache,
-so the LQ gives no bound in cycles for the wakeup.
+The wakeup pick drives ``ld_wakeup_o`` and the scheduler's ready tables in the
+same cycle, so we decide the priority a cycle ahead and keep the pick itself as
+short as the rotation alone. In cycle N the LQ finds each thread's priority
+load from the registered entry states and ring head, works out from the
+entry's next state whether it will be ready for a re-send, or waiting for its
+wakeup, in N+1, and registers its index and these two request bits. In N+1 the
+picks only choose between the registered requests and the rotation. A request
+bit is set exactly when its entry is ready in N+1, with one exception. A flush
+of the thread in N clears both bits, because the flush kill comes too late for
+the request flops. Note also that when a thread's priority load completes in
+N, the next one is found in N+1 and has its requests from N+2, so in N+1 it can
+only be picked by the rotation.
 
-Assertions in ``nh_lq`` check both bounds in every simulation, the unit
+For the re-send, requests from two or more threads take both pipes, the two
+lowest-numbered threads, the lower one on pipe 0. A single request takes pipe
+1 and leaves pipe 0 to the rotation. The rotation works over the ready loads
+without a request. A pointer names an entry, the first rotation pick is the
+first such load at or after it (wrapping from the last entry to entry 0), the
+second is the next one after that, and the pointer then moves to the entry
+after the later rotation pick taken. A priority pick does not move the pointer.
+
+For example, in SMT4 with the pointer at entry 10, loads ready at entries 3, 12
+and 40, and a request for entry 40 from thread 2, pipe 1 takes 40, pipe 0
+takes 12 and the pointer moves to 13. Without the request, pipe 0 would take
+12, pipe 1 would take 40 and the pointer would move to 41.
+
+For the wakeup, a request goes first, chosen among the requesting threads by a
+rotating thread pointer that then moves to the thread after the one picked.
+Without a request a second rotating pointer over the entries picks the first
+waiting load at or after it and moves past it.
+
+Wait bounds
+^^^^^^^^^^^
+
+In every cycle that a ready load without a request is passed over for a
+re-send, each rotation pick of that cycle lies between the pointer and that
+load, so the pointer comes one entry closer to it for each rotation pick. The
+load is therefore passed over for at most Entries - 1 rotation picks in all
+(63 at full size, 7 at the proof size). With no priority pick that is
+Entries/2 - 1 cycles (31 at full size, 3 at the proof size), as with the
+rotation alone, and a cycle with one priority pick counts half. Cycles in which
+both pipes take priority loads do not count, and in a retry storm in SMT4 they
+can be most of the wait. A waiting load without a request is likewise passed
+over for its wakeup in at most Entries - 1 cycles (63 at full size) in which
+the miss-return register is empty and no thread has a wakeup request.
+
+A picked priority load is in the pipe for the next four cycles and stays its
+thread's priority load until it completes, so a thread has at most one
+request at a time, and the threads picked in one cycle have none in the next.
+A passed re-send request therefore meets at most one other request in the
+next cycle and is picked then. A wakeup request is passed over at most once
+for each other thread with a wakeup request, and only in cycles in which the
+miss-return register is empty.
+
+Head load bounds at the ports
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The bounds below hold for a load of thread t under any number of retries in a
+row, counted from cycle A, in which an answer for the load is seen on
+``ld_rsp_i``. The next request is the one on ``ld_req_o`` of either pipe with
+the same ``lq_idx`` and thread, and the completion is the one on the LQ's
+miss-return port (``complete_o[2]`` of nh_lq, with ``ld_wakeup_o`` when the
+load has a destination). They hold when all of these are true:
+
+* every older load of thread t has committed in cycle A or earlier;
+* no older store of thread t in the SQ or the SB overlaps the load;
+* no miss data is still due on ``ld_fill_i`` for the load's LQ index after
+  cycle A;
+* no flush of thread t comes from cycle A up to the cycle given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - After an answer in cycle A
+     - SMT1
+     - SMT2
+     - SMT4
+   * - ``CACHE_RETRY``: next request on ``ld_req_o`` no later than
+     - A + 4
+     - A + 4
+     - A + 5
+   * - ``CACHE_HIT`` to a re-send: completion no later than
+     - A + 1 + M
+     - A + 2 + M
+     - A + 4 + M
+
+M is the number of cycles from A + 1 on in which the miss-return register
+holds data, which is every cycle F + 1 for miss data taken on ``ld_fill_i`` in
+cycle F. Data for a stale index or a killed load is dropped and does not
+count. In a retry storm with no misses M is 0. A re-send counts from the retry
+answer of the request before it, so a test measures every re-send of the head
+load and not only the first. Because an older load that commits in cycle A was
+complete in A, the load answered in A is its thread's priority load in A, and
+its request for A + 1 is already registered at the end of A.
+
+Assertions in ``nh_lq`` check the rotation bounds, the priority bounds and
+the request bits against the entry states in every simulation, the unit
 testbench and the top-level tests alike.
 
 Flush kill on the load results
