@@ -257,9 +257,7 @@ and that NH_CNT_SB_STALL never goes back.
        issued an older uop. Fails above the bounds that priority for each
        thread's oldest load in the LQ's picks gives (re-send within 4 cycles
        in SMT1 and 5 in SMT4, completion within 1 and 4), and unless both
-       kinds of wait were measured. The LQ as built rotates its picks, so
-       these bounds are not promised and the failing seeds are listed as
-       known issues. Two seeds each
+       kinds of wait were measured. Two seeds each
      -
    * - drain_policy_region_end
      - SMT2, thread 0 under REGION and thread 1 under REGION_RETAIN. Each
@@ -697,7 +695,9 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        ready at once while the cache answers retry for 2000 cycles, and checks
        every re-send gap against the specification's bound, which the LQ's
        own assertions (``a_resend_within_bound``, ``a_wake_within_bound``)
-       also check in every simulation
+       also check in every simulation. In the same storm each thread's head
+       load must be re-sent within 4 cycles of a retry answer in SMT1 and
+       SMT2 and 5 in SMT4, and complete within 1, 2 and 4 cycles of a hit
    * - unit-sb
      - nh_sb against a program-order model (sync and overlap order, nothing
        lost or duplicated, forwarding answers), and nh_regs with nh_reconfig

@@ -168,9 +168,8 @@ endtask
 // Head load waits
 //
 // Bounds for the oldest uncommitted load of a thread under head-load priority in the LQ's
-// re-send and wakeup picks, counted from the cycle of its answer on ld_rsp_i. The LQ as
-// built rotates its picks and does not promise them, so failing seeds are known issues. Index 0 is SMT1, 1 is SMT2 and 2 is SMT4. The completion is not seen at
-// the ports, so the wakeup is measured at the issue of the load's dependent, which the
+// re-send and wakeup picks, counted from the cycle of its answer on ld_rsp_i. Index 0 is
+// SMT1, 1 is SMT2 and 2 is SMT4. The completion is not seen at the ports, so the wakeup is measured at the issue of the load's dependent, which the
 // section "Scheduling, wakeup and replay" puts no more than two cycles after the wakeup when
 // it is the oldest ready uop on its port.
 localparam int HeadResendBound[3] = '{4, 4, 5};
