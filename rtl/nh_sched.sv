@@ -81,6 +81,7 @@ module nh_sched
   // Half state seen by dispatch and by the counters
   logic [1:0][Entries-1:0] half_valid;
   logic [1:0][Entries-1:0][Threads-1:0] half_thread;
+  logic [1:0][Entries-1:0] half_drop;
   logic [PortsA-1:0][Entries-1:0] waiting_a;
   logic [PortsB-1:0][Entries-1:0] waiting_b;
 
@@ -377,6 +378,7 @@ module nh_sched
       .grant_payload_o(grant_payload_a),
       .select_wakeup_o(select_wakeup_a),
       .valid_o        (half_valid[0]),
+      .drop_o         (half_drop[0]),
       .thread_o       (half_thread[0]),
       .waiting_o      (waiting_a)
   );
@@ -417,6 +419,7 @@ module nh_sched
       .grant_payload_o(grant_payload_b),
       .select_wakeup_o(select_wakeup_b),
       .valid_o        (half_valid[1]),
+      .drop_o         (half_drop[1]),
       .thread_o       (half_thread[1]),
       .waiting_o      (waiting_b)
   );
@@ -605,6 +608,12 @@ module nh_sched
   // Occupancy and room for the next group
   //--------------------------------------------------------------------------
 
+  thread_t [GroupWidth-1:0] write_thread;
+
+  always_comb begin
+    for (int unsigned u = 0; u < GroupWidth; u++) write_thread[u] = disp_uop_i[u].thread;
+  end
+
   nh_sched_room #(
       .Cfg(Cfg)
   ) u_room (
@@ -613,6 +622,10 @@ module nh_sched
       .live_i        (live_i),
       .alloc_i       (alloc_i),
       .half_thread_i (half_thread),
+      .drop_i        (half_drop),
+      .write_valid_i (write_valid),
+      .write_live_i  (disp_live),
+      .write_thread_i(write_thread),
       .waiting_i     (waiting),
       .placed_count_i(placed_count_d),
       .half_limit_o  (half_limit),

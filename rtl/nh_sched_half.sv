@@ -61,6 +61,7 @@ module nh_sched_half
 
     // Occupancy
     output logic [Entries-1:0] valid_o,
+    output logic [Entries-1:0] drop_o,
     output logic [Entries-1:0][Cfg.threads-1:0] thread_o,
     output logic [Ports-1:0][Entries-1:0] waiting_o
 );
@@ -330,6 +331,10 @@ module nh_sched_half
     end
   end
   assign valid_o = valid_q;
+
+  // Entries whose valid bit falls at this edge. Writes only fill free
+  // entries, so no write hides a drop.
+  assign drop_o  = valid_q & ~valid_d;
 
 `ifndef SYNTHESIS
   for (genvar w = 0; w < Wakeups; w++) begin : gen_wakeup_check

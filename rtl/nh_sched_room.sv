@@ -2,10 +2,12 @@
 //
 // Rename only asks whether the first k uops of a group fit, for k up to four,
 // so we answer with two thermometers per thread: one for the half-A-only uops
-// and one for all scheduled uops. The D group is taken off a cycle ahead into
-// registered bounds. In the cycle itself we count the thread's valid entries
-// while the R2 group comes off the bounds, and one compare per k gives each
-// bit, so the room is exact in every cycle, including the one after a flush.
+// and one for all scheduled uops. The entries each thread holds are counted
+// in registers, moved at every edge by the live writes and by the entries the
+// halves drop, and the D group is taken off a cycle ahead into registered
+// bounds. In the cycle itself only the R2 group comes off, and one compare per
+// k gives each bit, so the room is exact in every cycle, including the one
+// after a flush.
 module nh_sched_room
   import nh_pkg::*;
 #(
@@ -24,6 +26,10 @@ module nh_sched_room
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [1:0][Entries-1:0][Threads-1:0] half_thread_i,
+    input logic [1:0][Entries-1:0] drop_i,
+    input logic [1:0][GroupWidth-1:0] write_valid_i,
+    input logic [GroupWidth-1:0] write_live_i,
+    input thread_t [GroupWidth-1:0] write_thread_i,
     input logic [NumIssuePorts-1:0][Entries-1:0] waiting_i,
     input logic [Threads-1:0][1:0][CountW-1:0] placed_count_i,
 
@@ -47,25 +53,13 @@ module nh_sched_room
   typedef logic [BoundW-1:0] bound_t;
   typedef logic [MarginW-1:0] margin_t;
 
-  // Balanced adder trees, so a count settles in about log2 plus width adder
-  // delays instead of one per entry. Both halves are counted in one tree for
-  // the thread room, which keeps a separate add off that path.
+  // Balanced adder tree, so a count settles in about log2 plus width adder
+  // delays instead of one per entry
   function automatic logic [CountW-1:0] count_ones(logic [Entries-1:0] bits);
     logic [Entries-1:0][CountW-1:0] node;
     for (int unsigned i = 0; i < Entries; i++) node[i] = CountW'(bits[i]);
     for (int unsigned stride = 1; stride < Entries; stride = stride * 2) begin
       for (int unsigned i = 0; i + stride < Entries; i = i + 2 * stride) begin
-        node[i] = node[i] + node[i+stride];
-      end
-    end
-    return node[0];
-  endfunction
-
-  function automatic logic [TotalW-1:0] count_both(logic [2*Entries-1:0] bits);
-    logic [2*Entries-1:0][TotalW-1:0] node;
-    for (int unsigned i = 0; i < 2 * Entries; i++) node[i] = TotalW'(bits[i]);
-    for (int unsigned stride = 1; stride < 2 * Entries; stride = stride * 2) begin
-      for (int unsigned i = 0; i + stride < 2 * Entries; i = i + 2 * stride) begin
         node[i] = node[i] + node[i+stride];
       end
     end
@@ -84,9 +78,11 @@ module nh_sched_room
     return !margin[MarginW-1] && margin_t'(held) <= margin;
   endfunction
 
-  logic [Threads-1:0][1:0][CountW-1:0] thread_count_d;
-  logic [Threads-1:0][1:0][CountW-1:0] thread_count_q;
-  logic [Threads-1:0][TotalW-1:0] thread_total;
+  logic [Threads-1:0][1:0][CountW-1:0] held_d;
+  logic [Threads-1:0][1:0][CountW-1:0] held_q;
+  logic [Threads-1:0][TotalW-1:0] held_total_d;
+  logic [Threads-1:0][TotalW-1:0] held_total_q;
+  logic [Threads-1:0][1:0][CountW-1:0] held_last_q;
   logic [Threads-1:0][1:0][CountW-1:0] placed_count_q;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_d;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_q;
@@ -127,17 +123,27 @@ module nh_sched_room
     now_any_count = nh_group_count(alloc_i.to_sched & ~alloc_i.half_a_only);
   end
 
-  // Occupancy of this cycle
+  // Entries held at the next edge. A flush can drop a whole half, so the
+  // drops are counted in full, but only into the registers.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      logic [2*Entries-1:0] both;
+      logic [1:0][GroupCntW-1:0] entering;
+      logic [1:0][CountW-1:0] dropping;
       for (int unsigned h = 0; h < 2; h++) begin
-        logic [Entries-1:0] mine;
-        for (int unsigned i = 0; i < Entries; i++) mine[i] = half_thread_i[h][i][t];
-        thread_count_d[t][h] = count_ones(mine);
-        both[h*Entries+:Entries] = mine;
+        logic [GroupWidth-1:0] mine_in;
+        logic [Entries-1:0] mine_out;
+        for (int unsigned u = 0; u < GroupWidth; u++) begin
+          mine_in[u] = write_valid_i[h][u] && write_live_i[u] && write_thread_i[u] == thread_t'(t);
+        end
+        for (int unsigned i = 0; i < Entries; i++) begin
+          mine_out[i] = drop_i[h][i] && half_thread_i[h][i][t];
+        end
+        entering[h]  = nh_group_count(mine_in);
+        dropping[h]  = count_ones(mine_out);
+        held_d[t][h] = held_q[t][h] + CountW'(entering[h]) - dropping[h];
       end
-      thread_total[t] = count_both(both);
+      held_total_d[t] = held_total_q[t] + TotalW'(entering[0]) + TotalW'(entering[1]) -
+          TotalW'(dropping[0]) - TotalW'(dropping[1]);
     end
     for (int unsigned p = 0; p < NumIssuePorts; p++) begin
       port_count_d[p] = count_ones(waiting_i[p]);
@@ -163,7 +169,9 @@ module nh_sched_room
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      thread_count_q <= '0;
+      held_q         <= '0;
+      held_total_q   <= '0;
+      held_last_q    <= '0;
       placed_count_q <= '0;
       port_count_q   <= '0;
       alloc_valid_q  <= 1'b0;
@@ -176,7 +184,9 @@ module nh_sched_room
       half_limit_q   <= '0;
       cap_q          <= '0;
     end else begin
-      thread_count_q <= thread_count_d;
+      held_q         <= held_d;
+      held_total_q   <= held_total_d;
+      held_last_q    <= held_q;
       placed_count_q <= placed_count_i;
       port_count_q   <= port_count_d;
       alloc_valid_q  <= alloc_i.valid;
@@ -211,9 +221,9 @@ module nh_sched_room
         r2_all = now_all_count;
         r2_any = now_any_count;
       end
-      held_a = TotalW'(thread_count_d[t][0]);
-      held_b = TotalW'(thread_count_d[t][1]);
-      held_thread = thread_total[t];
+      held_a = TotalW'(held_q[t][0]);
+      held_b = TotalW'(held_q[t][1]);
+      held_thread = held_total_q[t];
 
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         logic fits_a;
@@ -234,13 +244,31 @@ module nh_sched_room
   end
 
   assign port_count_o   = port_count_q;
-  assign thread_count_o = thread_count_q;
+  // Bind has always worked from the count of the cycle before
+  assign thread_count_o = held_last_q;
   assign placed_count_o = placed_count_q;
   assign alloc_valid_o  = alloc_valid_q;
   assign alloc_sched_o  = alloc_sched_q;
   assign alloc_a_only_o = alloc_a_only_q;
 
 `ifndef SYNTHESIS
+  // Held counts against the valid entries of this cycle
+  for (genvar t = 0; t < Threads; t++) begin : gen_held_check
+    logic [1:0][CountW-1:0] valid_count;
+    for (genvar h = 0; h < 2; h++) begin : gen_half
+      logic [Entries-1:0] mine;
+      for (genvar i = 0; i < Entries; i++) begin : gen_entry
+        assign mine[i] = half_thread_i[h][i][t];
+      end
+      assign valid_count[h] = count_ones(mine);
+    end
+    a_held_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_q[t] == valid_count &&
+        held_total_q[t] == TotalW'(valid_count[0]) + TotalW'(valid_count[1]))
+    else $error("held count of thread %0d differs from its valid entries", t);
+  end
+
   // Thermometers, and the A-only room never above the whole room
   for (genvar t = 0; t < Threads; t++) begin : gen_room_check
     for (genvar k = 1; k < GroupWidth; k++) begin : gen_step
