@@ -49,9 +49,12 @@ module nh_sched_room
   localparam int unsigned TotalW = CountW + 1;
   localparam int unsigned BoundW = CapW;
   localparam int unsigned MarginW = BoundW + 1;
+  localparam int unsigned Steps = 2 * GroupWidth;
 
   typedef logic [BoundW-1:0] bound_t;
   typedef logic [MarginW-1:0] margin_t;
+  typedef logic [Steps-1:0] steps_t;
+  typedef logic [GroupWidth:0] r2_onehot_t;
 
   // Balanced adder tree, so a count settles in about log2 plus width adder
   // delays instead of one per entry
@@ -70,12 +73,32 @@ module nh_sched_room
     return (used < total) ? bound_t'(total - used) : '0;
   endfunction
 
-  // Room for at least k more, given the bound less this cycle's R2 uops
-  function automatic logic room_for(logic [TotalW-1:0] held, bound_t bound,
-                                    logic [GroupCntW-1:0] r2_uops, logic [GroupCntW-1:0] k);
+  // Free places left by the entries, as a thermometer up to a full R2 group
+  // and a full next group. It comes from flops alone, and the R2 count only
+  // picks a bit, which keeps rename's R2 registers to a short path here.
+  function automatic steps_t free_steps(logic [TotalW-1:0] held, bound_t bound);
     margin_t margin;
-    margin = margin_t'(bound) - margin_t'(r2_uops) - margin_t'(k);
-    return !margin[MarginW-1] && margin_t'(held) <= margin;
+    steps_t  steps;
+    margin = margin_t'(bound) - margin_t'(held);
+    for (int unsigned j = 1; j <= Steps; j++) begin
+      steps[j-1] = !margin[MarginW-1] && margin >= margin_t'(j);
+    end
+    return steps;
+  endfunction
+
+  function automatic logic room_for(steps_t steps, r2_onehot_t r2_uops, int unsigned k);
+    logic fits;
+    fits = 1'b0;
+    for (int unsigned r = 0; r <= GroupWidth; r++) fits |= r2_uops[r] && steps[r+k-1];
+    return fits;
+  endfunction
+
+  function automatic r2_onehot_t r2_onehot(logic mine, logic [GroupCntW-1:0] uops);
+    r2_onehot_t onehot;
+    for (int unsigned r = 0; r <= GroupWidth; r++) begin
+      onehot[r] = mine ? uops == GroupCntW'(r) : r == 0;
+    end
+    return onehot;
   endfunction
 
   logic [Threads-1:0][1:0][CountW-1:0] held_d;
@@ -142,6 +165,7 @@ module nh_sched_room
         dropping[h]  = count_ones(mine_out);
         held_d[t][h] = held_q[t][h] + CountW'(entering[h]) - dropping[h];
       end
+
       held_total_d[t] = held_total_q[t] + TotalW'(entering[0]) + TotalW'(entering[1]) -
           TotalW'(dropping[0]) - TotalW'(dropping[1]);
     end
@@ -210,28 +234,26 @@ module nh_sched_room
   // whole is the only kind we let in while B is short.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      logic [GroupCntW-1:0] r2_all;
-      logic [GroupCntW-1:0] r2_any;
-      logic [TotalW-1:0] held_a;
-      logic [TotalW-1:0] held_b;
-      logic [TotalW-1:0] held_thread;
-      r2_all = '0;
-      r2_any = '0;
-      if (alloc_i.thread == thread_t'(t)) begin
-        r2_all = now_all_count;
-        r2_any = now_any_count;
-      end
-      held_a = TotalW'(held_q[t][0]);
-      held_b = TotalW'(held_q[t][1]);
-      held_thread = held_total_q[t];
+      logic mine;
+      r2_onehot_t r2_all;
+      r2_onehot_t r2_any;
+      steps_t free_a;
+      steps_t free_b;
+      steps_t free_thread;
+      mine = alloc_i.thread == thread_t'(t);
+      r2_all = r2_onehot(mine, now_all_count);
+      r2_any = r2_onehot(mine, now_any_count);
+      free_a = free_steps(TotalW'(held_q[t][0]), bound_a_q[t]);
+      free_b = free_steps(TotalW'(held_q[t][1]), bound_b_q[t]);
+      free_thread = free_steps(held_total_q[t], bound_thread_q[t]);
 
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         logic fits_a;
         logic fits_b;
         logic fits_thread;
-        fits_a = room_for(held_a, bound_a_q[t], r2_all, GroupCntW'(k));
-        fits_b = room_for(held_b, bound_b_q[t], r2_any, GroupCntW'(k));
-        fits_thread = room_for(held_thread, bound_thread_q[t], r2_all, GroupCntW'(k));
+        fits_a = room_for(free_a, r2_all, k);
+        fits_b = room_for(free_b, r2_any, k);
+        fits_thread = room_for(free_thread, r2_all, k);
         sched_room_o[t][k-1] = fits_b && fits_thread;
         sched_room_a_o[t][k-1] = fits_a && fits_b && fits_thread;
       end
