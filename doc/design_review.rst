@@ -20,7 +20,8 @@ summaries with the committing store added late, and the done that performs at
 once when it meets a hit had the same review before their RTL was written
 (SR-1 to SR-5). The scheduler room that rename now reads as per-thread bits, worked out
 from the entries of the cycle, registered bounds for the D group and the R2
-group, had the same review before its RTL was written (RT-1 and RT-2).
+group, had the same review before its RTL was written (RT-1 and RT-2). So did
+the entry counts that now feed that room from registers (RT-3).
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -436,3 +437,20 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - the ``a_room_exact`` assertion of nh_sched, which works the bits out
        from the three rooms as the table gives them, in unit-sched and in every
        test listed for this change
+   * - RT-3
+     - An entry leaves once it has issued and no shadow is left, and both are
+       settled at the end of the select-to-wakeup loop of its half: the next
+       valid bit depends on this cycle's grant and, through the shadows, on the
+       tag compare of the wakeups, which include this cycle's latency-1
+       selects. Counting the dropped entries before the edge puts a 32-entry
+       count and two adders behind that loop's endpoint, about 1000 ps from
+       the drop bits in a unit run of nh_sched_room.
+     - major
+     - The drops are counted in full before the edge, which keeps the counts
+       and the room exact. Taking the grants of the cycle off a cycle late
+       would shorten the count, but it is exact only if an issued entry is
+       never woken again, which nothing shows yet, so it was not built. The
+       path is timed in the nh_sched unit run and the whole-block run.
+     - ``a_held_exact`` of nh_sched_room (each count against the valid entries
+       of the cycle) and ``a_room_exact`` of nh_sched, in unit-sched and the
+       top-level tests listed for this change, and ``make synth UNIT=nh_sched``

@@ -304,13 +304,20 @@ room of 8 and a thread room of 13. Its ``sched_room_a`` bits are set for k = 1
 and 2 and its ``sched_room`` bits for k = 1 to 4, so a group of a branch and
 three adds fits and a group of three stores waits.
 
-The D group is taken off the limits a cycle ahead into registered bounds. In
-the cycle itself the thread's valid entries are counted and the R2 group is
-taken off the bounds, and one compare per k gives each bit, so the take does not
-wait for the R2 group's split. The room is exact in every cycle, including the
-one after a flush. The bounds are made with the last cycle's limits, so in the
-first cycle after reset, and in the first cycle of a new mode or scheduler cap,
-no thread is offered room.
+The entries a thread holds in each half, and in both together, are kept in
+registers. At every edge a count goes up by the thread's live writes into the
+half and down by the thread's entries whose valid bit falls there, which are
+the entries that leave after issue and those a flush kills. A write only ever
+fills a free entry, so the two never meet on one entry, and the counts equal
+the valid entries in every cycle. The D group is taken off the limits a cycle
+ahead into registered bounds. From the counts and bounds we form, for each
+room, a thermometer of free places up to eight, and in the cycle itself the
+size of the R2 group only picks one bit of it for each k. The take therefore
+waits neither for an entry count nor for the R2 group's split. The room is
+exact in every cycle, including the one after a flush. The bounds are made
+with the last cycle's limits, so in the first cycle after reset, and in the
+first cycle of a new mode or scheduler cap, no thread is offered room. A mode
+or cap change leaves the counts alone, because every entry keeps its thread.
 
 Each port books the result cycle of every uop it issues, and select skips a uop
 whose result would land on a booked cycle. A variable-latency unit (divide, FP
