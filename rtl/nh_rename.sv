@@ -114,6 +114,18 @@ module nh_rename
     return bits;
   endfunction
 
+  // Balanced count of the checkpoints a thread holds
+  function automatic logic [CkptCntW-1:0] count_ckpts(logic [Ckpts-1:0] bits);
+    logic [Ckpts-1:0][CkptCntW-1:0] node;
+    for (int unsigned c = 0; c < Ckpts; c++) node[c] = CkptCntW'(bits[c]);
+    for (int unsigned stride = 1; stride < Ckpts; stride = stride * 2) begin
+      for (int unsigned c = 0; c + stride < Ckpts; c = c + 2 * stride) begin
+        node[c] = node[c] + node[c+stride];
+      end
+    end
+    return node[0];
+  endfunction
+
   // Kill test for a uop of a given thread and mask
   function automatic logic flushed(nh_flush_t [NumFlushes-1:0] flush, thread_t thread,
                                    br_mask_t mask);
@@ -149,6 +161,7 @@ module nh_rename
   thread_t [Ckpts-1:0] ckpt_owner_d;
   br_mask_t [Ckpts-1:0] ckpt_mask_d;
   logic [Threads-1:0][CkptCntW-1:0] ckpt_used_d;
+  logic [Ckpts-1:0] ckpt_kept;
 
   br_mask_t [Threads-1:0] live_mask;
   logic ckpt_any_free;
@@ -328,6 +341,7 @@ module nh_rename
       // those that depend on it
       if (flush_kill_i[owner][c] || (ckpt_mask_q[c] & flush_kill_i[owner]) != '0)
         ckpt_busy_d[c] = 1'b0;
+      ckpt_kept[c] = ckpt_busy_d[c];
 
       if (ckpt_alloc && ckpt_free_id == ckpt_t'(c)) begin
         ckpt_busy_d[c]  = 1'b1;
@@ -336,12 +350,14 @@ module nh_rename
       end
     end
 
+    // The take only adds its own checkpoint at the end. The one it takes is
+    // free now, so it is never among the kept ones.
     for (int unsigned t = 0; t < Threads; t++) begin
-      ckpt_used_d[t] = '0;
+      logic [Ckpts-1:0] mine;
       for (int unsigned c = 0; c < Ckpts; c++) begin
-        if (ckpt_busy_d[c] && ckpt_owner_d[c] == thread_t'(t))
-          ckpt_used_d[t] = ckpt_used_d[t] + 1'b1;
+        mine[c] = ckpt_kept[c] && ckpt_owner_q[c] == thread_t'(t);
       end
+      ckpt_used_d[t] = count_ckpts(mine) + CkptCntW'(ckpt_alloc && take_thread == tidx_t'(t));
     end
   end
 
@@ -634,6 +650,22 @@ module nh_rename
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ckpt_alloc |-> !ckpt_busy_q[CkptIdxW'(ckpt_free_id)] && 32'(ckpt_free_id) < Ckpts
                      && ckpt_used_q[take_thread] < ckpt_quota);
+
+  // Checkpoints held at the next edge, counted from the next state
+  logic [Threads-1:0][CkptCntW-1:0] ckpt_used_check;
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      ckpt_used_check[t] = '0;
+      for (int unsigned c = 0; c < Ckpts; c++) begin
+        if (ckpt_busy_d[c] && ckpt_owner_d[c] == thread_t'(t))
+          ckpt_used_check[t] = ckpt_used_check[t] + 1'b1;
+      end
+    end
+  end
+
+  a_ckpt_used_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_used_d == ckpt_used_check)
+  else $error("checkpoint count differs from the checkpoints held");
 
   a_ckpt_quota :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_used_q[take_thread] <= ckpt_quota);
