@@ -5,9 +5,8 @@
 // and one for all scheduled uops. The entries each thread holds are counted
 // in registers, moved at every edge by the live writes and by the entries the
 // halves drop, and the D group is taken off a cycle ahead into registered
-// bounds. In the cycle itself only the R2 group comes off, and one compare per
-// k gives each bit, so the room is exact in every cycle, including the one
-// after a flush.
+// bounds. In the cycle itself only the last edge's drops and the R2 group come
+// off, so the room is exact in every cycle, including the one after a flush.
 module nh_sched_room
   import nh_pkg::*;
 #(
@@ -50,6 +49,8 @@ module nh_sched_room
   localparam int unsigned BoundW = CapW;
   localparam int unsigned MarginW = BoundW + 1;
   localparam int unsigned Steps = 2 * GroupWidth;
+  localparam int unsigned Parts = 2;
+  localparam int unsigned PartEntries = Entries / Parts;
 
   typedef logic [BoundW-1:0] bound_t;
   typedef logic [MarginW-1:0] margin_t;
@@ -69,17 +70,27 @@ module nh_sched_room
     return node[0];
   endfunction
 
+  // Drops of one part of a half
+  function automatic logic [CountW-1:0] count_part(logic [Entries-1:0] bits, int unsigned part);
+    logic [PartEntries-1:0][CountW-1:0] node;
+    for (int unsigned i = 0; i < PartEntries; i++) node[i] = CountW'(bits[part*PartEntries+i]);
+    for (int unsigned stride = 1; stride < PartEntries; stride = stride * 2) begin
+      for (int unsigned i = 0; i + stride < PartEntries; i = i + 2 * stride) begin
+        node[i] = node[i] + node[i+stride];
+      end
+    end
+    return node[0];
+  endfunction
+
   function automatic bound_t bound_left(int unsigned total, int unsigned used);
     return (used < total) ? bound_t'(total - used) : '0;
   endfunction
 
-  // Free places left by the entries, as a thermometer up to a full R2 group
-  // and a full next group. It comes from flops alone, and the R2 count only
-  // picks a bit, which keeps rename's R2 registers to a short path here.
-  function automatic steps_t free_steps(logic [TotalW-1:0] held, bound_t bound);
-    margin_t margin;
-    steps_t  steps;
-    margin = margin_t'(bound) - margin_t'(held);
+  // Free places, as a thermometer up to a full R2 group and a full next
+  // group. The R2 count only picks a bit of it, which keeps rename's R2
+  // registers to a short path here.
+  function automatic steps_t free_steps(margin_t margin);
+    steps_t steps;
     for (int unsigned j = 1; j <= Steps; j++) begin
       steps[j-1] = !margin[MarginW-1] && margin >= margin_t'(j);
     end
@@ -101,10 +112,14 @@ module nh_sched_room
     return onehot;
   endfunction
 
-  logic [Threads-1:0][1:0][CountW-1:0] held_d;
-  logic [Threads-1:0][1:0][CountW-1:0] held_q;
-  logic [Threads-1:0][TotalW-1:0] held_total_d;
-  logic [Threads-1:0][TotalW-1:0] held_total_q;
+  logic [Threads-1:0][1:0][CountW-1:0] held;
+  logic [Threads-1:0][TotalW-1:0] held_total;
+  logic [Threads-1:0][1:0][CountW-1:0] held_early_d;
+  logic [Threads-1:0][1:0][CountW-1:0] held_early_q;
+  logic [Threads-1:0][TotalW-1:0] held_total_early_d;
+  logic [Threads-1:0][TotalW-1:0] held_total_early_q;
+  logic [Threads-1:0][1:0][Parts-1:0][CountW-1:0] dropped_d;
+  logic [Threads-1:0][1:0][Parts-1:0][CountW-1:0] dropped_q;
   logic [Threads-1:0][1:0][CountW-1:0] held_last_q;
   logic [Threads-1:0][1:0][CountW-1:0] placed_count_q;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_d;
@@ -124,9 +139,12 @@ module nh_sched_room
   bound_t [Threads-1:0] bound_a_d;
   bound_t [Threads-1:0] bound_b_d;
   bound_t [Threads-1:0] bound_thread_d;
-  bound_t [Threads-1:0] bound_a_q;
-  bound_t [Threads-1:0] bound_b_q;
-  bound_t [Threads-1:0] bound_thread_q;
+  margin_t [Threads-1:0] clear_a_d;
+  margin_t [Threads-1:0] clear_b_d;
+  margin_t [Threads-1:0] clear_thread_d;
+  margin_t [Threads-1:0] clear_a_q;
+  margin_t [Threads-1:0] clear_b_q;
+  margin_t [Threads-1:0] clear_thread_q;
   logic primed_q;
   logic [CountW-1:0] half_limit_q;
   cap_t [Threads-1:0] cap_q;
@@ -146,12 +164,25 @@ module nh_sched_room
     now_any_count = nh_group_count(alloc_i.to_sched & ~alloc_i.half_a_only);
   end
 
-  // Entries held at the next edge. A flush can drop a whole half, so the
-  // drops are counted in full, but only into the registers.
+  // Entries held in this cycle, from flops alone
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      held_total[t] = held_total_early_q[t];
+      for (int unsigned h = 0; h < 2; h++) begin
+        held[t][h] = held_early_q[t][h];
+        for (int unsigned part = 0; part < Parts; part++) begin
+          held[t][h] = held[t][h] - dropped_q[t][h][part];
+          held_total[t] = held_total[t] - TotalW'(dropped_q[t][h][part]);
+        end
+      end
+    end
+  end
+
+  // Entries held at the next edge. The drops settle late in the cycle, so
+  // we only count them by parts here and take the parts off after the edge.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       logic [1:0][GroupCntW-1:0] entering;
-      logic [1:0][CountW-1:0] dropping;
       for (int unsigned h = 0; h < 2; h++) begin
         logic [GroupWidth-1:0] mine_in;
         logic [Entries-1:0] mine_out;
@@ -161,13 +192,13 @@ module nh_sched_room
         for (int unsigned i = 0; i < Entries; i++) begin
           mine_out[i] = drop_i[h][i] && half_thread_i[h][i][t];
         end
-        entering[h]  = nh_group_count(mine_in);
-        dropping[h]  = count_ones(mine_out);
-        held_d[t][h] = held_q[t][h] + CountW'(entering[h]) - dropping[h];
+        entering[h] = nh_group_count(mine_in);
+        held_early_d[t][h] = held[t][h] + CountW'(entering[h]);
+        for (int unsigned part = 0; part < Parts; part++) begin
+          dropped_d[t][h][part] = count_part(mine_out, part);
+        end
       end
-
-      held_total_d[t] = held_total_q[t] + TotalW'(entering[0]) + TotalW'(entering[1]) -
-          TotalW'(dropping[0]) - TotalW'(dropping[1]);
+      held_total_early_d[t] = held_total[t] + TotalW'(entering[0]) + TotalW'(entering[1]);
     end
     for (int unsigned p = 0; p < NumIssuePorts; p++) begin
       port_count_d[p] = count_ones(waiting_i[p]);
@@ -188,40 +219,45 @@ module nh_sched_room
       bound_a_d[t] = bound_left(half_limit, d_all);
       bound_b_d[t] = bound_left(half_limit, d_any);
       bound_thread_d[t] = bound_left(32'(live_i.cap_sched[t]), d_all);
+      clear_a_d[t] = margin_t'(bound_a_d[t]) - margin_t'(held_early_d[t][0]);
+      clear_b_d[t] = margin_t'(bound_b_d[t]) - margin_t'(held_early_d[t][1]);
+      clear_thread_d[t] = margin_t'(bound_thread_d[t]) - margin_t'(held_total_early_d[t]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q         <= '0;
-      held_total_q   <= '0;
-      held_last_q    <= '0;
-      placed_count_q <= '0;
-      port_count_q   <= '0;
-      alloc_valid_q  <= 1'b0;
-      alloc_sched_q  <= '0;
-      alloc_a_only_q <= '0;
-      bound_a_q      <= '0;
-      bound_b_q      <= '0;
-      bound_thread_q <= '0;
-      primed_q       <= 1'b0;
-      half_limit_q   <= '0;
-      cap_q          <= '0;
+      held_early_q       <= '0;
+      held_total_early_q <= '0;
+      dropped_q          <= '0;
+      held_last_q        <= '0;
+      placed_count_q     <= '0;
+      port_count_q       <= '0;
+      alloc_valid_q      <= 1'b0;
+      alloc_sched_q      <= '0;
+      alloc_a_only_q     <= '0;
+      clear_a_q          <= '0;
+      clear_b_q          <= '0;
+      clear_thread_q     <= '0;
+      primed_q           <= 1'b0;
+      half_limit_q       <= '0;
+      cap_q              <= '0;
     end else begin
-      held_q         <= held_d;
-      held_total_q   <= held_total_d;
-      held_last_q    <= held_q;
-      placed_count_q <= placed_count_i;
-      port_count_q   <= port_count_d;
-      alloc_valid_q  <= alloc_i.valid;
-      alloc_sched_q  <= live_sched;
-      alloc_a_only_q <= live_a_only;
-      bound_a_q      <= bound_a_d;
-      bound_b_q      <= bound_b_d;
-      bound_thread_q <= bound_thread_d;
-      primed_q       <= 1'b1;
-      half_limit_q   <= CountW'(half_limit);
-      cap_q          <= live_i.cap_sched[Threads-1:0];
+      held_early_q       <= held_early_d;
+      held_total_early_q <= held_total_early_d;
+      dropped_q          <= dropped_d;
+      held_last_q        <= held;
+      placed_count_q     <= placed_count_i;
+      port_count_q       <= port_count_d;
+      alloc_valid_q      <= alloc_i.valid;
+      alloc_sched_q      <= live_sched;
+      alloc_a_only_q     <= live_a_only;
+      clear_a_q          <= clear_a_d;
+      clear_b_q          <= clear_b_d;
+      clear_thread_q     <= clear_thread_d;
+      primed_q           <= 1'b1;
+      half_limit_q       <= CountW'(half_limit);
+      cap_q              <= live_i.cap_sched[Threads-1:0];
     end
   end
 
@@ -243,9 +279,13 @@ module nh_sched_room
       mine = alloc_i.thread == thread_t'(t);
       r2_all = r2_onehot(mine, now_all_count);
       r2_any = r2_onehot(mine, now_any_count);
-      free_a = free_steps(TotalW'(held_q[t][0]), bound_a_q[t]);
-      free_b = free_steps(TotalW'(held_q[t][1]), bound_b_q[t]);
-      free_thread = free_steps(held_total_q[t], bound_thread_q[t]);
+      free_a =
+          free_steps(clear_a_q[t] + margin_t'(dropped_q[t][0][0]) + margin_t'(dropped_q[t][0][1]));
+      free_b =
+          free_steps(clear_b_q[t] + margin_t'(dropped_q[t][1][0]) + margin_t'(dropped_q[t][1][1]));
+      free_thread = free_steps(clear_thread_q[t] + margin_t'(dropped_q[t][0][0]) +
+                               margin_t'(dropped_q[t][0][1]) + margin_t'(dropped_q[t][1][0]) +
+                               margin_t'(dropped_q[t][1][1]));
 
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         logic fits_a;
@@ -286,8 +326,8 @@ module nh_sched_room
     end
     a_held_exact :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        held_q[t] == valid_count &&
-        held_total_q[t] == TotalW'(valid_count[0]) + TotalW'(valid_count[1]))
+        held[t] == valid_count &&
+        held_total[t] == TotalW'(valid_count[0]) + TotalW'(valid_count[1]))
     else $error("held count of thread %0d differs from its valid entries", t);
   end
 
