@@ -446,11 +446,13 @@ counterexamples`` shows that each model check fails with its fix turned off.
        count and two adders behind that loop's endpoint, about 1000 ps from
        the drop bits in a unit run of nh_sched_room.
      - major
-     - The drops are counted in full before the edge, which keeps the counts
-       and the room exact. Taking the grants of the cycle off a cycle late
-       would shorten the count, but it is exact only if an issued entry is
-       never woken again, which nothing shows yet, so it was not built. The
-       path is timed in the nh_sched unit run and the whole-block run.
+     - Before the edge the drops are only counted in two parts of 16 entries
+       per half and thread, and the parts are registered. After the edge they
+       are taken off the registered counts, and added back to registered
+       margins for the room, from flops only. The counts and the room stay
+       exact. Taking only the grants of the cycle off a cycle late was also
+       considered, but it is exact only if an issued entry is never woken
+       again, which nothing shows yet.
      - ``a_held_exact`` of nh_sched_room (each count against the valid entries
        of the cycle) and ``a_room_exact`` of nh_sched, in unit-sched and the
        top-level tests listed for this change, and ``make synth UNIT=nh_sched``

@@ -305,14 +305,17 @@ and 2 and its ``sched_room`` bits for k = 1 to 4, so a group of a branch and
 three adds fits and a group of three stores waits.
 
 The entries a thread holds in each half, and in both together, are kept in
-registers. At every edge a count goes up by the thread's live writes into the
-half and down by the thread's entries whose valid bit falls there, which are
-the entries that leave after issue and those a flush kills. A write only ever
-fills a free entry, so the two never meet on one entry, and the counts equal
-the valid entries in every cycle. The D group is taken off the limits a cycle
-ahead into registered bounds. From the counts and bounds we form, for each
-room, a thermometer of free places up to eight, and in the cycle itself the
-size of the R2 group only picks one bit of it for each k. The take therefore
+registers. A count goes up by the thread's live writes into the half and down
+by the thread's entries whose valid bit falls at the edge, which are the
+entries that leave after issue and those a flush kills. A write only ever fills
+a free entry, so the two never meet on one entry. The drops are settled late in
+the cycle, so before the edge we count them only in two parts (16 entries each
+at full size), and the parts are taken off after the edge, from flops. The count
+seen in a cycle therefore equals the thread's valid entries in that cycle. The
+D group is taken off the limits a cycle ahead, and the registered bounds already
+have the entries before the last drops taken off. In the cycle itself the parts
+are added back, which gives, for each room, a thermometer of free places up to
+eight, and the size of the R2 group only picks one bit of it for each k. The take therefore
 waits neither for an entry count nor for the R2 group's split. The room is
 exact in every cycle, including the one after a flush. The bounds are made
 with the last cycle's limits, so in the first cycle after reset, and in the
