@@ -455,4 +455,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
        again, which nothing shows yet.
      - ``a_held_exact`` of nh_sched_room (each count against the valid entries
        of the cycle) and ``a_room_exact`` of nh_sched, in unit-sched and the
-       top-level tests listed for this change, and ``make synth UNIT=nh_sched``
+       top-level tests listed for this change. The timing was run only in
+       ``make synth UNIT=nh_sched_room``, where the drop bits reach the part
+       registers in 581 ps. The nh_sched and whole-block runs of this RTL
+       were not made.
