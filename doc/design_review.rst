@@ -21,8 +21,9 @@ request, its room and drain summaries with the committing store added late,
 and the done that performs at once when it meets a hit had the same review
 before their RTL was written (SR-1 to SR-5). The scheduler room that rename now reads as per-thread bits, worked out
 from the entries of the cycle, registered bounds for the D group and the R2
-group, had the same review before its RTL was written (RT-1 and RT-2). So
-did the store-set predictor (MDP-1 and MDP-2), whose unit is built but not yet
+group, had the same review before its RTL was written (RT-1 and RT-2). So did
+the entry counts that now feed that room from registers (RT-3), and the
+store-set predictor (MDP-1 and MDP-2), whose unit is built but not yet
 connected at the top.
 
 "Covered by" names the test or the run that exercises the failing case.
@@ -485,3 +486,26 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - ``mdp_lap_wrap`` at the top level, to be added with the wiring and
        not yet run. unit-mdp runs stale entries after branch flushes and SQ
        wraps against its model and requires the age check to reject some
+       stale pointers
+   * - RT-3
+     - An entry leaves once it has issued and no shadow is left, and both are
+       settled at the end of the select-to-wakeup loop of its half: the next
+       valid bit depends on this cycle's grant and, through the shadows, on the
+       tag compare of the wakeups, which include this cycle's latency-1
+       selects. Counting the dropped entries before the edge puts a 32-entry
+       count and two adders behind that loop's endpoint, about 1000 ps from
+       the drop bits in a unit run of nh_sched_room.
+     - major
+     - Before the edge the drops are only counted in two parts of 16 entries
+       per half and thread, and the parts are registered. After the edge they
+       are taken off the registered counts, and added back to registered
+       margins for the room, from flops only. The counts and the room stay
+       exact. Taking only the grants of the cycle off a cycle late was also
+       considered, but it is exact only if an issued entry is never woken
+       again, which nothing shows yet.
+     - ``a_held_exact`` of nh_sched_room (each count against the valid entries
+       of the cycle) and ``a_room_exact`` of nh_sched, in unit-sched and the
+       top-level tests listed for this change. The timing was run only in
+       ``make synth UNIT=nh_sched_room``, where the drop bits reach the part
+       registers in 581 ps. The nh_sched and whole-block runs of this RTL
+       were not made.

@@ -2,10 +2,11 @@
 //
 // Rename only asks whether the first k uops of a group fit, for k up to four,
 // so we answer with two thermometers per thread: one for the half-A-only uops
-// and one for all scheduled uops. The D group is taken off a cycle ahead into
-// registered bounds. In the cycle itself we count the thread's valid entries
-// while the R2 group comes off the bounds, and one compare per k gives each
-// bit, so the room is exact in every cycle, including the one after a flush.
+// and one for all scheduled uops. The entries each thread holds are counted
+// in registers, moved at every edge by the live writes and by the entries the
+// halves drop, and the D group is taken off a cycle ahead into registered
+// bounds. In the cycle itself only the last edge's drops and the R2 group come
+// off, so the room is exact in every cycle, including the one after a flush.
 module nh_sched_room
   import nh_pkg::*;
 #(
@@ -24,6 +25,10 @@ module nh_sched_room
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [1:0][Entries-1:0][Threads-1:0] half_thread_i,
+    input logic [1:0][Entries-1:0] drop_i,
+    input logic [1:0][GroupWidth-1:0] write_valid_i,
+    input logic [GroupWidth-1:0] write_live_i,
+    input thread_t [GroupWidth-1:0] write_thread_i,
     input logic [NumIssuePorts-1:0][Entries-1:0] waiting_i,
     input logic [Threads-1:0][1:0][CountW-1:0] placed_count_i,
 
@@ -43,13 +48,17 @@ module nh_sched_room
   localparam int unsigned TotalW = CountW + 1;
   localparam int unsigned BoundW = CapW;
   localparam int unsigned MarginW = BoundW + 1;
+  localparam int unsigned Steps = 2 * GroupWidth;
+  localparam int unsigned Parts = 2;
+  localparam int unsigned PartEntries = Entries / Parts;
 
   typedef logic [BoundW-1:0] bound_t;
   typedef logic [MarginW-1:0] margin_t;
+  typedef logic [Steps-1:0] steps_t;
+  typedef logic [GroupWidth:0] r2_onehot_t;
 
-  // Balanced adder trees, so a count settles in about log2 plus width adder
-  // delays instead of one per entry. Both halves are counted in one tree for
-  // the thread room, which keeps a separate add off that path.
+  // Balanced adder tree, so a count settles in about log2 plus width adder
+  // delays instead of one per entry
   function automatic logic [CountW-1:0] count_ones(logic [Entries-1:0] bits);
     logic [Entries-1:0][CountW-1:0] node;
     for (int unsigned i = 0; i < Entries; i++) node[i] = CountW'(bits[i]);
@@ -61,11 +70,12 @@ module nh_sched_room
     return node[0];
   endfunction
 
-  function automatic logic [TotalW-1:0] count_both(logic [2*Entries-1:0] bits);
-    logic [2*Entries-1:0][TotalW-1:0] node;
-    for (int unsigned i = 0; i < 2 * Entries; i++) node[i] = TotalW'(bits[i]);
-    for (int unsigned stride = 1; stride < 2 * Entries; stride = stride * 2) begin
-      for (int unsigned i = 0; i + stride < 2 * Entries; i = i + 2 * stride) begin
+  // Drops of one part of a half
+  function automatic logic [CountW-1:0] count_part(logic [Entries-1:0] bits, int unsigned part);
+    logic [PartEntries-1:0][CountW-1:0] node;
+    for (int unsigned i = 0; i < PartEntries; i++) node[i] = CountW'(bits[part*PartEntries+i]);
+    for (int unsigned stride = 1; stride < PartEntries; stride = stride * 2) begin
+      for (int unsigned i = 0; i + stride < PartEntries; i = i + 2 * stride) begin
         node[i] = node[i] + node[i+stride];
       end
     end
@@ -76,17 +86,41 @@ module nh_sched_room
     return (used < total) ? bound_t'(total - used) : '0;
   endfunction
 
-  // Room for at least k more, given the bound less this cycle's R2 uops
-  function automatic logic room_for(logic [TotalW-1:0] held, bound_t bound,
-                                    logic [GroupCntW-1:0] r2_uops, logic [GroupCntW-1:0] k);
-    margin_t margin;
-    margin = margin_t'(bound) - margin_t'(r2_uops) - margin_t'(k);
-    return !margin[MarginW-1] && margin_t'(held) <= margin;
+  // Free places, as a thermometer up to a full R2 group and a full next
+  // group. The R2 count only picks a bit of it, which keeps rename's R2
+  // registers to a short path here.
+  function automatic steps_t free_steps(margin_t margin);
+    steps_t steps;
+    for (int unsigned j = 1; j <= Steps; j++) begin
+      steps[j-1] = !margin[MarginW-1] && margin >= margin_t'(j);
+    end
+    return steps;
   endfunction
 
-  logic [Threads-1:0][1:0][CountW-1:0] thread_count_d;
-  logic [Threads-1:0][1:0][CountW-1:0] thread_count_q;
-  logic [Threads-1:0][TotalW-1:0] thread_total;
+  function automatic logic room_for(steps_t steps, r2_onehot_t r2_uops, int unsigned k);
+    logic fits;
+    fits = 1'b0;
+    for (int unsigned r = 0; r <= GroupWidth; r++) fits |= r2_uops[r] && steps[r+k-1];
+    return fits;
+  endfunction
+
+  function automatic r2_onehot_t r2_onehot(logic mine, logic [GroupCntW-1:0] uops);
+    r2_onehot_t onehot;
+    for (int unsigned r = 0; r <= GroupWidth; r++) begin
+      onehot[r] = mine ? uops == GroupCntW'(r) : r == 0;
+    end
+    return onehot;
+  endfunction
+
+  logic [Threads-1:0][1:0][CountW-1:0] held;
+  logic [Threads-1:0][TotalW-1:0] held_total;
+  logic [Threads-1:0][1:0][CountW-1:0] held_early_d;
+  logic [Threads-1:0][1:0][CountW-1:0] held_early_q;
+  logic [Threads-1:0][TotalW-1:0] held_total_early_d;
+  logic [Threads-1:0][TotalW-1:0] held_total_early_q;
+  logic [Threads-1:0][1:0][Parts-1:0][CountW-1:0] dropped_d;
+  logic [Threads-1:0][1:0][Parts-1:0][CountW-1:0] dropped_q;
+  logic [Threads-1:0][1:0][CountW-1:0] held_last_q;
   logic [Threads-1:0][1:0][CountW-1:0] placed_count_q;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_d;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_q;
@@ -105,9 +139,12 @@ module nh_sched_room
   bound_t [Threads-1:0] bound_a_d;
   bound_t [Threads-1:0] bound_b_d;
   bound_t [Threads-1:0] bound_thread_d;
-  bound_t [Threads-1:0] bound_a_q;
-  bound_t [Threads-1:0] bound_b_q;
-  bound_t [Threads-1:0] bound_thread_q;
+  margin_t [Threads-1:0] clear_a_d;
+  margin_t [Threads-1:0] clear_b_d;
+  margin_t [Threads-1:0] clear_thread_d;
+  margin_t [Threads-1:0] clear_a_q;
+  margin_t [Threads-1:0] clear_b_q;
+  margin_t [Threads-1:0] clear_thread_q;
   logic primed_q;
   logic [CountW-1:0] half_limit_q;
   cap_t [Threads-1:0] cap_q;
@@ -127,17 +164,41 @@ module nh_sched_room
     now_any_count = nh_group_count(alloc_i.to_sched & ~alloc_i.half_a_only);
   end
 
-  // Occupancy of this cycle
+  // Entries held in this cycle, from flops alone
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      logic [2*Entries-1:0] both;
+      held_total[t] = held_total_early_q[t];
       for (int unsigned h = 0; h < 2; h++) begin
-        logic [Entries-1:0] mine;
-        for (int unsigned i = 0; i < Entries; i++) mine[i] = half_thread_i[h][i][t];
-        thread_count_d[t][h] = count_ones(mine);
-        both[h*Entries+:Entries] = mine;
+        held[t][h] = held_early_q[t][h];
+        for (int unsigned part = 0; part < Parts; part++) begin
+          held[t][h] = held[t][h] - dropped_q[t][h][part];
+          held_total[t] = held_total[t] - TotalW'(dropped_q[t][h][part]);
+        end
       end
-      thread_total[t] = count_both(both);
+    end
+  end
+
+  // Entries held at the next edge. The drops settle late in the cycle, so
+  // we only count them by parts here and take the parts off after the edge.
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic [1:0][GroupCntW-1:0] entering;
+      for (int unsigned h = 0; h < 2; h++) begin
+        logic [GroupWidth-1:0] mine_in;
+        logic [Entries-1:0] mine_out;
+        for (int unsigned u = 0; u < GroupWidth; u++) begin
+          mine_in[u] = write_valid_i[h][u] && write_live_i[u] && write_thread_i[u] == thread_t'(t);
+        end
+        for (int unsigned i = 0; i < Entries; i++) begin
+          mine_out[i] = drop_i[h][i] && half_thread_i[h][i][t];
+        end
+        entering[h] = nh_group_count(mine_in);
+        held_early_d[t][h] = held[t][h] + CountW'(entering[h]);
+        for (int unsigned part = 0; part < Parts; part++) begin
+          dropped_d[t][h][part] = count_part(mine_out, part);
+        end
+      end
+      held_total_early_d[t] = held_total[t] + TotalW'(entering[0]) + TotalW'(entering[1]);
     end
     for (int unsigned p = 0; p < NumIssuePorts; p++) begin
       port_count_d[p] = count_ones(waiting_i[p]);
@@ -158,36 +219,45 @@ module nh_sched_room
       bound_a_d[t] = bound_left(half_limit, d_all);
       bound_b_d[t] = bound_left(half_limit, d_any);
       bound_thread_d[t] = bound_left(32'(live_i.cap_sched[t]), d_all);
+      clear_a_d[t] = margin_t'(bound_a_d[t]) - margin_t'(held_early_d[t][0]);
+      clear_b_d[t] = margin_t'(bound_b_d[t]) - margin_t'(held_early_d[t][1]);
+      clear_thread_d[t] = margin_t'(bound_thread_d[t]) - margin_t'(held_total_early_d[t]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      thread_count_q <= '0;
-      placed_count_q <= '0;
-      port_count_q   <= '0;
-      alloc_valid_q  <= 1'b0;
-      alloc_sched_q  <= '0;
-      alloc_a_only_q <= '0;
-      bound_a_q      <= '0;
-      bound_b_q      <= '0;
-      bound_thread_q <= '0;
-      primed_q       <= 1'b0;
-      half_limit_q   <= '0;
-      cap_q          <= '0;
+      held_early_q       <= '0;
+      held_total_early_q <= '0;
+      dropped_q          <= '0;
+      held_last_q        <= '0;
+      placed_count_q     <= '0;
+      port_count_q       <= '0;
+      alloc_valid_q      <= 1'b0;
+      alloc_sched_q      <= '0;
+      alloc_a_only_q     <= '0;
+      clear_a_q          <= '0;
+      clear_b_q          <= '0;
+      clear_thread_q     <= '0;
+      primed_q           <= 1'b0;
+      half_limit_q       <= '0;
+      cap_q              <= '0;
     end else begin
-      thread_count_q <= thread_count_d;
-      placed_count_q <= placed_count_i;
-      port_count_q   <= port_count_d;
-      alloc_valid_q  <= alloc_i.valid;
-      alloc_sched_q  <= live_sched;
-      alloc_a_only_q <= live_a_only;
-      bound_a_q      <= bound_a_d;
-      bound_b_q      <= bound_b_d;
-      bound_thread_q <= bound_thread_d;
-      primed_q       <= 1'b1;
-      half_limit_q   <= CountW'(half_limit);
-      cap_q          <= live_i.cap_sched[Threads-1:0];
+      held_early_q       <= held_early_d;
+      held_total_early_q <= held_total_early_d;
+      dropped_q          <= dropped_d;
+      held_last_q        <= held;
+      placed_count_q     <= placed_count_i;
+      port_count_q       <= port_count_d;
+      alloc_valid_q      <= alloc_i.valid;
+      alloc_sched_q      <= live_sched;
+      alloc_a_only_q     <= live_a_only;
+      clear_a_q          <= clear_a_d;
+      clear_b_q          <= clear_b_d;
+      clear_thread_q     <= clear_thread_d;
+      primed_q           <= 1'b1;
+      half_limit_q       <= CountW'(half_limit);
+      cap_q              <= live_i.cap_sched[Threads-1:0];
     end
   end
 
@@ -200,28 +270,30 @@ module nh_sched_room
   // whole is the only kind we let in while B is short.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      logic [GroupCntW-1:0] r2_all;
-      logic [GroupCntW-1:0] r2_any;
-      logic [TotalW-1:0] held_a;
-      logic [TotalW-1:0] held_b;
-      logic [TotalW-1:0] held_thread;
-      r2_all = '0;
-      r2_any = '0;
-      if (alloc_i.thread == thread_t'(t)) begin
-        r2_all = now_all_count;
-        r2_any = now_any_count;
-      end
-      held_a = TotalW'(thread_count_d[t][0]);
-      held_b = TotalW'(thread_count_d[t][1]);
-      held_thread = thread_total[t];
+      logic mine;
+      r2_onehot_t r2_all;
+      r2_onehot_t r2_any;
+      steps_t free_a;
+      steps_t free_b;
+      steps_t free_thread;
+      mine = alloc_i.thread == thread_t'(t);
+      r2_all = r2_onehot(mine, now_all_count);
+      r2_any = r2_onehot(mine, now_any_count);
+      free_a =
+          free_steps(clear_a_q[t] + margin_t'(dropped_q[t][0][0]) + margin_t'(dropped_q[t][0][1]));
+      free_b =
+          free_steps(clear_b_q[t] + margin_t'(dropped_q[t][1][0]) + margin_t'(dropped_q[t][1][1]));
+      free_thread = free_steps(clear_thread_q[t] + margin_t'(dropped_q[t][0][0]) +
+                               margin_t'(dropped_q[t][0][1]) + margin_t'(dropped_q[t][1][0]) +
+                               margin_t'(dropped_q[t][1][1]));
 
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         logic fits_a;
         logic fits_b;
         logic fits_thread;
-        fits_a = room_for(held_a, bound_a_q[t], r2_all, GroupCntW'(k));
-        fits_b = room_for(held_b, bound_b_q[t], r2_any, GroupCntW'(k));
-        fits_thread = room_for(held_thread, bound_thread_q[t], r2_all, GroupCntW'(k));
+        fits_a = room_for(free_a, r2_all, k);
+        fits_b = room_for(free_b, r2_any, k);
+        fits_thread = room_for(free_thread, r2_all, k);
         sched_room_o[t][k-1] = fits_b && fits_thread;
         sched_room_a_o[t][k-1] = fits_a && fits_b && fits_thread;
       end
@@ -234,13 +306,31 @@ module nh_sched_room
   end
 
   assign port_count_o   = port_count_q;
-  assign thread_count_o = thread_count_q;
+  // Bind has always worked from the count of the cycle before
+  assign thread_count_o = held_last_q;
   assign placed_count_o = placed_count_q;
   assign alloc_valid_o  = alloc_valid_q;
   assign alloc_sched_o  = alloc_sched_q;
   assign alloc_a_only_o = alloc_a_only_q;
 
 `ifndef SYNTHESIS
+  // Held counts against the valid entries of this cycle
+  for (genvar t = 0; t < Threads; t++) begin : gen_held_check
+    logic [1:0][CountW-1:0] valid_count;
+    for (genvar h = 0; h < 2; h++) begin : gen_half
+      logic [Entries-1:0] mine;
+      for (genvar i = 0; i < Entries; i++) begin : gen_entry
+        assign mine[i] = half_thread_i[h][i][t];
+      end
+      assign valid_count[h] = count_ones(mine);
+    end
+    a_held_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held[t] == valid_count &&
+        held_total[t] == TotalW'(valid_count[0]) + TotalW'(valid_count[1]))
+    else $error("held count of thread %0d differs from its valid entries", t);
+  end
+
   // Thermometers, and the A-only room never above the whole room
   for (genvar t = 0; t < Threads; t++) begin : gen_room_check
     for (genvar k = 1; k < GroupWidth; k++) begin : gen_step
