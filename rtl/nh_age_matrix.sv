@@ -1,9 +1,11 @@
 // Age matrix with group writes and oldest-first select per port
 //
-// Row i holds a one for every entry that is older than entry i. A write sets
-// the row of the new entry from the entries already valid plus the earlier
-// writes of its own group, and clears its column in every other row. Select
-// grants an entry on a port when no older entry requests the same port.
+// Entry i counts entry j as older when older[i][j] is set. Two valid entries
+// are always ordered one way, so we keep one bit per pair (i above j) and
+// read the other direction as its complement. A write sets the pairs of the
+// new entry from the entries already valid plus the earlier writes of its
+// own group. Select grants an entry on a port when no older entry requests
+// the same port.
 module nh_age_matrix #(
     parameter int unsigned Entries = 32,
     parameter int unsigned Writes  = 4,
@@ -19,8 +21,16 @@ module nh_age_matrix #(
     output logic [Ports-1:0][Entries-1:0] grant_o
 );
 
-  logic [Entries-1:0][Entries-1:0] older_q;
-  logic [Entries-1:0][Entries-1:0] older_d;
+  localparam int unsigned Pairs = Entries * (Entries - 1) / 2;
+
+  // Pair (i, j) with i > j sits at i * (i - 1) / 2 + j
+  function automatic int unsigned pair_index(int unsigned row, int unsigned column);
+    return row * (row - 1) / 2 + column;
+  endfunction
+
+  logic [Pairs-1:0] pair_q;
+  logic [Pairs-1:0] pair_d;
+  logic [Entries-1:0][Entries-1:0] older;
   logic [Entries-1:0] written;
   logic [Writes-1:0][Entries-1:0] earlier;
 
@@ -33,12 +43,17 @@ module nh_age_matrix #(
     end
   end
 
+  // A pair whose lower entry is written ends up clear, which leaves the
+  // upper entry older, as it is when valid. When it is not valid the pair
+  // is never read.
   always_comb begin
-    for (int unsigned i = 0; i < Entries; i++) begin
-      older_d[i] = older_q[i] & ~written;
-      for (int unsigned w = 0; w < Writes; w++) begin
-        if (write_i[w][i]) begin
-          older_d[i] = (valid_i & ~written) | earlier[w];
+    for (int unsigned i = 1; i < Entries; i++) begin
+      for (int unsigned j = 0; j < i; j++) begin
+        pair_d[pair_index(i, j)] = pair_q[pair_index(i, j)] && !written[j];
+        for (int unsigned w = 0; w < Writes; w++) begin
+          if (write_i[w][i]) begin
+            pair_d[pair_index(i, j)] = (valid_i[j] && !written[j]) || earlier[w][j];
+          end
         end
       end
     end
@@ -46,9 +61,19 @@ module nh_age_matrix #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      older_q <= '0;
+      pair_q <= '0;
     end else begin
-      older_q <= older_d;
+      pair_q <= pair_d;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      for (int unsigned j = 0; j < Entries; j++) begin
+        if (i > j) older[i][j] = pair_q[pair_index(i, j)];
+        else if (i < j) older[i][j] = !pair_q[pair_index(j, i)];
+        else older[i][j] = 1'b0;
+      end
     end
   end
 
@@ -56,31 +81,65 @@ module nh_age_matrix #(
   always_comb begin
     for (int unsigned p = 0; p < Ports; p++) begin
       for (int unsigned i = 0; i < Entries; i++) begin
-        grant_o[p][i] = request_i[p][i] && !(|(request_i[p] & older_q[i]));
+        grant_o[p][i] = request_i[p][i] && !(|(request_i[p] & older[i]));
       end
     end
   end
 
 `ifndef SYNTHESIS
-  for (genvar i = 0; i < Entries; i++) begin : gen_order_check
-    for (genvar j = i + 1; j < Entries; j++) begin : gen_pair
-      // Exactly one of two valid entries is the older
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          (valid_i[i] && valid_i[j]) |-> (older_q[i][j] != older_q[j][i]));
-    end
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !older_q[i][i]);
-  end
-
-  for (genvar p = 0; p < Ports; p++) begin : gen_grant_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o[p]));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (|request_i[p]) |-> (|grant_o[p]));
-  end
-
   for (genvar w = 0; w < Writes; w++) begin : gen_write_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_i[w]));
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(write_i[w] & valid_i)));
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(write_i[w] & earlier[w])));
   end
+
+  for (genvar p = 0; p < Ports; p++) begin : gen_grant_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o[p]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (|request_i[p]) |-> (|grant_o[p]));
+    // Only valid entries request, so only their pairs are ever read
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(request_i[p] & ~valid_i)));
+  end
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_order_check
+    for (genvar j = i + 1; j < Entries; j++) begin : gen_pair
+      // Exactly one of two valid entries is the older
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (valid_i[i] && valid_i[j]) |-> (older[i][j] != older[j][i]));
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !older[i][i]);
+  end
+
+  // Order of every valid pair against a write stamp kept per entry
+  typedef longint unsigned stamp_t;
+  stamp_t stamp_q[Entries];
+  stamp_t next_stamp_q;
+  logic order_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_stamp_q <= 0;
+    end else begin
+      for (int unsigned w = 0; w < Writes; w++) begin
+        for (int unsigned i = 0; i < Entries; i++) begin
+          if (write_i[w][i]) stamp_q[i] <= next_stamp_q + stamp_t'(w);
+        end
+      end
+      next_stamp_q <= next_stamp_q + stamp_t'(Writes);
+    end
+  end
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      for (int unsigned j = 0; j < Entries; j++) begin
+        if (i != j && valid_i[i] && valid_i[j] && older[i][j] != (stamp_q[j] < stamp_q[i])) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
 `endif
 
 endmodule

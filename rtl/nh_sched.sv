@@ -173,8 +173,8 @@ module nh_sched
 
   // Entry contents and source readiness
   preg_ref_t [Reads-1:0] read_ref;
-  logic [1:0][Reads-1:0] read_ready;
-  shadow_t [1:0][Reads-1:0] read_shadow;
+  logic [Reads-1:0] read_ready;
+  shadow_t [Reads-1:0] read_shadow;
   preg_ref_t [GroupWidth-1:0] alloc_dst;
   nh_issue_t [GroupWidth-1:0] write_uop;
   logic [GroupWidth-1:0] write_serial;
@@ -224,8 +224,8 @@ module nh_sched
           write_ready[u][s]  = 1'b1;
           write_shadow[u][s] = '0;
         end else begin
-          write_ready[u][s]  = read_ready[source.rclass][2*u+s];
-          write_shadow[u][s] = read_shadow[source.rclass][2*u+s];
+          write_ready[u][s]  = read_ready[2*u+s];
+          write_shadow[u][s] = read_shadow[2*u+s];
         end
         // A source written by an older uop of the same group is not ready
         for (int unsigned v = 0; v < u; v++) begin
@@ -261,11 +261,11 @@ module nh_sched
   end
 
   nh_sched_ready #(
-      .Regs   (Cfg.int_pregs),
-      .Class  (RC_INT),
+      .IntRegs(Cfg.int_pregs),
+      .FpRegs (Cfg.fp_pregs),
       .Wakeups(Wakeups),
       .Reads  (Reads)
-  ) u_ready_int (
+  ) u_ready (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .wakeup_i     (wakeup),
@@ -273,25 +273,8 @@ module nh_sched
       .poison_i     (shadow_poison_i),
       .alloc_dst_i  (alloc_dst),
       .read_i       (read_ref),
-      .read_ready_o (read_ready[RC_INT]),
-      .read_shadow_o(read_shadow[RC_INT])
-  );
-
-  nh_sched_ready #(
-      .Regs   (Cfg.fp_pregs),
-      .Class  (RC_FP),
-      .Wakeups(Wakeups),
-      .Reads  (Reads)
-  ) u_ready_fp (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .wakeup_i     (wakeup),
-      .confirm_i    (shadow_confirm_i),
-      .poison_i     (shadow_poison_i),
-      .alloc_dst_i  (alloc_dst),
-      .read_i       (read_ref),
-      .read_ready_o (read_ready[RC_FP]),
-      .read_shadow_o(read_shadow[RC_FP])
+      .read_ready_o (read_ready),
+      .read_shadow_o(read_shadow)
   );
 
   //--------------------------------------------------------------------------
