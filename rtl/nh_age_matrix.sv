@@ -45,15 +45,25 @@ module nh_age_matrix #(
 
   // A pair whose lower entry is written ends up clear, which leaves the
   // upper entry older, as it is when valid. When it is not valid the pair
-  // is never read.
+  // is never read. The earlier writes of a new entry are gathered with an OR
+  // rather than a priority chain over the group: the sets only grow with the
+  // write index, so the OR equals the set of its own write and is shallower
+  // on the path from the port binding.
   always_comb begin
     for (int unsigned i = 1; i < Entries; i++) begin
+      logic row_written;
+      logic [Entries-1:0] row_earlier;
+      row_written = 1'b0;
+      row_earlier = '0;
+      for (int unsigned w = 0; w < Writes; w++) begin
+        row_written |= write_i[w][i];
+        row_earlier |= {Entries{write_i[w][i]}} & earlier[w];
+      end
       for (int unsigned j = 0; j < i; j++) begin
-        pair_d[pair_index(i, j)] = pair_q[pair_index(i, j)] && !written[j];
-        for (int unsigned w = 0; w < Writes; w++) begin
-          if (write_i[w][i]) begin
-            pair_d[pair_index(i, j)] = (valid_i[j] && !written[j]) || earlier[w][j];
-          end
+        if (row_written) begin
+          pair_d[pair_index(i, j)] = (valid_i[j] && !written[j]) || row_earlier[j];
+        end else begin
+          pair_d[pair_index(i, j)] = pair_q[pair_index(i, j)] && !written[j];
         end
       end
     end
