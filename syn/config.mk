@@ -9,6 +9,7 @@ export NH_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 NH_RTL := $(shell cat $(NH_ROOT)/rtl/nh_smt.f)
 NH_USES_nh_rob := rtl/nh_ram_1r1w.sv
 NH_USES_nh_sched := rtl/nh_age_matrix.sv
+NH_USES_nh_sched_half := rtl/nh_age_matrix.sv
 NH_USES_nh_sq := rtl/nh_lq_ring.sv
 ifeq ($(DESIGN_NAME),nh_smt)
 NH_DESIGN_RTL := $(NH_RTL)
@@ -48,6 +49,10 @@ ifeq ($(DESIGN_NAME),nh_smt_proof)
 # The proof-size top needs every unit, not the files of one
 NH_DESIGN_RTL := $(shell cat $(NH_ROOT)/rtl/nh_smt.f)
 export NH_EXTRA_VERILOG = $(NH_ROOT)/rtl/nh_smt_proof.sv
+else ifeq ($(DESIGN_NICKNAME),nh_sched_half_b_proof)
+# The scheduler is laid out by its parts. Half A has the default ports of
+# nh_sched_half and half B the three of int2, fp and ld1.
+export VERILOG_TOP_PARAMS = Cfg nh_pkg::NhCfgProof Ports 3
 else ifneq ($(filter %_proof,$(DESIGN_NICKNAME)),)
 # A unit run named <unit>_proof builds the unit at the proof size
 export VERILOG_TOP_PARAMS = Cfg nh_pkg::NhCfgProof

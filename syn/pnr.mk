@@ -2,7 +2,8 @@
 FLOW_HOME ?= /opt/orfs/flow
 BUILD ?= build
 PNR_UNITS ?= nh_replay nh_regs nh_reconfig nh_recover nh_sb nh_sq_proof nh_lq_proof \
-	nh_rob_proof nh_rename_proof nh_freelist_proof
+	nh_rob_proof nh_rename_proof nh_freelist_proof nh_sched_half_a_proof nh_sched_half_b_proof \
+	nh_sched_ready nh_sched_exec nh_sched_bind
 PNR_WORK := $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
@@ -13,7 +14,8 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
 # UNIT=name lays out one unit, otherwise every unit in the list runs in turn.
 # A run named after a unit with _proof added builds that unit at the proof
 # size (see the layout block of syn/config.mk), while nh_smt_proof is the
-# proof-size top itself.
+# proof-size top itself. The scheduler is laid out by its parts, the halves as
+# nh_sched_half_a_proof and nh_sched_half_b_proof.
 ifneq ($(filter command line environment,$(origin UNIT)),)
 PNR_RUNS := $(UNIT)
 else
@@ -33,6 +35,7 @@ pnr:
 		echo "pnr: $$unit, log in $(PNR_WORK)/$$unit.log"; \
 		case $$unit in \
 			nh_smt_proof) design=$$unit ;; \
+			nh_sched_half_?_proof) design=nh_sched_half ;; \
 			*_proof) design=$${unit%_proof} ;; \
 			*) design=$$unit ;; \
 		esac; \
