@@ -257,7 +257,9 @@ serves int0, int1, ld0 and st, and half B serves int2, fp and ld1. Branches go t
 int0 or int1, multiply and divide to int2. A store issues once, when both its
 base and data registers are ready, and its address result carries the data. Each
 port selects the oldest ready uop bound to it through the 32x32 age matrix of
-its half.
+its half. Of two valid entries exactly one is the older, so the matrix keeps
+one bit for each pair of entries (496 per half) and reads the other direction
+as its complement.
 
 Rename takes a group only when the scheduler has room for it. A thread's room
 is what its cap and each half's share leave after the entries it holds in this
@@ -318,9 +320,10 @@ divide, AMO, LR, SC) raises a slot request when its result is ready and is
 granted the next cycle that no issued uop has booked. Select leaves that cycle
 free, so a booked result and a granted one never collide.
 
-The ready table holds a ready bit for each physical register. Shadow bits are
-kept only for the wakeups of the last two cycles, in a small table of recent
-wakeups (register tag and shadows) that dispatch reads search. That is
+The ready table holds a ready bit for each physical register of both classes.
+Shadow bits are kept only for the wakeups of the last two cycles, in one small
+table of recent wakeups (register class, tag and shadows) shared by both
+classes, which dispatch reads search. That is
 exact because every shadow bit on a wakeup is confirmed or poisoned within two
 cycles: nh_replay wakes a dependent in load cycle 3 and gives the outcome in
 cycle 5. A change of that timing must change the depth of the recent table,
