@@ -1210,7 +1210,7 @@ data, and a point with no data or no hit fails the target.
    * - ``c_replay_issued``
      - a poison sends an issued scheduler entry back to waiting
    * - ``c_replay_chain``
-     - one load's poison resets two or more registers in a ready table, the
+     - one load's poison resets two or more registers in the ready table, the
        load's own result and a dependent's
    * - ``c_issue_int0`` to ``c_issue_store``, ``c_all_ports_busy``
      - each issue port issues, and all seven issue in one cycle

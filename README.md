@@ -233,47 +233,93 @@ call (`MAX_REPAIR_TIMING_ITER` in `syn/config.mk`, through
 `syn/pnr_repair.tcl`). The three units above them were laid out before the
 cap and were not run again.
 
-The proof-size scheduler (16 entries in two halves of 8, two threads) was
-synthesized once through the flow's synthesis step on the RTL before the last
-round's room change, to see where its cells go: 75,270 cells. The figures
-per module are the flow's hierarchical statistics.
+The scheduler was too large to lay out even at the proof size (16 entries in
+two halves of 8, two threads), so we looked at where its cells go and took out
+two structures that were larger than their job. The ready tables of the two
+register classes each kept a recent-wakeup table and its compares, although a
+wakeup bus carries one class at a time, so the other class's copy was always
+empty. One table with a class bit in each entry now serves both. The age
+matrices kept a bit for every ordered pair of entries, while two valid entries
+are always ordered one way, so they now keep one bit per pair and read the
+other direction as its complement. The write of a new entry's pair bits
+gathers the earlier writes of its group with an OR instead of a priority
+chain, which gives the same bits.
 
-| Part of nh_sched at the proof size | Cells | Flops |
+The figures below are the flow's hierarchical statistics after its synthesis
+step, with slack in picoseconds from `syn/timing.tcl`. `syn/syn.mk` has no
+proof-size target, so both proof-size runs call the flow's `synth` target and
+then `syn/timing.tcl` as `make synth UNIT=nh_sched` does, with the run named
+`nh_sched_proof` (which selects the proof-size configuration in
+`syn/config.mk`). They were made on the same machine in the same round, the
+first on the RTL before these changes.
+
+| Part of nh_sched at the proof size | Cells before | Cells after |
 |---|---|---|
-| Two halves, own logic (grant read, wakeup compares, entry state, payload) | 38,544 | 2,952 |
-| Two ready tables (integer and FP) | 18,400 | 634 |
-| nh_sched own logic (issue registers, dispatch preparation, free search) | 8,409 | 1,217 |
-| Room | 4,233 | 114 |
-| Result booking (four ports) | 3,040 | 452 |
-| Two age matrices | 1,734 | 128 |
-| Port binding | 910 | 0 |
+| Half A, own logic and age matrix | 20,807 | 20,181 |
+| Half B, own logic and age matrix | 19,693 | 19,470 |
+| Ready table (two before, one after) | 18,440 | 9,982 |
+| nh_sched own logic (issue registers, dispatch preparation, free search) | 8,409 | 8,155 |
+| Result booking (four ports) | 3,040 | 2,997 |
+| Room | 1,480 | 1,554 |
+| Port binding | 910 | 940 |
+| Whole scheduler | 72,779 | 63,279 |
+| Flops | 5,517 | 5,165 |
+| Worst slack, port-charged | -64.7 | -88.6 |
+| Worst slack, register to register | +970.4 | +929.6 |
 
-Only the halves and age matrices grow with the entry count, about 2,500
-cells an entry. The rest scales with ports, wakeup buses and registers, and
-every field keeps its full-size width at the proof size. From an unmapped
-count of gates by source line, the largest single functions are the grant
-read mux (about 12,900 cells) and the ready tables' dispatch read (about
-10,500). Candidates that keep behaviour, none of them built yet: one shared
-recent-wakeup table for both register classes instead of two in which the
-other class's copy is always empty (about 5,000 cells), and one age bit per
-pair (about 400). The room has been rewritten since this count.
+At full size, `make synth UNIT=nh_sched` on the RTL with the shared table and
+the pair bits, but before the OR in the pair write, gives 232,040 cells and
+15,567 flops against 248,604 and 16,903 in the Synthesis table above, a worst
+slack of -362 ps (before -345) and a register-to-register slack of +709 ps
+(before +757). The final RTL was not synthesized at full size. The worst
+register-to-register path at both sizes, before and after, runs from the
+room's placed counts through the port binding and the dispatch write enables
+into the age matrix of half A. The part of it inside the age matrix got
+shorter (205 ps before, 194 ps after at the proof size), but the parts through
+nh_sched_bind and nh_sched's own logic got longer. nh_sched_bind, nh_sched_room
+and nh_sched_exec did not change, yet their cell counts differ by up to 5%
+between the two proof-size runs, so part of the difference is the mapping
+rather than the design. The slack is worse all the same, and we have not yet
+found a change that wins it back.
+
+Only the halves grow with the entry count, about 2,500 cells an entry, and
+the rest is about 23,600 cells at the proof size, so no entry count brings
+the whole scheduler under the 30,000 cells that this machine routes in an
+hour. We therefore lay out the scheduler by its parts, from the same files,
+`syn/config.mk` and `syn/constraint.sdc`. The cells are those after the flow's
+synthesis step of each run, as `make pnr` calls it. None of these runs has
+been laid out yet.
+
+| Run | Part and size | Cells after synthesis |
+|---|---|---|
+| `make pnr UNIT=nh_sched_half_a_proof` | half A (int0, int1, ld0, st), 8 entries, two threads | 20,369 |
+| `make pnr UNIT=nh_sched_half_b_proof` | half B (int2, fp, ld1), 8 entries, two threads | 19,428 |
+| `make pnr UNIT=nh_sched_ready` | ready table, both classes, full size | 29,584 |
+| `make pnr UNIT=nh_sched_exec` | booking of one execution port | 780 |
+| `make pnr UNIT=nh_sched_bind` | port binding, full size | 1,509 |
+
+These runs leave out nh_sched's own logic (12,451 cells at full size, 8,155 at
+the proof size) and nh_sched_room. They could be laid out only with the
+halves and the ready table as hard blocks in the flow's hierarchical mode,
+which is not set up. At full size a half is about 92,000 cells, beyond this
+machine.
 
 A run named `<unit>_proof` lays out that unit at the proof-size configuration
 from the same files. After synthesis these are 11,070 cells (nh_sq), 16,920
 (nh_lq), 16,923 (nh_rob), 18,571 (nh_rename) and 19,208 (nh_freelist), about
-an hour or more of layout each, and none was run. nh_sched is 75,723 cells
-even at the proof size, and the proof-size whole block 170,112.
+an hour or more of layout each, and none was run. The proof-size whole block
+was 170,112 cells before the scheduler changes above.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | Whole block misses 360 MHz | `make synth` gives the whole block a WNS of -153 ps and a TNS of -1545 ps over eighteen endpoints, all on the path from the scheduler's entry valid flops through the in-cycle room count and rename's take to `fe_take_thread_o` (-153), `fe_take_count_o` (-134 to -150), `fe_take_valid_o` (-48) and `u_rename/ckpt_used_q` (-11 to -92). This is the third attempt at the take path. The best figure it has reached is -52 ps, with the room answer of the release before, and the exact room of this release is slower. The store-buffer paths that failed by 175 ps now close. The figures come from a run made in two steps (see Synthesis at 360 MHz). |
-| Unit-level setup misses | `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-345 ps, `live_i` and `alloc_i` to the room outputs) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no ROB endpoint fails and the only scheduler-sourced failures are the take paths above. |
+| Unit-level setup misses | `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-345 ps, `live_i` and `alloc_i` to the room outputs) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no ROB endpoint fails and the only scheduler-sourced failures are the take paths above. The scheduler changes of Layout at 360 MHz made the unit's slack worse: -362 ps port-charged and +709 ps register to register at full size (before the last age-matrix change), and -88.6 and +929.6 ps against -64.7 and +970.4 ps at the proof size, on the path from the room through the port binding into the age matrix. |
 | Coverage gaps | The six branches that were never taken in the last release are named in the Coverage part of the Verification document. Five cannot be reached by design and are excluded with their reasons, and the sixth (a branch port naming thread 2 or 3 at the proof size) is now taken by the ROB unit testbench. The drain-policy change held inside a region and taken at the region end is now made to happen at the top level by `drain_policy_region_end`. The row functions of nh_rob_ptr, rewritten without a modulo, leave six lines and two branches uncounted: the case arms that return a row, which run at every mode change, although Verilator counts none of those returns, and the clamp of a mode shift above the largest built one, which cannot happen. Neither is excluded yet. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state` holds to depth 16, about 7 cycles after the reset build. Two laps of a free list need a depth of 28, which does not fit the CPU budget of `make formal`, and the invariants for an unbounded proof are not written. |
-| Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished. nh_lq, nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched is 75,270 cells even at the proof size, beyond this machine, so the cell breakdown in Layout at 360 MHz is the first step there. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
+| Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished. nh_lq, nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched, 63,279 cells even at the proof size, is laid out by its parts (see Layout at 360 MHz). Those runs have not been made, and they leave out nh_sched's own logic (12,451 cells at full size) and nh_sched_room. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
 | Netlist test not on the final RTL | `make netlist-test` passes 14 tests on the whole-block netlist of the RTL before the last two rounds of timing changes, built unit by unit, and `make netlist-reset` passes on the same netlist. Neither was run on the final RTL's netlist. The stale load data that nh_lq gave behind the library wrapper was a race in the testbench: the execution model drove its atomic write report straight from state that the same clock edge updates, so whether nh_lq saw the report depended on process order. The model now holds the report from the falling edge (see the gate-level notes in `dv/netlist`). nh_lq stays built into the testbench model (`NET_INLINE_UNITS`) until the netlist runs again with every unit a library. |
 | Reconfiguration flush never meets a commit | The new flush tests make branch flushes come 0, 1 and 2 cycles after their thread's last commit (`flush_after_commit_smt1`, `flush_after_commit_smt4`), but a thread flush from the ROB head or from a reconfiguration never came within three edges of a commit of its thread. `cap_change_commit_flush` repeats ROB cap changes of one thread at full commit rate and fails because the case of review row TM-6 (a commit at the edge of the reconfiguration's flush), which the specification allows, never occurs. It is listed in `dv/tests/known_issues.txt`. The free lists' handling of that case is asserted but not reached at the top level. The same test also saw a cap change whose thread had an empty ROB restart without any flush on `flush_o`, where the Reconfiguration section says every affected thread is flushed. No data went wrong. |
 | LQ picks rotate rather than go by age | Each thread's oldest load was given priority in the LQ's re-send and wakeup picks, with bounds and assertions, and it passed its unit and top-level tests. `make synth` of the whole block then failed by 577 ps on the LQ's load wakeup into the scheduler's ready tables (`u_lq/u_ring/mode_q` to `u_sched/u_half_b/ready2_q`), 2464 endpoints in all, so the rotating picks were restored. A ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. `head_load_wait_smt1` and `head_load_wait_smt4` check the bounds that priority would give and stay in the test list, with their failing seeds listed as known issues. The priority has to be rebuilt off the wakeup path, for example from a head pick registered a cycle ahead. |
