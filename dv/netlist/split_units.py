@@ -2,6 +2,7 @@
 """Split the joined nh_smt netlist into one file per unit and one for the top."""
 
 import argparse
+import filecmp
 import re
 import sys
 from pathlib import Path
@@ -17,6 +18,16 @@ def unit_of(name):
             sys.exit(f"split_units: cannot tell the unit of module {name}")
         return name.split("$", 1)[1].split(".", 1)[0]
     return name
+
+
+def keep(path):
+    # A part that has not changed keeps its time stamp, so that only the units
+    # synthesized again are flattened and built again
+    new = path.with_name(path.name + ".new")
+    if path.exists() and filecmp.cmp(path, new, shallow=False):
+        new.unlink()
+    else:
+        new.replace(path)
 
 
 def main():
@@ -39,13 +50,16 @@ def main():
                 if current is None:
                     match = MODULE.match(line)
                     if not match:
-                        # Attributes and comments go with the next module
-                        pending.append(line)
+                        # Attributes and comments go with the next module, and
+                        # blank lines are dropped so that a unit's part does
+                        # not depend on the file before it
+                        if line.strip():
+                            pending.append(line)
                         continue
                     name = match.group(1)
                     unit = unit_of(name)
                     if unit not in files:
-                        files[unit] = (args.out / f"{unit}.v").open("w")
+                        files[unit] = (args.out / f"{unit}.v.new").open("w")
                     current = files[unit]
                     current.writelines(pending)
                     pending = []
@@ -76,7 +90,11 @@ def main():
     for unit in units:
         if unit not in stubs:
             sys.exit(f"split_units: unit {unit} has submodules but no module of its own")
-        (args.out / f"{unit}.stub.v").write_text("(* blackbox *)\n" + "".join(stubs[unit]))
+        (args.out / f"{unit}.stub.v.new").write_text("(* blackbox *)\n" + "".join(stubs[unit]))
+    for unit in files:
+        keep(args.out / f"{unit}.v")
+    for unit in units:
+        keep(args.out / f"{unit}.stub.v")
     (args.out / "units.txt").write_text("".join(f"{unit}\n" for unit in units))
 
 
