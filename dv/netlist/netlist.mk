@@ -38,9 +38,10 @@ NET_LIB_FLAGS := --cc --build --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-styl
 # NET_MEM_BYTES caps the address space of every build step, so that a step
 # short of memory fails instead of pushing other work out. The largest yosys
 # and Verilator steps stay under 6 GB. Icarus needs about 11 GB for the whole
-# block, so the reset check has a cap of its own.
+# block, so the reset check has a cap of its own and does not start unless
+# that much memory is free.
 NET_MEM_BYTES ?= 8589934592
-NET_RESET_MEM_BYTES ?= 13958643712
+NET_RESET_MEM_BYTES ?= 12884901888
 NET_LIMIT = $(if $(NET_MEM_BYTES),prlimit --as=$(NET_MEM_BYTES))
 NET_RESET_LIMIT = $(if $(NET_RESET_MEM_BYTES),prlimit --as=$(NET_RESET_MEM_BYTES))
 
@@ -56,7 +57,7 @@ netlist-check:
 # The split rewrites only the parts that changed, so after a new synthesis of a
 # few units only those units are flattened and built again. A new NETLIST or
 # NET_INLINE_UNITS is noted in a file, since a time stamp would not show it.
-net_note = $(shell mkdir -p $(NET_SIM_DIR) && { test "$$(cat $(1) 2>/dev/null)" = "$(2)" || echo "$(2)" >$(1); })
+net_note = $(shell mkdir -p $(NET_SIM_DIR) && { test -f $(1) && test "$$(cat $(1))" = "$(2)" || echo "$(2)" >$(1); })
 $(NET_PARTS)/units.txt: $(wildcard $(NETLIST)) $(NET_SIM_DIR)/netlist.txt dv/netlist/split_units.py \
 		| netlist-check
 	python3 dv/netlist/split_units.py --top nh_smt --out $(NET_PARTS) $(NETLIST)
@@ -90,10 +91,8 @@ $(NET_PARTS)/lib/%/built: $(NET_PARTS)/%.flat.v $(MACRO_MODELS)
 		>$(NET_PARTS)/lib/$*.log 2>&1 || { tail -40 $(NET_PARTS)/lib/$*.log; exit 1; }
 	touch $@
 
-# nh_lq is built into the testbench model itself. The testbench's atomic write
-# report changes at the edge at which nh_lq samples it, and behind a library
-# wrapper nh_lq often samples it too late, so random_smt4 fails with stale loads.
-NET_INLINE_UNITS ?= nh_lq
+# Units built into the testbench model rather than behind a library wrapper
+NET_INLINE_UNITS ?=
 NET_LIB_UNITS := $(filter-out $(NET_INLINE_UNITS),$(NET_UNITS))
 NET_LIBS := $(foreach unit,$(NET_LIB_UNITS),$(NET_PARTS)/lib/$(unit)/lib$(unit).a)
 NET_BUILT := $(NET_LIB_UNITS:%=$(NET_PARTS)/lib/%/built)
@@ -151,6 +150,9 @@ NET_RESET_TB = $(NET_RESET_TB_$(UNIT))
 
 netlist-reset: netlist-check
 	@test -n "$(NET_RESET_TB)" || { echo "netlist-reset: no reset testbench for $(UNIT)"; exit 1; }
+	@free=$$(awk '/^MemAvailable:/ {print $$2 * 1024}' /proc/meminfo); \
+	test -z "$(NET_RESET_MEM_BYTES)" || test "$$free" -ge "$(NET_RESET_MEM_BYTES)" \
+		|| { echo "netlist-reset: $$((free >> 20)) MB free, NET_RESET_MEM_BYTES asks for $$(($(NET_RESET_MEM_BYTES) >> 20))"; exit 1; }
 	@mkdir -p $(NET_DIR)
 	$(NET_RESET_LIMIT) $(call NET_TIME,iverilog) $(IVERILOG) -g2012 -Idv/netlist -s $(NET_RESET_TB) \
 		-o $(NET_DIR)/$(UNIT)_reset.vvp dv/netlist/$(NET_RESET_TB).sv $(NETLIST) \
