@@ -1490,42 +1490,60 @@ synth`` writes, as the gate-level notes in that folder describe.
 models, holds reset for eight cycles, and checks in every cycle that each
 valid, take and grant output, ``pready_o``, ``pslverr_o`` and ``prdata_o`` is
 known and idle. ``make netlist-test`` runs one top-level test on the whole
-netlist in Verilator, and ``make netlist-unit-test UNIT=<unit>`` runs one with
-a single unit's netlist among the RTL of the others, with the reference model
-checking every commit in both.
+netlist in Verilator, with every unit built on its own behind a library
+wrapper, and ``make netlist-unit-test UNIT=<unit>`` runs one with a single
+unit's netlist among the RTL of the others. The reference model checks every
+commit in both. ``make netlist-regress`` runs the tests of
+``dv/netlist/tests.txt`` on the whole netlist one at a time and then
+``make netlist-reset``, and writes each verdict with its time and peak memory
+to ``build/netlist/summary.txt``.
+
+The runs below used the joined netlist of ``make synth`` on the RTL of commit
+0e5c263 (SHA-1 ``0e5c263d685bb49997f4a1dfc7c27ca8adc5e419``) and the
+testbench of the same commit. Times are elapsed on a shared machine under a
+load average of about 20.
 
 .. list-table::
    :header-rows: 1
+   :widths: 40 60
 
    * - Run
      - Result
-   * - ``make netlist-reset`` on the whole block (1,031,643 cells)
-     - passes, busy clears by cycle 87 (iverilog 201 s and 11.1 GB, vvp 384 s)
-   * - ``make netlist-unit-test UNIT=nh_regs``
-     - every entry of the test list passes
-   * - ``make netlist-unit-test UNIT=nh_sb``
-     - ``region_relaxed``, ``sb_stall_region`` (2584 against 11424, as on
-       the RTL), ``region_strict``, ``retained_forward_miss``,
-       ``smt4_to_smt1_retained``, ``store_miss`` and ``random_smt4`` pass
-   * - ``make netlist-test`` on the whole block, built unit by unit
-     - ``smoke``, ``random_smt4`` (seeds 26, 126, 226), ``mispredict_mem``,
-       ``mode_change``, ``load_miss_replay``, ``mem_order``,
-       ``snoop_windows``, ``fence_atomics``, ``region_relaxed``,
-       ``exceptions``, ``reset_midtraffic``, ``reconfig_smt4_to_smt2``,
-       ``random_smt2`` and ``store_miss`` pass, with nh_lq built into the
-       testbench model rather than behind a library wrapper. With nh_lq
-       wrapped too, ``random_smt4`` fails on all three seeds with stale load
-       data. The wrapper is not at fault. ``nh_tb_exec`` drives its atomic
-       write report from state that changes at the edge at which nh_lq
-       samples the report, and the wrapped build's evaluation order loses
-       the report, as the gate-level notes describe.
+   * - ``make netlist-regress``, the 16 runs of ``dv/netlist/tests.txt``:
+       smoke 1, random_smt4 26, 126 and 226, mispredict_mem 8, mode_change
+       28, load_miss_replay 7, mem_order 10, snoop_windows 11, fence_atomics
+       15, region_relaxed 17, exceptions 9, reset_midtraffic 23,
+       reconfig_smt4_to_smt2 11, random_smt2 25 and store_miss 14
+     - every one passes, in 4 s (smoke, load_miss_replay) to 324 s
+       (reconfig_smt4_to_smt2), at most 92 MB, 16 minutes in all
+   * - ``make netlist-reset`` on the same netlist
+     - not run, because the machine had 2.4 GB free and the step asks for
+       12 GiB before it starts Icarus
+   * - ``make netlist-unit-test UNIT=nh_regs`` and ``UNIT=nh_sb``
+     - not run on this netlist. On the netlists of an earlier release every
+       entry of the test list passed with nh_regs, and region_relaxed,
+       sb_stall_region, region_strict, retained_forward_miss,
+       smt4_to_smt1_retained, store_miss and random_smt4 passed with nh_sb.
 
-The reset run used the top's and units' netlists of the first whole-block
-synthesis, and it also passes on the joined netlist of the RTL before the
-timing changes of the scheduler, rename, ROB and free lists (iverilog 136 s
-and 9.7 GB, vvp 192 s). The netlist tests ran on that joined netlist, not on
-the final RTL's. No timing is simulated, and the netlist carries no
-assertions.
+Every unit was behind a library wrapper in these runs, nh_lq included. nh_lq
+used to be built into the testbench model instead, because with it wrapped
+``random_smt4`` failed on seeds 26, 126 and 226 with stale load data. The
+fault was in the testbench. ``nh_tb_exec`` drove its atomic write report
+combinationally from the slot grant and the reservation, which it updates at
+the same rising edge at which nh_lq samples the report, so whether nh_lq saw
+the report depended on the order in which the simulator ran the processes.
+The exec model now registers the report on the falling edge, and the three
+seeds pass with nh_lq wrapped, so every unit is a library by default.
+
+The units were flattened and built as each one's netlist came out of
+synthesis, and the scheduler's from an earlier synthesis of the same RTL that
+is identical to this run's byte for byte, so the build did not run as one
+command from an empty folder. The gate-level notes give the build steps with
+their times and memory. Only the runs in the table went on the netlist, not
+the whole test list. The last whole-block reset run from X is that of the
+earlier release, which passed with busy clear by cycle 87.
+
+No timing is simulated, and the netlist carries no assertions.
 
 What is not covered
 -------------------
