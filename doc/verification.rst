@@ -1509,13 +1509,20 @@ load average of about 20.
 
    * - Run
      - Result
-   * - ``make netlist-regress``, the 16 runs of ``dv/netlist/tests.txt``:
+   * - ``make netlist-regress``, the 16 runs then in ``dv/netlist/tests.txt``:
        smoke 1, random_smt4 26, 126 and 226, mispredict_mem 8, mode_change
        28, load_miss_replay 7, mem_order 10, snoop_windows 11, fence_atomics
        15, region_relaxed 17, exceptions 9, reset_midtraffic 23,
        reconfig_smt4_to_smt2 11, random_smt2 25 and store_miss 14
      - every one passes, in 4 s (smoke, load_miss_replay) to 324 s
        (reconfig_smt4_to_smt2), at most 92 MB, 16 minutes in all
+   * - ``make netlist-test`` with atomic_snoop 42, inval_completed_load 55,
+       dual_flush_threads 54, smt4_to_smt1_retained 45,
+       retained_forward_miss 52 and sb_stall_region 27, since added to
+       ``dv/netlist/tests.txt``
+     - every one passes, in 8.6 s to 221 s (sb_stall_region, with 2,627
+       SB-full stall cycles in REGION against 11,501 in STRICT, as on the
+       RTL)
    * - ``make netlist-reset`` on the same netlist
      - not run, because the machine had 2.4 GB free and the step asks for
        12 GiB before it starts Icarus
