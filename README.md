@@ -50,9 +50,10 @@ and the Known issues table gives the best figures reached.
 | ROB | 192 entries partitioned by mode, payload in banked RAM, commit of up to 4 uops per cycle across threads, precise exceptions |
 | Scheduler | two 32-entry halves with age matrices, seven ports, per-port result booking, variable-latency slot grants, thread-fair caps |
 | Replay | speculative load-hit wakeup, shadow bits, poison of the dependence chain only |
-| LQ and SQ | 64 and 48 entries, two load pipes, byte-granular forwarding, partial-overlap wait, violation check, invalidation and store snoop, stale miss returns |
+| LQ and SQ | 64 and 48 entries, two load pipes, byte-granular forwarding, partial-overlap wait, violation check, invalidation and store snoop, stale miss returns, priority for each thread's oldest load in the re-send and wakeup picks |
 | Store buffer | 16 shared slots, per-thread region flag, STRICT, REGION and REGION_RETAIN drain, forwarding search |
 | Configuration | APB3 shadow registers, NH_COMMIT, reconfiguration with quiesce, drain, rebuild and restart |
+| Store-set predictor | nh_mdp with its SSIT, LFST and training, built and tested as a unit, not yet connected at the top (see Known issues) |
 
 ## Layout
 
@@ -119,6 +120,8 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Aggregate commits per cycle, SMT4 | at least 3.6 | 4.000 | `make test TEST=throughput_smt4` |
 | Load-to-use on a hit | 4 cycles | 4 | `make test TEST=load_to_use` |
 | Replayed dependent after its load's data | at most 3 cycles | 3 | `make test TEST=load_miss_replay` |
+| Head load re-sent after a retry answer under a retry storm | the specification's head-load bounds, 4 cycles in SMT1 and 5 in SMT4 | 4 in SMT1, 4 in SMT4 | `make test TEST=head_load_wait_smt1`, `head_load_wait_smt4` |
+| Head load's dependent issued after a hit answer to a re-send | completion within 1 cycle in SMT1 and 4 in SMT4, plus 2 to the dependent's issue | 3 in SMT1, at most 5 in SMT4 | `make test TEST=head_load_wait_smt1`, `head_load_wait_smt4` |
 | SB-full stall cycles, REGION against STRICT (SMT1, one store in five missing for 150 cycles), counted by the testbench at the ports | at least 50% fewer | 2627 against 11501, 77% fewer, and the block's own counter agrees exactly | `make test TEST=sb_stall_region` |
 | Hitting stores leaving back to back (SMT1, 192 stores, STRICT and REGION) | one request per cycle while a store is due | 192 of 192 due cycles carry a request, in one run of 192, under both policies | `make test TEST=store_stream` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 107 to 123 over the mode-change tests, 8 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
@@ -126,6 +129,13 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | RTL line and branch coverage | at least 90% each | 99.7% of lines (2198 of 2204), 99.8% of branches (806 of 808) | `make coverage` |
 | Cover points | every point hit | 69 of 69 | `make coverage` |
 | Planted faults killed | every one, at most two waived | 29 of 30 killed, m15 waived | `make mutants` |
+
+The alias kernels of the store-set predictor run today without it, as the
+baseline the predictor will be measured against: `mdp_alias_smt1` (seed 81)
+takes 200 memory-order flushes in 200 iterations at 0.156 committed uops per
+cycle, `mdp_alias_smt4` (seed 82) 400 flushes at 0.562 uops per cycle for the
+four threads, and `mdp_isolation` (seed 83) 150 flushes on thread 0 and none on
+thread 1 (`make test TEST=<name> SEED=<seed>`).
 
 The RV64 programs run on the design alone in SMT1 and in sets of two and four
 in SMT2 and SMT4, and every commit log matches Spike's (`make rv64-run`,
