@@ -326,12 +326,12 @@ was 170,112 cells before the scheduler changes above.
 |---|---|
 | Whole block misses 360 MHz | `make synth` gives the whole block a WNS of -153 ps and a TNS of -1545 ps over eighteen endpoints, all on the path from the scheduler's entry valid flops through the in-cycle room count and rename's take to `fe_take_thread_o` (-153), `fe_take_count_o` (-134 to -150), `fe_take_valid_o` (-48) and `u_rename/ckpt_used_q` (-11 to -92). This is the third attempt at the take path. The best figure it has reached is -52 ps, with the room answer of the release before, and the exact room of this release is slower. The store-buffer paths that failed by 175 ps now close. The figures come from a run made in two steps (see Synthesis at 360 MHz). |
 | Unit-level setup misses | `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-345 ps, `live_i` and `alloc_i` to the room outputs) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no ROB endpoint fails and the only scheduler-sourced failures are the take paths above. The scheduler changes of Layout at 360 MHz made the unit's slack worse: -362 ps port-charged and +709 ps register to register at full size (before the last age-matrix change), and -88.6 and +929.6 ps against -64.7 and +970.4 ps at the proof size, on the path from the room through the port binding into the age matrix. |
-| Coverage gaps | The six branches that were never taken in the last release are named in the Coverage part of the Verification document. Five cannot be reached by design and are excluded with their reasons, and the sixth (a branch port naming thread 2 or 3 at the proof size) is now taken by the ROB unit testbench. The drain-policy change held inside a region and taken at the region end is now made to happen at the top level by `drain_policy_region_end`. The row functions of nh_rob_ptr, rewritten without a modulo, leave six lines and two branches uncounted: the case arms that return a row, which run at every mode change, although Verilator counts none of those returns, and the clamp of a mode shift above the largest built one, which cannot happen. Neither is excluded yet. |
+| Coverage exclusions | Eight branches and six lines are excluded from the coverage figures, each with its reason in the Coverage part of the Verification document. Five branches of the last release cannot be reached by design. The row functions of nh_rob_ptr, rewritten without a modulo, have case arms that return a row at every mode change, which Verilator does not count (six lines), and a clamp of a mode shift above the largest built one, which cannot happen (two branches). The new exclusions were checked on one seed of the ROB unit testbench with the coverage report of that file alone. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state` holds to depth 16, about 7 cycles after the reset build. Two laps of a free list need a depth of 28, which does not fit the CPU budget of `make formal`. The strengthening invariants for an unbounded proof are written and hold in the Verilator run, but k-induction with them has not closed within 16 CPU-minutes, so `make formal` does not assert them. |
 | Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished. nh_lq, nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched, 63,279 cells even at the proof size, is laid out by its parts (see Layout at 360 MHz). Those runs have not been made, and they leave out nh_sched's own logic (12,451 cells at full size) and nh_sched_room. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
-| Netlist test not on the final RTL | `make netlist-test` passes 14 tests on the whole-block netlist of the RTL before the last two rounds of timing changes, built unit by unit, and `make netlist-reset` passes on the same netlist. Neither was run on the final RTL's netlist. The stale load data that nh_lq gave behind the library wrapper was a race in the testbench: the execution model drove its atomic write report straight from state that the same clock edge updates, so whether nh_lq saw the report depended on process order. The model now holds the report from the falling edge (see the gate-level notes in `dv/netlist`). nh_lq stays built into the testbench model (`NET_INLINE_UNITS`) until the netlist runs again with every unit a library. |
+| Netlist test not on the final RTL | The gate-level tests ran on the joined whole-block netlist of `make synth` on the RTL before this round's scheduler, rename, LQ and reconfiguration changes, with every unit behind a Verilator library wrapper. All 22 runs of `dv/netlist/tests.txt` pass (20 tests, random_smt4 on three seeds), each in 4 s to 324 s, with the testbench using at most 92 MB, after about an hour of yosys and Verilator build steps, none above 5.5 GB. `make netlist-reset` was not run on that netlist, because the machine never had the 12 GiB it asks for while layouts ran. It last passed on the netlist of an earlier release. nh_lq is now built behind the wrapper like every other unit. Its old stale-load failure came from the execution model's atomic write report, which was driven from state that the same clock edge updates and is now registered on the falling edge. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
-| LQ picks rotate rather than go by age | Each thread's oldest load was given priority in the LQ's re-send and wakeup picks, with bounds and assertions, and it passed its unit and top-level tests. `make synth` of the whole block then failed by 577 ps on the LQ's load wakeup into the scheduler's ready tables (`u_lq/u_ring/mode_q` to `u_sched/u_half_b/ready2_q`), 2464 endpoints in all, so the rotating picks were restored. A ready load waits at most 31 cycles for a re-send (asserted in every simulation), but the load at the ROB head can wait behind younger loads under heavy retry. `head_load_wait_smt1` and `head_load_wait_smt4` check the bounds that priority would give and stay in the test list, with their failing seeds listed as known issues. The priority has to be rebuilt off the wakeup path, for example from a head pick registered a cycle ahead. |
+| Store-set predictor not connected | nh_mdp and its training unit are built, specified and pass their unit testbench (`make unit-mdp`), but nothing in nh_smt instantiates them yet: rename's R1 and R2 ports, the D-stage merge with an SQ issued bit, the scheduler's wait bit, the PCs in the LQ and SQ, the training port and NH_MDP_CTRL in nh_regs are still to be built. `make synth UNIT=nh_mdp` gives 68,459 cells (4,770 flops), WNS +316 ps and +1131 ps register to register. The four 512-entry SSIT read ports in flops are most of those cells, which is too large to lay out here at full size, and the SSIT read needs rename's thread select about 1975 ps into R1, close to where the take settles today. Rows MDP-1 and MDP-2 of the design review name top-level tests that do not exist yet. |
 | Back-to-back stores need an SB cap of 4 | With the registered store request a store is sent two cycles after it enters the SB, so a thread needs an SB cap of at least 4 to send hitting stores one per cycle (review row SR-5, stated in the specification). The default caps (16, 8 and 4) meet it. `store_stream` measures the rate in SMT1 only, and no test measures it in SMT4 at the default cap of 4. |
 | CI time on two cores not measured | `.ci/run` on a clean clone of the final RTL with an empty HOME passed in 17 minutes of wall time and 97 CPU-minutes (5543 s user and 273 s system, from `/usr/bin/time`) on 8 cores shared with one layout. Spread evenly over 2 cores that would be about 50 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (18.5 CPU-minutes), formal (10), and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
