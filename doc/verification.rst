@@ -1535,7 +1535,12 @@ from the 25 candidate lines of ``nh_sched_room`` gave a data row that
 ``tb_sched`` killed, but its line went in turn when the thread's room came to
 count both halves in one tree, so it never entered the merged table. A second
 one-row draw from that file added m37 (data), also killed by ``tb_sched`` on
-its first run. The table holds 30 rows, 15 control and 15 data.
+its first run. Its line went as well when the room came to keep its entry
+counts in registers, and a third one-row draw from the 41 candidate lines of
+the new ``nh_sched_room`` replaced it with the present m37 (data, the count of
+entering uops added with the wrong sign), killed by the chain test of
+``tb_sched`` on its first run. The table holds 30 rows, 15 control and 15
+data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone,
 killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 23.1
