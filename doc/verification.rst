@@ -1181,7 +1181,7 @@ six arms that were never taken are these (line numbers as measured):
    * - Branch
      - Taken when
      - Verdict
-   * - ``nh_lq.sv:542``, the taken arm of ``if (resend_bounce[p])``
+   * - ``nh_lq.sv:656``, the taken arm of ``if (resend_bounce[p])``
      - an address result arrives on a load pipe in the cycle that a re-send
        enters cycle 2 of the same pipe
      - Unreachable, excluded
@@ -1197,11 +1197,11 @@ six arms that were never taken are these (line numbers as measured):
        ``else if (commit_i[s].dst_areg.idx != '0)``
      - a commit carries a valid integer destination of ``x0``
      - Unreachable, excluded
-   * - ``nh_rob_ptr.sv:98``, the taken arm of
+   * - ``nh_rob_ptr.sv:126``, the taken arm of
        ``if (32'(mode_shift_next) > MaxShift)``
      - the live mode has more threads than the ROB was built for
      - Unreachable, excluded
-   * - ``nh_sched.sv:531``, the taken arm of
+   * - ``nh_sched.sv:517``, the taken arm of
        ``if (|(ld_wakeup_i.shadow & shadow_poison_i))``
      - the LQ's non-speculative load wakeup carries a shadow bit that is
        poisoned in the same cycle
