@@ -149,64 +149,54 @@ leaves out.
 
 ### Synthesis at 360 MHz, slow corner
 
-Figures from `make synth` on the final RTL, as it prints them. The nh_smt row
-is the joined netlist of the whole block and the other rows are the unit runs
-it joined. Slack is in picoseconds against the 2778 ps period. The run was
-made in two steps. `make synth` ran on the whole RTL with head-load priority
-in the LQ picks, which failed by 577 ps (see Known issues). The rotating
-picks were then restored, and `make synth` again redid the nh_lq unit, the
-join and the timing, with every other unit's netlist from the first step. No
-other unit's RTL differs between the two. The first step took 49 minutes and
-the second 15, on a machine shared with the CI run and layouts.
+Figures from one `make synth` run on the final RTL, as it prints them. The
+nh_smt row is the joined netlist of the whole block and the other rows are the
+unit runs it joined. Slack is in picoseconds against the 2778 ps period. The
+run took 56 minutes on a machine shared with the CI run, two layouts and the
+gate-level build. nh_mdp is not in the block yet, and its own run is in Known
+issues.
 
 | Run | Cells | Area (um2) | Flops | RAM macros | WNS | TNS | Reg-to-reg WNS | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| nh_smt | 902965 | 110452 | 75537 | 0 | -153 | -1545 | -92 | `u_sched/u_half_a/valid_o` to `fe_take_thread_o` |
-| nh_rename | 147846 | 18735 | 15637 | 0 | +93 | 0 | +817 | offer to the take ports, port to port |
+| nh_smt | 891000 | 108889 | 74473 | 0 | -233 | -7107 | -233 | `u_lq/state_q` to `u_sched/u_room/dropped_q` |
+| nh_rename | 148891 | 18777 | 15637 | 0 | +114 | 0 | +1123 | offer to the take ports, port to port |
 | nh_freelist | 110677 | 12339 | 6734 | 0 | +119 | 0 | +1073 | |
 | nh_rob | 175994 | 21629 | 18995 | 0 | -500 | -157420 | +836 | `lq_redo_i` to `commit_o`, port to port |
 | nh_recover | 6467 | 826 | 812 | 0 | +958 | 0 | +1858 | |
-| nh_sched | 248604 | 31457 | 16903 | 0 | -345 | -776832 | +757 | `live_i` and `alloc_i` to the room outputs, port to port |
+| nh_sched | 229798 | 29238 | 15735 | 0 | -602 | -278825 | +334 | ports to the drop counts of the room |
 | nh_replay | 773 | 126 | 191 | 0 | +464 | 0 | +2290 | |
-| nh_lq | 103700 | 12091 | 6464 | 0 | +20 | 0 | +966 | |
+| nh_lq | 109496 | 12704 | 6568 | 0 | +73 | 0 | +1001 | `flush_i` to `redo_snoop_o` |
 | nh_sq | 81633 | 9356 | 5901 | 0 | +36 | 0 | +1509 | `live_i` to `sq_avail_o` |
 | nh_sb | 21778 | 3032 | 2735 | 0 | +481 | 0 | +1545 | `live_i` to `can_accept_o` |
 | nh_reconfig | 2825 | 387 | 407 | 0 | +1013 | 0 | +1988 | |
 | nh_regs | 2335 | 354 | 430 | 0 | +246 | 0 | +2021 | `paddr_i` to `prdata_o` |
 
-Eighteen endpoints of the whole block fail, by 1545 ps in total, all on one
-path: the scheduler's entry valid bits, the per-thread count of valid entries
-that the room now takes in the cycle, rename's fit and take, and the take
-outputs or rename's checkpoint count.
+The take path now closes. The scheduler keeps each thread's count of valid
+entries in registers, so the room that rename reads comes from flops, and the
+take ports have +166 ps (`fe_take_thread_o`), +114 ps (`fe_take_count_o`) and
++231 ps (`fe_take_valid_o`), with +433 ps into rename's checkpoint count.
+A `make synth` of the RTL before this change failed those ports by up to 150 ps, over 20 endpoints.
 
-| Endpoint | Slack | Path |
-|---|---|---|
-| `fe_take_thread_o` (2 bits) | -153 | entry valid bits, in-cycle entry count, room bits, rename's fit and select, against the 1000 ps output delay |
-| `fe_take_count_o` (3 bits) | -134 to -150 | the same |
-| `fe_take_valid_o` | -48 | the same |
-| `u_rename/ckpt_used_q` (12 bits) | -11 to -92 | the same room bits into rename's checkpoint count |
-
-The store buffer's paths now close. `st_req_o` leaves a flop with +1563 ps,
-and the eviction summaries `u_sb/any_evict_q` and `own_evict_q`, which failed
-by 175 ps, have +277 and +336 ps, because the committing store only selects
-between outcomes worked out from registered slot state. The ROB's partition
-rows are selected among per-mode constants instead of computed with a modulo.
-
-The room change made the take path worse, from -52 ps to -153 ps. The room
-is now exact in every cycle, including the one after a flush, but counting a
-thread's 64 entry valid bits in the cycle takes about 1030 ps from the flops
-(measured on `nh_sched_room` synthesized alone), which is more than the 1000
-ps at which the offer inputs arrive. The next step would be an entry count
-kept in a register and corrected late by the flushes and leaves of the cycle,
-or registered room bits with the D and R2 groups taken off in the cycle.
+The 64 failing endpoints are all the registered drop counts of the room
+(`u_sched/u_room/dropped_q`), by 233 ps at worst and 7107 ps in total. An
+entry's valid bit falls at the end of the select-to-wakeup loop, which in the
+block starts at the LQ's load wakeup, and the drop bits settle about 2380 ps
+into the cycle. Counting them in parts of 16 entries before the edge then
+takes about 550 ps, where 320 ps are left (review row RT-3 foresaw this from
+the unit run). The fix we would try next is parts of 8 entries, about three
+adder levels before the edge, with one more level in the room's sum after it,
+where the take ports leave about 114 ps. Neither that nor any other variant
+was built or timed.
 
 The unit rows charge 1000 ps at each unit port, so a unit's worst path from a
 port is pessimistic where its source in the block is a flop. nh_rob (-500 ps,
-from `lq_redo_i` to `commit_o`) and nh_sched (-345 ps, from `live_i` and
-`alloc_i` to the room outputs) fail alone for that reason. In the block,
-`lq_redo_i` and `live_i` come from flops and no ROB endpoint fails, and the
-only scheduler-sourced failures are the take paths above, whose start is the
-entry valid flops inside the scheduler.
+from `lq_redo_i` to `commit_o`) and nh_sched (-602 ps, from its ports to the
+drop counts) fail alone partly for that reason. In the block no ROB endpoint
+fails, and the scheduler's only failures are the drop counts above. The
+scheduler's register-to-register figure fell from +757 to +334 ps, on the same
+drop-count path. The shared ready table and the pair bits of the age matrices
+took 18,806 cells out of the scheduler (248,604 to 229,798 with the room's
+registered counts added).
 
 ### Layout at 360 MHz
 
