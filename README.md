@@ -314,8 +314,8 @@ was 170,112 cells before the scheduler changes above.
 
 | Issue | Reason |
 |---|---|
-| Whole block misses 360 MHz | `make synth` gives the whole block a WNS of -153 ps and a TNS of -1545 ps over eighteen endpoints, all on the path from the scheduler's entry valid flops through the in-cycle room count and rename's take to `fe_take_thread_o` (-153), `fe_take_count_o` (-134 to -150), `fe_take_valid_o` (-48) and `u_rename/ckpt_used_q` (-11 to -92). This is the third attempt at the take path. The best figure it has reached is -52 ps, with the room answer of the release before, and the exact room of this release is slower. The store-buffer paths that failed by 175 ps now close. The figures come from a run made in two steps (see Synthesis at 360 MHz). |
-| Unit-level setup misses | `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-345 ps, `live_i` and `alloc_i` to the room outputs) fail on paths from unit ports, where the unit run charges 1000 ps at each end. Both sources are flops in the block, where no ROB endpoint fails and the only scheduler-sourced failures are the take paths above. The scheduler changes of Layout at 360 MHz made the unit's slack worse: -362 ps port-charged and +709 ps register to register at full size (before the last age-matrix change), and -88.6 and +929.6 ps against -64.7 and +970.4 ps at the proof size, on the path from the room through the port binding into the age matrix. |
+| Whole block misses 360 MHz | `make synth` gives the whole block a WNS of -233 ps and a TNS of -7107 ps over 64 endpoints, all the registered drop counts of the scheduler room (`u_sched/u_room/dropped_q`), on the path from the LQ's load wakeup through the select-to-wakeup loop to the entries' drop bits and their count in parts of 16. The take path that failed before now closes (+114 ps at worst). This is the fourth attempt at closing the block. The best figure reached is -52 ps, in an earlier release with a room that was not exact after a flush. The next step, parts of 8 entries, is described in Synthesis at 360 MHz and was not built. |
+| Unit-level setup misses | `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-602 ps, its ports to the room's drop counts) fail on paths from unit ports, where the unit run charges 1000 ps at each end. In the block no ROB endpoint fails and the scheduler's only failures are the drop counts. |
 | Coverage exclusions | The coverage figures leave out the lines and branches that `dv/coverage/exclusions.txt` lists, each with its reason there and in the Coverage part of the Verification document. Five branches of the last release cannot be reached by design. The row functions of nh_rob_ptr, rewritten without a modulo, have case arms that return a row at every mode change, which Verilator does not count (six lines), and a clamp of a mode shift above the largest built one, which cannot happen (two branches). The new exclusions were checked on one seed of the ROB unit testbench with the coverage report of that file alone. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state` holds to depth 16, about 7 cycles after the reset build. Two laps of a free list need a depth of 28, which does not fit the CPU budget of `make formal`. The strengthening invariants for an unbounded proof are written and hold in the Verilator run, but k-induction with them has not closed within 16 CPU-minutes, so `make formal` does not assert them. |
