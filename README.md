@@ -215,7 +215,9 @@ negative slack, a DRC or an unrouted net fails it. Slack is in picoseconds.
 | nh_recover | 10821 | 0 | 1151 | 56.3 | +387.7 | +94.2 | +1109.8 | +14.7 | 0 | 0 |
 | nh_sq_proof (proof size) | 14690 | 0 | 1653 | 49.0 | +45.2 | +90.8 | +414.3 | +18.1 | 0 | 0 |
 | nh_freelist_proof (proof size) | 20795 | 0 | 2350 | 43.4 | +41.9 | +89.3 | +415.1 | +16.1 | 0 | 0 |
-| nh_sb | detailed route not finished | | | | +276.5 after global route | | | | | |
+| nh_sched_exec | 1571 | 0 | 160 | 62.5 | +323.8 | +51.3 | +539.5 | +17.8 | 0 | 0 |
+| nh_sched_bind (fails) | 2299 | 0 | 230 | 55.7 | -317.7 | +156.1 | +243.5 | +98.7 | 0 | 0 |
+| nh_sb | detailed route stopped, see below | | | | +276.5 after global route | | | | | |
 
 nh_recover was laid out from its RTL with the per-thread flush copy, in 35
 minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size from
@@ -226,8 +228,21 @@ UNIT=nh_freelist_proof`). nh_sb failed setup by 125.5 ps after global route
 on its unregistered store request. With the request now leaving a flop, `make
 pnr UNIT=nh_sb` on the final RTL has no setup violation after clock-tree
 synthesis and a worst setup slack of +276.5 ps at the slow corner after global
-route. Its detailed route was still running when these figures were written,
-so the row has no final figures.
+route. Its detailed route was taken up again from the global route, finished
+its first pass with 10,649 violations, and was stopped by the kernel for lack
+of memory in its second pass after 2 hours 15 minutes (8.5 GB peak), while the
+machine also ran synthesis, the CI run and another layout. So the row has no
+final figures. The violation count suggests that nh_sb needs a lower
+placement density than the shared `syn/config.mk` gives.
+
+nh_sched_exec and nh_sched_bind, two parts of the scheduler (see below), were
+laid out at full size (`make pnr UNIT=nh_sched_exec`, `make pnr
+UNIT=nh_sched_bind`). nh_sched_bind fails setup by 317.7 ps at the slow corner
+on a path from `placed_count_i` to `placed_count_o`. The unit is logic between
+ports, and the run charges 1000 ps of input and output delay, which leaves 778
+ps for a path that takes about 1100 ps. In the block its inputs and outputs
+are inside the scheduler, so this figure does not carry over, but the row
+fails as the flow measures it.
 nh_recover and nh_sb were laid out with the setup repair capped at 300 steps a
 call (`MAX_REPAIR_TIMING_ITER` in `syn/config.mk`, through
 `syn/pnr_repair.tcl`). The three units above them were laid out before the
