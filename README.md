@@ -283,19 +283,14 @@ first on the RTL before these changes.
 | Worst slack, register to register | +970.4 | +929.6 |
 
 At full size, `make synth UNIT=nh_sched` on the RTL with the shared table and
-the pair bits, but before the OR in the pair write, gives 232,040 cells and
-15,567 flops against 248,604 and 16,903 in the Synthesis table above, a worst
-slack of -362 ps (before -345) and a register-to-register slack of +709 ps
-(before +757). The final RTL was not synthesized at full size. The worst
-register-to-register path at both sizes, before and after, runs from the
-room's placed counts through the port binding and the dispatch write enables
-into the age matrix of half A. The part of it inside the age matrix got
-shorter (205 ps before, 194 ps after at the proof size), but the parts through
-nh_sched_bind and nh_sched's own logic got longer. nh_sched_bind, nh_sched_room
-and nh_sched_exec did not change, yet their cell counts differ by up to 5%
-between the two proof-size runs, so part of the difference is the mapping
-rather than the design. The slack is worse all the same, and we have not yet
-found a change that wins it back.
+the pair bits, but before the OR in the pair write and before the room's
+registered counts, gave 232,040 cells and 15,567 flops against 248,604 and
+16,903 before, a worst slack of -362 ps (before -345) and a
+register-to-register slack of +709 ps (before +757), on a path from the room's
+placed counts through the port binding and the dispatch write enables into
+the age matrix of half A. The final RTL, with the registered counts as well,
+is 229,798 cells in the Synthesis table, where the drop counts set the
+scheduler's worst paths.
 
 Only the halves grow with the entry count, about 2,500 cells an entry, and
 the rest is about 23,600 cells at the proof size, so no entry count brings
