@@ -126,8 +126,8 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Hitting stores leaving back to back (SMT1, 192 stores, STRICT and REGION) | one request per cycle while a store is due | 192 of 192 due cycles carry a request, in one run of 192, under both policies | `make test TEST=store_stream` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 107 to 123 over the mode-change tests, 8 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 4 to 9 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
-| RTL line and branch coverage | at least 90% each | 99.7% of lines (2198 of 2204), 99.8% of branches (806 of 808) | `make coverage` |
-| Cover points | every point hit | 69 of 69 | `make coverage` |
+| RTL line and branch coverage | at least 90% each | 100.0% of lines (2477 of 2477), 100.0% of branches (900 of 900), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
+| Cover points | every point hit | 83 of 83 | `make coverage` |
 | Planted faults killed | every one, at most two waived | 29 of 30 killed, m15 waived | `make mutants` |
 
 The alias kernels of the store-set predictor run today without it, as the
@@ -334,4 +334,4 @@ was 170,112 cells before the scheduler changes above.
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | Store-set predictor not connected | nh_mdp and its training unit are built, specified and pass their unit testbench (`make unit-mdp`), but nothing in nh_smt instantiates them yet: rename's R1 and R2 ports, the D-stage merge with an SQ issued bit, the scheduler's wait bit, the PCs in the LQ and SQ, the training port and NH_MDP_CTRL in nh_regs are still to be built. `make synth UNIT=nh_mdp` gives 68,459 cells (4,770 flops), WNS +316 ps and +1131 ps register to register. The four 512-entry SSIT read ports in flops are most of those cells, which is too large to lay out here at full size, and the SSIT read needs rename's thread select about 1975 ps into R1, close to where the take settles today. Rows MDP-1 and MDP-2 of the design review name top-level tests that do not exist yet. |
 | Back-to-back stores need an SB cap of 4 | With the registered store request a store is sent two cycles after it enters the SB, so a thread needs an SB cap of at least 4 to send hitting stores one per cycle (review row SR-5, stated in the specification). The default caps (16, 8 and 4) meet it. `store_stream` measures the rate in SMT1 only, and no test measures it in SMT4 at the default cap of 4. |
-| CI time on two cores not measured | `.ci/run` on a clean clone of the final RTL with an empty HOME passed in 17 minutes of wall time and 97 CPU-minutes (5543 s user and 273 s system, from `/usr/bin/time`) on 8 cores shared with one layout. Spread evenly over 2 cores that would be about 50 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (18.5 CPU-minutes), formal (10), and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
+| CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 31.6 minutes of wall time and 153 CPU-minutes (8803 s user and 364 s system, from `/usr/bin/time`) on 8 cores shared with the whole-block synthesis, two layouts and the gate-level build. Spread evenly over 2 cores that would be about 77 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The CPU time rose from 97 minutes in the last release with the new unit and top-level tests, the larger register-state harness, and a machine that was far more heavily shared. The heaviest parts are the mutants (24.9 CPU-minutes), formal (13), and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
