@@ -1262,8 +1262,10 @@ because the top level is built at full size.
 With the five new rules, ``dv/coverage/report.py`` over the merged data of
 that run together with those three ``tb_rob`` runs gives 2150 of 2150 lines
 and 806 of 806 branches, and passes. The rules drop 11 more points, including
-the line point of ``nh_reconfig.sv:78``, which was hit. We did not run the
-whole of ``make coverage`` again after the change.
+the line point of ``nh_reconfig.sv:78``, which was hit. The last full
+``make coverage``, inside ``.ci/run`` on a clean clone of the final RTL with
+the nh_rob_ptr rules added, gives 2477 of 2477 lines, 900 of 900 branches and
+83 of 83 cover points.
 
 The test ``cap_sq_sched`` writes NH_CAP_SQ(0) and NH_CAP_SCHED(0) in SMT1 with
 a value inside the pool, 1 or 2, 200 and 0, reads each back, and fills the SQ
@@ -1543,9 +1545,10 @@ entering uops added with the wrong sign), killed by the chain test of
 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone,
-killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 23.1
-minutes of CPU time and 9.8 minutes of wall-clock time with two jobs, beside
-the other CI targets on an 8-core machine.
+killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 24.9
+minutes of CPU time and 15.4 minutes of wall-clock time with two jobs, beside
+the other CI targets on an 8-core machine shared with synthesis and layout.
+nh_mdp has no rows yet, because it is not part of the block.
 
 .. list-table::
    :header-rows: 1
