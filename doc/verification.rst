@@ -1647,6 +1647,18 @@ commit in both. ``make netlist-regress`` runs the tests of
 ``make netlist-reset``, and writes each verdict with its time and peak memory
 to ``build/netlist/summary.txt``.
 
+The final RTL (the RTL of commit a65d3ab, unchanged since) was synthesized by
+one ``make synth`` run, and ``make netlist-regress`` ran on its joined netlist
+with the testbench of commit 9f90c3e. Only nh_lq, nh_rename, nh_sched and the
+top differed from the netlist of the runs further below, so only those were
+flattened and built again (the longest step is rename's library build, 11
+minutes, and the rebuild took about 45 minutes in all on the shared machine). All 22 runs of ``dv/netlist/tests.txt`` pass, in 2.6 s
+(smoke) to 287 s (reconfig_smt4_to_smt2), at most 94 MB each, and
+sb_stall_region again gives 2,627 SB-full stall cycles against 11,501.
+The regress then started ``make netlist-reset`` on the same netlist, with enough
+memory free this time, but Icarus was still compiling the netlist when these
+results were written, so no reset result is given for it.
+
 The runs below used the joined netlist of ``make synth`` on the RTL of commit
 0e5c263 (SHA-1 ``0e5c263d685bb49997f4a1dfc7c27ca8adc5e419``) and the
 testbench of the same commit. Times are elapsed on a shared machine under a
