@@ -317,7 +317,10 @@ machine.
 A run named `<unit>_proof` lays out that unit at the proof-size configuration
 from the same files. After synthesis these are 11,070 cells (nh_sq), 16,920
 (nh_lq), 16,923 (nh_rob), 18,571 (nh_rename) and 19,208 (nh_freelist), about
-an hour or more of layout each, and none was run. The proof-size whole block
+an hour or more of layout each. `make pnr UNIT=nh_rob_proof` and `make pnr
+UNIT=nh_rename_proof` were started on the final RTL and were still in detailed
+route when these figures were written (nh_rob_proof with 9,378 violations
+after its first pass), so they have no rows. nh_lq_proof was not run. The proof-size whole block
 was 170,112 cells before the scheduler changes above.
 
 ## Known issues
