@@ -122,6 +122,28 @@ package nh_pkg;
     POLICY_OCCUPANCY   = 1'b1
   } sched_policy_e;
 
+  // Memory-dependence predictor
+
+  localparam int unsigned MdpSsitEntries = 512;
+  localparam int unsigned MdpSsitIdxW = 9;
+  localparam int unsigned MdpSets = 64;
+  localparam int unsigned MdpSetW = 6;
+  localparam int unsigned MdpIntervalW = 5;
+  localparam int unsigned MdpIntervalMin = 8;
+  localparam int unsigned MdpIntervalMax = 24;
+  localparam int unsigned MdpCntW = 32;
+
+  typedef logic [MdpSsitIdxW-1:0] mdp_ssit_idx_t;
+  typedef logic [MdpSetW-1:0] mdp_set_t;
+  typedef logic [MdpIntervalW-1:0] mdp_interval_t;
+  typedef logic [MdpCntW-1:0] mdp_cnt_t;
+
+  // Predictor controls, live from NH_COMMIT like the scheduling policy
+  typedef struct packed {
+    logic [MaxThreads-1:0] enable;
+    mdp_interval_t interval;
+  } nh_mdp_ctrl_t;
+
   // Register values as written by software. A cap of 0 selects the mode default.
   typedef struct packed {
     smt_mode_e smt_mode;
@@ -132,6 +154,7 @@ package nh_pkg;
     cap_t [MaxThreads-1:0] cap_sched;
     cap_t [MaxThreads-1:0] cap_sb;
     drain_e [MaxThreads-1:0] drain;
+    nh_mdp_ctrl_t mdp;
   } nh_regcfg_t;
 
   // Live configuration driven by nh_reconfig. Caps are already clamped.
@@ -145,6 +168,7 @@ package nh_pkg;
     cap_t [MaxThreads-1:0] cap_sched;
     cap_t [MaxThreads-1:0] cap_sb;
     drain_e [MaxThreads-1:0] drain;
+    nh_mdp_ctrl_t mdp;
   } nh_live_t;
 
   // Uop classes
@@ -252,6 +276,7 @@ package nh_pkg;
     logic marker_begin;
     logic fe_exc;
     cause_t fe_cause;
+    pc_t pc;
     rob_idx_t rob_idx;
     lq_idx_t lq_idx;
     sq_idx_t sq_idx;
@@ -620,32 +645,12 @@ package nh_pkg;
     endcase
   endfunction
 
-  // Memory-dependence predictor
-
-  localparam int unsigned MdpSsitEntries = 512;
-  localparam int unsigned MdpSsitIdxW = 9;
-  localparam int unsigned MdpSets = 64;
-  localparam int unsigned MdpSetW = 6;
-  localparam int unsigned MdpIntervalW = 5;
-  localparam int unsigned MdpIntervalMin = 8;
-  localparam int unsigned MdpIntervalMax = 24;
-  localparam int unsigned MdpCntW = 32;
-
-  typedef logic [MdpSsitIdxW-1:0] mdp_ssit_idx_t;
-  typedef logic [MdpSetW-1:0] mdp_set_t;
-  typedef logic [MdpIntervalW-1:0] mdp_interval_t;
-  typedef logic [MdpCntW-1:0] mdp_cnt_t;
+  // Memory-dependence predictor tables and requests
 
   typedef struct packed {
     logic valid;
     mdp_set_t set;
   } mdp_ssit_entry_t;
-
-  // Predictor controls, live from NH_COMMIT like the scheduling policy
-  typedef struct packed {
-    logic [MaxThreads-1:0] enable;
-    mdp_interval_t interval;
-  } nh_mdp_ctrl_t;
 
   // Violation training from nh_lq
   typedef struct packed {

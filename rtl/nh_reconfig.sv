@@ -102,6 +102,7 @@ module nh_reconfig
     live.smt_mode = regs.smt_mode;
     live.active = nh_active_mask(regs.smt_mode) & ThreadMask;
     live.sched_policy = regs.sched_policy;
+    live.mdp = regs.mdp;
     for (int unsigned t = 0; t < MaxThreads; t++) begin
       live.drain[t] = DRAIN_STRICT;
     end
@@ -258,6 +259,7 @@ module nh_reconfig
 
             // Policies apply at once, and caps of threads left running
             live_q.sched_policy <= request.sched_policy;
+            live_q.mdp <= request.mdp;
             live_q.drain <= request.drain;
             for (int unsigned t = 0; t < Threads; t++) begin
               if (!affected[t] && !mode_change) begin

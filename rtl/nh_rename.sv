@@ -571,6 +571,7 @@ module nh_rename
           disp_q[j].marker_begin <= r2_uop_q[j].marker_begin;
           disp_q[j].fe_exc       <= r2_uop_q[j].fe_exc;
           disp_q[j].fe_cause     <= r2_uop_q[j].fe_cause;
+          disp_q[j].pc           <= r2_uop_q[j].pc;
           disp_q[j].rob_idx      <= alloc_rob_idx_i[j];
           disp_q[j].lq_idx       <= alloc_lq_idx_i[j];
           disp_q[j].sq_idx       <= alloc_sq_idx_i[j];
