@@ -20,16 +20,14 @@ refcheck: rv64-refcheck rv64-run tso-selftest
 
 lint: lint-verilator lint-slang
 
-# nh_mdp is not yet instantiated in nh_smt, so both lint runs take it as a
-# further top and elab checks it on its own
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/nh_lint.vlt -f $(RTL_F)
-	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/nh_lint.vlt -f $(RTL_F) $(PROOF_TOP)
+	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt -f $(RTL_F) --top-module nh_smt
+	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt -f $(RTL_F) $(PROOF_TOP) --top-module nh_smt_proof
 
 lint-slang:
 	# The proof-size configuration is referenced only by the proof-size build
-	$(SLANG) -q -Weverything -Wno-unused-package-parameter -f $(RTL_F) --top nh_smt --top nh_mdp
-	$(SLANG) -q -Weverything -f $(RTL_F) $(PROOF_TOP) --top nh_smt_proof --top nh_mdp
+	$(SLANG) -q -Weverything -Wno-unused-package-parameter -f $(RTL_F) --top nh_smt
+	$(SLANG) -q -Weverything -f $(RTL_F) $(PROOF_TOP) --top nh_smt_proof
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -503,9 +503,8 @@ Where requests meet
 Memory-dependence predictor ports
 ---------------------------------
 
-nh_mdp is not yet connected in ``nh_smt``, so none of these are ports of the
-block. They are the ports of the unit, as its unit testbench drives them and
-as rename, the D stage, the scheduler, the SQ and nh_lq will connect them. The
+nh_mdp is instantiated inside ``nh_smt``, so none of these are ports of the
+block. They are the ports of the unit, as its unit testbench drives them. The
 predictor itself is described in the Memory-dependence prediction section of
 *Newhaven-SMT microarchitecture specification*. Every wait and LFST position
 is an SQ position (entry in bits 5:0, lap in bit 6), and for a store it
@@ -584,6 +583,19 @@ carries the lap of the store's allocation.
      - out
      - ``mdp_cnt_t``, 32
      - the NH_CNT_MDP counters, wrapping, from registers
+
+In ``nh_smt`` the predictor takes ``r1_pc_i`` from the ``pc`` of
+``fe_uop_i``, and ``r1_select_i`` from rename's ``r1_select_o``. That is the
+one-hot select behind the take ports, so it has the bit of
+``fe_take_thread_o`` set whenever ``fe_take_valid_o`` is set and is 0
+otherwise. ``live_i`` and ``ctrl_i`` come from nh_reconfig's live
+configuration, ``alloc_i`` from rename, ``st_issue_i`` is ``issue_o`` of the
+store port, and the counters are read through nh_regs. The SQ, scheduler and
+LQ ports that feed ``r2_sq_pos_i``, ``d_wait_kept_i`` and ``train_i`` and
+take ``d_wait_o`` are not built yet. Until they are, ``r2_sq_pos_i`` is the
+allocation's ``sq_idx`` (without a store's own lap), ``d_wait_kept_i`` and
+``train_i`` are 0, and ``d_wait_o`` goes nowhere. An enabled predictor then
+changes no uop's timing, and its counters stay at 0.
 
 The D stage keeps lane j's wait when ``d_wait_o[j].valid`` is set and either
 ``d_wait_o[j].group`` is set, or the SQ's issued bit of entry

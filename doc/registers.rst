@@ -43,6 +43,12 @@ are unmapped.
      - R
      - see below
      - bit 0 busy, bit 1 done, bit 2 error, bits 6:4 live SMT mode
+   * - NH_MDP_CTRL
+     - 0x010
+     - RW
+     - 0
+     - bits 3:0, predictor enable of threads 0 to 3. Bits 12:8, clear
+       interval N
    * - NH_CAP_ROB(t)
      - 0x100 + 0x20 t
      - RW
@@ -84,6 +90,23 @@ are unmapped.
      - 0
      - cycles in which the thread's commit stalled on a full SB, 32 bits,
        wrapping
+   * - NH_CNT_MDP_LOAD_WAIT(t)
+     - 0x300 + 0x10 t
+     - R
+     - 0
+     - loads written into the scheduler with a predicted wait, 32 bits,
+       wrapping
+   * - NH_CNT_MDP_STORE_WAIT(t)
+     - 0x304 + 0x10 t
+     - R
+     - 0
+     - stores written into the scheduler with a predicted wait, 32 bits,
+       wrapping
+   * - NH_CNT_MDP_TRAIN_DROP(t)
+     - 0x308 + 0x10 t
+     - R
+     - 0
+     - predictor training requests dropped, 32 bits, wrapping
 
 Reads of a shadow register return the shadow value, not the live one, so
 software reads back what it wrote even before NH_COMMIT. Bits above a field
@@ -98,6 +121,22 @@ accepted by the register and clamped when applied: ROB, LQ, SQ and scheduler
 caps to at least 4 and at most the partition or pool, SB caps to 1 to 16. For
 example, NH_CAP_ROB(2) = 40 in SMT4 gives thread 2 at most 40 of its 48 ROB
 entries, and NH_CAP_SB(0) = 200 gives thread 0 all 16 SB slots.
+
+NH_MDP_CTRL
+-----------
+
+NH_MDP_CTRL controls the store-set predictor. Like NH_SCHED_POLICY it is
+applied at NH_COMMIT without stopping any thread. With an enable bit clear,
+the thread's loads and stores take no predicted wait and its tables are kept
+empty. The reset value 0 disables every thread, and the block then behaves as
+one without the predictor.
+
+The clear interval N empties the store-set table every 2^N cycles. N = 0
+never clears it, and N = 8 to 24 are accepted. For example, 0x0000_0C03
+enables threads 0 and 1 and clears every 4096 cycles. Enable bits of threads
+above the configured thread count read as 0 and are ignored on write. The
+Memory-dependence prediction section of *Newhaven-SMT microarchitecture
+specification* describes the tables, the clears and the counters.
 
 NH_STATUS
 ---------
@@ -136,7 +175,8 @@ unchanged and set NH_STATUS.error:
 * any access to an unmapped address;
 * a write to NH_STATUS or a counter;
 * a write of a reserved value: NH_SMT_MODE other than 1, 2 or 4 (or 4 when the
-  block is built with fewer than four threads), or NH_DRAIN(t) = 3;
+  block is built with fewer than four threads), NH_DRAIN(t) = 3, or an
+  NH_MDP_CTRL interval of 1 to 7 or 25 to 31;
 * a write to NH_COMMIT while NH_STATUS.busy is set. The change in progress
   continues.
 
@@ -151,6 +191,7 @@ Software sequence
    nh_cfg_write(NH_CAP_ROB(2), 40);
    nh_cfg_write(NH_DRAIN(1), DRAIN_REGION_RETAIN);
    nh_cfg_write(NH_SCHED_POLICY, OCCUPANCY);
+   nh_cfg_write(NH_MDP_CTRL, NH_MDP_ENABLE(0) | NH_MDP_INTERVAL(12));
    nh_cfg_write(NH_COMMIT, NH_COMMIT_GO);
    while (!(nh_cfg_read(NH_STATUS) & NH_STATUS_DONE))
      ;

@@ -173,23 +173,26 @@ module nh_fv_reconfig
   nh_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .psel_i        (psel),
-      .penable_i     (penable),
-      .pwrite_i      (apb_write_q),
-      .paddr_i       (paddr),
-      .pwdata_i      (pwdata),
-      .prdata_o      (prdata),
-      .pready_o      (pready),
-      .pslverr_o     (pslverr),
-      .shadow_o      (shadow),
-      .commit_o      (cfg_commit),
-      .busy_i        (busy),
-      .done_i        (done),
-      .live_i        (live),
-      .commit_count_i('0),
-      .sb_stall_i    ('0)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (apb_write_q),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .shadow_o        (shadow),
+      .commit_o        (cfg_commit),
+      .busy_i          (busy),
+      .done_i          (done),
+      .live_i          (live),
+      .commit_count_i  ('0),
+      .sb_stall_i      ('0),
+      .cnt_load_wait_i ('0),
+      .cnt_store_wait_i('0),
+      .cnt_train_drop_i('0)
   );
 
   nh_reconfig #(

@@ -89,6 +89,7 @@ module nh_fv_regs
   logic fe_take_valid;
   thread_t fe_take_thread;
   logic [GroupCntW-1:0] fe_take_count;
+  logic [Threads-1:0] r1_select;
   cap_t [Threads-1:0] rob_avail;
   cap_t [Threads-1:0] big_avail;
   logic [Threads-1:0][GroupWidth-1:0] big_room;
@@ -147,6 +148,7 @@ module nh_fv_regs
       .fe_take_valid_o (fe_take_valid),
       .fe_take_thread_o(fe_take_thread),
       .fe_take_count_o (fe_take_count),
+      .r1_select_o     (r1_select),
       .rob_avail_i     (rob_avail),
       .lq_avail_i      (big_avail),
       .sq_avail_i      (big_avail),

@@ -557,12 +557,21 @@ package nh_pkg;
   localparam apb_addr_t NH_COUNTER_STRIDE = 12'h010;
   localparam apb_addr_t NH_CNT_COMMIT_OFS = 12'h000;
   localparam apb_addr_t NH_CNT_SB_STALL_OFS = 12'h004;
+  localparam apb_addr_t NH_MDP_CTRL = 12'h010;
+  localparam apb_addr_t NH_MDP_COUNTER_BASE = 12'h300;
+  localparam apb_addr_t NH_CNT_MDP_LOAD_WAIT_OFS = 12'h000;
+  localparam apb_addr_t NH_CNT_MDP_STORE_WAIT_OFS = 12'h004;
+  localparam apb_addr_t NH_CNT_MDP_TRAIN_DROP_OFS = 12'h008;
 
   // NH_STATUS fields
   localparam int unsigned StatusBusyBit = 0;
   localparam int unsigned StatusDoneBit = 1;
   localparam int unsigned StatusErrorBit = 2;
   localparam int unsigned StatusModeLsb = 4;
+
+  // NH_MDP_CTRL fields
+  localparam int unsigned MdpCtrlEnableLsb = 0;
+  localparam int unsigned MdpCtrlIntervalLsb = 8;
 
   // Helpers on the live mode
   function automatic logic [MaxThreads-1:0] nh_active_mask(smt_mode_e mode);

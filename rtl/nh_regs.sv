@@ -14,7 +14,7 @@ module nh_regs
     input  logic             penable_i,
     input  logic             pwrite_i,
     input  apb_addr_t        paddr_i,
-    // Every field fits in the low byte, and the bits above are ignored
+    // Every field fits in bits 12:0, and the bits above are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [31:0] pwdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,7 +34,12 @@ module nh_regs
     input nh_live_t                                  live_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     [Cfg.threads-1:0][GroupCntW-1:0] commit_count_i,
-    input logic     [Cfg.threads-1:0]                sb_stall_i
+    input logic     [Cfg.threads-1:0]                sb_stall_i,
+
+    // Predictor counters from nh_mdp
+    input mdp_cnt_t [Cfg.threads-1:0] cnt_load_wait_i,
+    input mdp_cnt_t [Cfg.threads-1:0] cnt_store_wait_i,
+    input mdp_cnt_t [Cfg.threads-1:0] cnt_train_drop_i
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -72,9 +77,13 @@ module nh_regs
   logic hit_policy;
   logic hit_commit;
   logic hit_status;
+  logic hit_mdp;
   logic [Threads-1:0][ThreadFields-1:0] hit_thread;
   logic [Threads-1:0] hit_commit_counter;
   logic [Threads-1:0] hit_stall_counter;
+  logic [Threads-1:0] hit_load_wait;
+  logic [Threads-1:0] hit_store_wait;
+  logic [Threads-1:0] hit_train_drop;
   logic mapped;
   logic read_only;
 
@@ -84,6 +93,7 @@ module nh_regs
     hit_policy = paddr_i == NH_SCHED_POLICY;
     hit_commit = paddr_i == NH_COMMIT;
     hit_status = paddr_i == NH_STATUS;
+    hit_mdp = paddr_i == NH_MDP_CTRL;
     for (int unsigned t = 0; t < Threads; t++) begin
       for (int unsigned f = 0; f < ThreadFields; f++) begin
         hit_thread[t][f] = paddr_i ==
@@ -93,14 +103,22 @@ module nh_regs
           NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_COMMIT_OFS;
       hit_stall_counter[t] = paddr_i ==
           NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_SB_STALL_OFS;
+      hit_load_wait[t] = paddr_i ==
+          NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_MDP_LOAD_WAIT_OFS;
+      hit_store_wait[t] = paddr_i ==
+          NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_MDP_STORE_WAIT_OFS;
+      hit_train_drop[t] = paddr_i ==
+          NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_MDP_TRAIN_DROP_OFS;
     end
-    read_only = hit_status || |hit_commit_counter || |hit_stall_counter;
-    mapped = hit_mode || hit_policy || hit_commit || read_only || |hit_thread;
+    read_only = hit_status || |hit_commit_counter || |hit_stall_counter || |hit_load_wait
+        || |hit_store_wait || |hit_train_drop;
+    mapped = hit_mode || hit_policy || hit_commit || hit_mdp || read_only || |hit_thread;
   end
 
   // Write checks
   logic mode_legal;
   logic drain_legal;
+  logic interval_legal;
   logic refused;
   logic write_ok;
   logic commit_accept;
@@ -112,12 +130,14 @@ module nh_regs
       default: mode_legal = 1'b0;
     endcase
     drain_legal = pwdata_i[1:0] != 2'd3;
+    interval_legal = nh_mdp_interval_legal(pwdata_i[MdpCtrlIntervalLsb+:MdpIntervalW]);
 
     refused = !mapped;
     if (pwrite_i) begin
       if (read_only) refused = 1'b1;
       if (hit_mode && !mode_legal) refused = 1'b1;
       if (hit_commit && busy_i) refused = 1'b1;
+      if (hit_mdp && !interval_legal) refused = 1'b1;
       for (int unsigned t = 0; t < Threads; t++) begin
         if (hit_thread[t][FIELD_DRAIN] && !drain_legal) refused = 1'b1;
       end
@@ -128,6 +148,7 @@ module nh_regs
 
   // Read data
   word_t status;
+  word_t mdp_ctrl;
   word_t read_data;
 
   always_comb begin
@@ -137,10 +158,15 @@ module nh_regs
     status[StatusErrorBit] = error_q;
     status[StatusModeLsb+:3] = live_i.smt_mode;
 
+    mdp_ctrl = '0;
+    mdp_ctrl[MdpCtrlEnableLsb+:MaxThreads] = shadow_q.mdp.enable;
+    mdp_ctrl[MdpCtrlIntervalLsb+:MdpIntervalW] = shadow_q.mdp.interval;
+
     read_data = '0;
     if (hit_mode) read_data = word_t'(shadow_q.smt_mode);
     if (hit_policy) read_data = word_t'(shadow_q.sched_policy);
     if (hit_status) read_data = status;
+    if (hit_mdp) read_data = mdp_ctrl;
     for (int unsigned t = 0; t < Threads; t++) begin
       if (hit_thread[t][FIELD_CAP_ROB]) read_data = word_t'(shadow_q.cap_rob[t]);
       if (hit_thread[t][FIELD_CAP_LQ]) read_data = word_t'(shadow_q.cap_lq[t]);
@@ -150,6 +176,9 @@ module nh_regs
       if (hit_thread[t][FIELD_DRAIN]) read_data = word_t'(shadow_q.drain[t]);
       if (hit_commit_counter[t]) read_data = commit_counter_q[t];
       if (hit_stall_counter[t]) read_data = stall_counter_q[t];
+      if (hit_load_wait[t]) read_data = cnt_load_wait_i[t];
+      if (hit_store_wait[t]) read_data = cnt_store_wait_i[t];
+      if (hit_train_drop[t]) read_data = cnt_train_drop_i[t];
     end
 
     prdata_o  = (access && !pwrite_i && !refused) ? read_data : '0;
@@ -175,6 +204,11 @@ module nh_regs
       if (write_ok) begin
         if (hit_mode) shadow_q.smt_mode <= smt_mode_e'(pwdata_i[2:0]);
         if (hit_policy) shadow_q.sched_policy <= sched_policy_e'(pwdata_i[0]);
+        // Enables of threads the block is not built with stay 0 from reset
+        if (hit_mdp) begin
+          shadow_q.mdp.enable[Threads-1:0] <= pwdata_i[MdpCtrlEnableLsb+:Threads];
+          shadow_q.mdp.interval <= pwdata_i[MdpCtrlIntervalLsb+:MdpIntervalW];
+        end
         for (int unsigned t = 0; t < Threads; t++) begin
           if (hit_thread[t][FIELD_CAP_ROB]) shadow_q.cap_rob[t] <= pwdata_i[CapW-1:0];
           if (hit_thread[t][FIELD_CAP_LQ]) shadow_q.cap_lq[t] <= pwdata_i[CapW-1:0];
@@ -229,6 +263,16 @@ module nh_regs
   a_mode_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     shadow_q.smt_mode inside {SMT1, SMT2} || (shadow_q.smt_mode == SMT4 && Threads == MaxThreads));
+
+  a_mdp_interval_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nh_mdp_interval_legal(
+      shadow_q.mdp.interval
+  ));
+
+  for (genvar t = Threads; t < MaxThreads; t++) begin : gen_mdp_enable_checks
+    a_mdp_enable_built :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !shadow_q.mdp.enable[t]);
+  end
 
   for (genvar t = 0; t < MaxThreads; t++) begin : gen_drain_checks
     a_drain_legal :

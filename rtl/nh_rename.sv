@@ -31,6 +31,9 @@ module nh_rename
     output thread_t                                    fe_take_thread_o,
     output logic     [  GroupCntW-1:0]                 fe_take_count_o,
 
+    // R1 thread select of the taken group, for the predictor's SSIT read
+    output logic [Cfg.threads-1:0] r1_select_o,
+
     // Resources free for each thread's next group, net of this cycle's R2 allocation
     input cap_t [Cfg.threads-1:0]                 rob_avail_i,
     input cap_t [Cfg.threads-1:0]                 lq_avail_i,
@@ -281,8 +284,12 @@ module nh_rename
   );
 
   // The free-list read leaves with the front-end take
-  assign fl_rd_valid_o  = fe_take_valid_o;
+  assign fl_rd_valid_o = fe_take_valid_o;
   assign fl_rd_thread_o = fe_take_thread_o;
+
+  // The predictor takes the one-hot select, not the encoded take ports, so
+  // nothing is added in front of them
+  assign r1_select_o = select;
 
   // Our own copy of the take drives the R2 registers and the checkpoints, so
   // their fanout stays off the port pins.
@@ -635,6 +642,13 @@ module nh_rename
 
   a_take_one_thread :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select));
+
+  a_r1_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      r1_select_o
+  ) && (|r1_select_o) == fe_take_valid_o &&
+      (!fe_take_valid_o || r1_select_o[fe_take_thread_o[ThreadIdxW-1:0]]))
+  else $error("R1 select differs from the front-end take");
 
   a_take_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

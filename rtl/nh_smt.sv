@@ -112,6 +112,17 @@ module nh_smt
   logic [GroupWidth-1:0] disp_raw_valid;
   payload_t disp_payload[GroupWidth];
   fe_tag_t disp_tag[GroupWidth];
+  logic [Threads-1:0] r1_select;
+
+  // Memory-dependence predictor
+  pc_t [Threads-1:0][GroupWidth-1:0] r1_pc;
+  sq_idx_t [GroupWidth-1:0] mdp_sq_pos;
+  nh_mdp_wait_t [GroupWidth-1:0] mdp_wait;
+  logic [GroupWidth-1:0] mdp_wait_kept;
+  nh_mdp_train_t mdp_train;
+  mdp_cnt_t [Threads-1:0] mdp_load_wait;
+  mdp_cnt_t [Threads-1:0] mdp_store_wait;
+  mdp_cnt_t [Threads-1:0] mdp_train_drop;
 
   // Free lists
   logic fl_rd_valid;
@@ -213,23 +224,26 @@ module nh_smt
   nh_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
-      .pwrite_i      (pwrite_i),
-      .paddr_i       (paddr_i),
-      .pwdata_i      (pwdata_i),
-      .prdata_o      (prdata_o),
-      .pready_o      (pready_o),
-      .pslverr_o     (pslverr_o),
-      .shadow_o      (shadow),
-      .commit_o      (cfg_commit),
-      .busy_i        (cfg_busy),
-      .done_i        (cfg_done),
-      .live_i        (live),
-      .commit_count_i(commit_count),
-      .sb_stall_i    (sb_stall)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .prdata_o        (prdata_o),
+      .pready_o        (pready_o),
+      .pslverr_o       (pslverr_o),
+      .shadow_o        (shadow),
+      .commit_o        (cfg_commit),
+      .busy_i          (cfg_busy),
+      .done_i          (cfg_done),
+      .live_i          (live),
+      .commit_count_i  (commit_count),
+      .sb_stall_i      (sb_stall),
+      .cnt_load_wait_i (mdp_load_wait),
+      .cnt_store_wait_i(mdp_store_wait),
+      .cnt_train_drop_i(mdp_train_drop)
   );
 
   nh_reconfig #(
@@ -276,6 +290,7 @@ module nh_smt
       .fe_take_valid_o (fe_take_valid_o),
       .fe_take_thread_o(fe_take_thread_o),
       .fe_take_count_o (fe_take_count_o),
+      .r1_select_o     (r1_select),
       .rob_avail_i     (rob_avail),
       .lq_avail_i      (lq_avail),
       .sq_avail_i      (sq_avail),
@@ -309,6 +324,43 @@ module nh_smt
       .rmt_rd_class_i  (rmt_rd_class),
       .rmt_rd_areg_i   (rmt_rd_areg),
       .rmt_rd_preg_o   (rmt_rd_preg)
+  );
+
+  // Memory-dependence predictor beside rename
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        r1_pc[t][j] = fe_uop_i[t][j].pc;
+      end
+    end
+  end
+
+  // Allocation positions, without a store's own lap
+  assign mdp_sq_pos = alloc_sq_idx;
+  // The scheduler keeps no wait yet
+  assign mdp_wait_kept = '0;
+  // nh_lq sends no training yet
+  assign mdp_train = '0;
+
+  nh_mdp #(
+      .Cfg(Cfg)
+  ) u_mdp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .live_i          (live),
+      .ctrl_i          (live.mdp),
+      .r1_pc_i         (r1_pc),
+      .r1_select_i     (r1_select),
+      .alloc_i         (alloc),
+      .r2_sq_pos_i     (mdp_sq_pos),
+      .st_issue_i      (issue_o[ISSUE_ST]),
+      .flush_i         (flush),
+      .d_wait_o        (mdp_wait),
+      .d_wait_kept_i   (mdp_wait_kept),
+      .train_i         (mdp_train),
+      .cnt_load_wait_o (mdp_load_wait),
+      .cnt_store_wait_o(mdp_store_wait),
+      .cnt_train_drop_o(mdp_train_drop)
   );
 
   nh_freelist #(
@@ -536,6 +588,20 @@ module nh_smt
   a_commit_report_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_port == $past(commit_valid))
   else $error("commit port valid bits are not the internal ones of the cycle before");
+
+  // No uop gets a wait while every thread's predictor is off. The waits go no
+  // further than here until the scheduler takes them.
+  logic [GroupWidth-1:0] mdp_wait_valid;
+
+  always_comb begin
+    for (int unsigned j = 0; j < GroupWidth; j++) mdp_wait_valid[j] = mdp_wait[j].valid;
+  end
+
+  a_mdp_off_no_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      live.mdp.enable
+  ) == '0 |-> mdp_wait_valid == '0)
+  else $error("predictor gave a wait with every thread disabled");
 
   // Every thread flush is asked for by the ROB head, which stops the thread's
   // commit from the cycle of the request, and nh_recover sends it no earlier

@@ -19,23 +19,26 @@ module nh_net_reset_regs_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   nh_regs u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .psel_i        (psel),
-      .penable_i     (penable),
-      .pwrite_i      (pwrite),
-      .paddr_i       (paddr),
-      .pwdata_i      (32'h0),
-      .prdata_o      (),
-      .pready_o      (),
-      .pslverr_o     (),
-      .shadow_o      (),
-      .commit_o      (),
-      .busy_i        (1'b0),
-      .done_i        (1'b0),
-      .live_i        ('0),
-      .commit_count_i('0),
-      .sb_stall_i    ('0)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (32'h0),
+      .prdata_o        (),
+      .pready_o        (),
+      .pslverr_o       (),
+      .shadow_o        (),
+      .commit_o        (),
+      .busy_i          (1'b0),
+      .done_i          (1'b0),
+      .live_i          ('0),
+      .commit_count_i  ('0),
+      .sb_stall_i      ('0),
+      .cnt_load_wait_i ('0),
+      .cnt_store_wait_i('0),
+      .cnt_train_drop_i('0)
   );
 
   `include "nh_net_check.svh"

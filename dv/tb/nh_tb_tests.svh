@@ -75,6 +75,8 @@ endtask
 task automatic run_apb_access();
   logic [31:0] value;
   bit err;
+  apb_addr_t mdp_offsets[3];
+  mdp_offsets = '{NH_CNT_MDP_LOAD_WAIT_OFS, NH_CNT_MDP_STORE_WAIT_OFS, NH_CNT_MDP_TRAIN_DROP_OFS};
 
   // Shadow registers read back what was written
   nh_cfg_write(NH_SCHED_POLICY, 32'(POLICY_OCCUPANCY));
@@ -104,6 +106,15 @@ task automatic run_apb_access();
   apb_transfer(1, NH_DRAIN(0), 32'd3, value, err);
   if (!err) nh_tb_log::error("reserved drain policy 3 was not refused");
 
+  // NH_MDP_CTRL reads back, refuses a reserved interval, and is left at 0
+  // so that the NH_COMMIT below keeps the predictor off
+  nh_cfg_write(NH_MDP_CTRL, 32'h0000_0C03);
+  apb_transfer(1, NH_MDP_CTRL, 32'h0000_0701, value, err);
+  if (!err) nh_tb_log::error("reserved predictor interval 7 was not refused");
+  nh_cfg_read(NH_MDP_CTRL, value);
+  if (value != 32'h0000_0C03) nh_tb_log::error($sformatf("NH_MDP_CTRL reads %0h", value));
+  nh_cfg_write(NH_MDP_CTRL, 32'h0);
+
   // Writes to the status and counter registers are refused
   apb_transfer(1, NH_STATUS, 32'h1, value, err);
   if (!err) nh_tb_log::error("write to NH_STATUS was not refused");
@@ -122,6 +133,21 @@ task automatic run_apb_access();
   for (int t = 0; t < Threads; t++) begin
     nh_cfg_read(NH_CNT_COMMIT(t), value);
     nh_cfg_read(NH_CNT_SB_STALL(t), value);
+  end
+
+  // The predictor counters read 0 while every thread is disabled
+  for (int t = 0; t < Threads; t++) begin
+    apb_addr_t base;
+    base = NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE;
+    foreach (mdp_offsets[k]) begin
+      apb_transfer(0, base + mdp_offsets[k], '0, value, err);
+      if (err || value != 0)
+        nh_tb_log::error($sformatf("predictor counter %0h reads %0h, error %0b", base +
+                                   mdp_offsets[k], value, err));
+      apb_transfer(1, base + mdp_offsets[k], 32'h1, value, err);
+      if (!err) nh_tb_log::error($sformatf("write to predictor counter %0h was not refused",
+                                           base + mdp_offsets[k]));
+    end
   end
 endtask
 
@@ -152,6 +178,9 @@ task automatic run_regs_header();
       "NH_SCHED_POLICY": expected = int'(NH_SCHED_POLICY);
       "NH_COMMIT": expected = int'(NH_COMMIT);
       "NH_STATUS": expected = int'(NH_STATUS);
+      "NH_MDP_CTRL": expected = int'(NH_MDP_CTRL);
+      "NH_MDP_ENABLE(0)": expected = 1 << MdpCtrlEnableLsb;
+      "NH_MDP_INTERVAL(24)": expected = 24 << MdpCtrlIntervalLsb;
       "SMT1": expected = int'(SMT1);
       "SMT2": expected = int'(SMT2);
       "SMT4": expected = int'(SMT4);
@@ -168,6 +197,17 @@ task automatic run_regs_header();
           if (name == $sformatf("NH_CAP_SCHED(%0d)", t)) expected = int'(NH_CAP_SCHED(t));
           if (name == $sformatf("NH_CAP_SB(%0d)", t)) expected = int'(NH_CAP_SB(t));
           if (name == $sformatf("NH_DRAIN(%0d)", t)) expected = int'(NH_DRAIN(t));
+          if (name == $sformatf("NH_CNT_COMMIT(%0d)", t)) expected = int'(NH_CNT_COMMIT(t));
+          if (name == $sformatf("NH_CNT_SB_STALL(%0d)", t)) expected = int'(NH_CNT_SB_STALL(t));
+          if (name == $sformatf("NH_CNT_MDP_LOAD_WAIT(%0d)", t))
+            expected = int'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
+                            NH_CNT_MDP_LOAD_WAIT_OFS);
+          if (name == $sformatf("NH_CNT_MDP_STORE_WAIT(%0d)", t))
+            expected = int'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
+                            NH_CNT_MDP_STORE_WAIT_OFS);
+          if (name == $sformatf("NH_CNT_MDP_TRAIN_DROP(%0d)", t))
+            expected = int'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
+                            NH_CNT_MDP_TRAIN_DROP_OFS);
         end
       end
     endcase
@@ -177,7 +217,7 @@ task automatic run_regs_header();
     found++;
   end
   $fclose(file);
-  if (found < 12 + 6 * Threads) nh_tb_log::error($sformatf("header dump has %0d values", found));
+  if (found < 15 + 11 * Threads) nh_tb_log::error($sformatf("header dump has %0d values", found));
 endtask
 
 // Quiesce and rebuild while traffic and backpressure run, with its completion time

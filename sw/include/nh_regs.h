@@ -7,6 +7,7 @@
 #define NH_SCHED_POLICY 0x004u
 #define NH_COMMIT       0x008u
 #define NH_STATUS       0x00Cu
+#define NH_MDP_CTRL     0x010u
 
 /* Per-thread shadow registers */
 #define NH_THREAD_BASE   0x100u
@@ -35,6 +36,17 @@
 #define NH_CNT_COMMIT(t)   (NH_COUNTER_BASE + (unsigned)(t) * NH_COUNTER_STRIDE + NH_CNT_COMMIT_OFS)
 #define NH_CNT_SB_STALL(t) (NH_COUNTER_BASE + (unsigned)(t) * NH_COUNTER_STRIDE + NH_CNT_SB_STALL_OFS)
 
+/* Per-thread predictor counters, read only, with the same stride */
+#define NH_MDP_COUNTER_BASE       0x300u
+#define NH_CNT_MDP_LOAD_WAIT_OFS  0x000u
+#define NH_CNT_MDP_STORE_WAIT_OFS 0x004u
+#define NH_CNT_MDP_TRAIN_DROP_OFS 0x008u
+
+#define NH_MDP_COUNTER_REG(t, ofs) (NH_MDP_COUNTER_BASE + (unsigned)(t) * NH_COUNTER_STRIDE + (ofs))
+#define NH_CNT_MDP_LOAD_WAIT(t)    NH_MDP_COUNTER_REG(t, NH_CNT_MDP_LOAD_WAIT_OFS)
+#define NH_CNT_MDP_STORE_WAIT(t)   NH_MDP_COUNTER_REG(t, NH_CNT_MDP_STORE_WAIT_OFS)
+#define NH_CNT_MDP_TRAIN_DROP(t)   NH_MDP_COUNTER_REG(t, NH_CNT_MDP_TRAIN_DROP_OFS)
+
 /* Field masks */
 #define NH_SMT_MODE_MASK     0x7u
 #define NH_SCHED_POLICY_MASK 0x1u
@@ -47,6 +59,16 @@
 #define NH_STATUS_ERROR      (1u << 2)
 #define NH_STATUS_MODE_SHIFT 4u
 #define NH_STATUS_MODE_MASK  (0x7u << NH_STATUS_MODE_SHIFT)
+
+/* NH_MDP_CTRL fields. Intervals 1 to 7 and 25 to 31 are refused. */
+#define NH_MDP_ENABLE_MASK     0xFu
+#define NH_MDP_ENABLE(t)       (1u << (unsigned)(t))
+#define NH_MDP_INTERVAL_SHIFT  8u
+#define NH_MDP_INTERVAL_MASK   (0x1Fu << NH_MDP_INTERVAL_SHIFT)
+#define NH_MDP_INTERVAL(n)     (((unsigned)(n) << NH_MDP_INTERVAL_SHIFT) & NH_MDP_INTERVAL_MASK)
+#define NH_MDP_INTERVAL_NEVER  0u
+#define NH_MDP_INTERVAL_MIN    8u
+#define NH_MDP_INTERVAL_MAX    24u
 
 /* NH_SMT_MODE values */
 #define SMT1 1u

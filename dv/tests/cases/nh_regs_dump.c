@@ -10,6 +10,9 @@ int main(void)
     SHOW(NH_SCHED_POLICY);
     SHOW(NH_COMMIT);
     SHOW(NH_STATUS);
+    SHOW(NH_MDP_CTRL);
+    SHOW(NH_MDP_ENABLE(0));
+    SHOW(NH_MDP_INTERVAL(24));
     SHOW(SMT1);
     SHOW(SMT2);
     SHOW(SMT4);
@@ -25,6 +28,11 @@ int main(void)
         printf("NH_CAP_SCHED(%u) %x\n", t, (unsigned)NH_CAP_SCHED(t));
         printf("NH_CAP_SB(%u) %x\n", t, (unsigned)NH_CAP_SB(t));
         printf("NH_DRAIN(%u) %x\n", t, (unsigned)NH_DRAIN(t));
+        printf("NH_CNT_COMMIT(%u) %x\n", t, (unsigned)NH_CNT_COMMIT(t));
+        printf("NH_CNT_SB_STALL(%u) %x\n", t, (unsigned)NH_CNT_SB_STALL(t));
+        printf("NH_CNT_MDP_LOAD_WAIT(%u) %x\n", t, (unsigned)NH_CNT_MDP_LOAD_WAIT(t));
+        printf("NH_CNT_MDP_STORE_WAIT(%u) %x\n", t, (unsigned)NH_CNT_MDP_STORE_WAIT(t));
+        printf("NH_CNT_MDP_TRAIN_DROP(%u) %x\n", t, (unsigned)NH_CNT_MDP_TRAIN_DROP(t));
     }
     return 0;
 }

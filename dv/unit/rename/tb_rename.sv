@@ -54,6 +54,8 @@ module tb_rename
   logic fe_take_valid;
   thread_t fe_take_thread;
   logic [GroupCntW-1:0] fe_take_count;
+  logic [Threads-1:0] r1_select;
+  logic [Threads-1:0] r1_select_q;
   cap_t [Threads-1:0] rob_avail;
   cap_t [Threads-1:0] lq_avail;
   cap_t [Threads-1:0] sq_avail;
@@ -126,6 +128,7 @@ module tb_rename
       .fe_take_valid_o (fe_take_valid),
       .fe_take_thread_o(fe_take_thread),
       .fe_take_count_o (fe_take_count),
+      .r1_select_o     (r1_select),
       .rob_avail_i     (rob_avail),
       .lq_avail_i      (lq_avail),
       .sq_avail_i      (sq_avail),
@@ -675,9 +678,24 @@ module tb_rename
     if (could_take && !fe_take_valid) fail("a group that fits was left waiting");
   endfunction
 
+  // The predictor's select names the taken thread, and R2 allocates for the
+  // thread it selected in the cycle before
+  function automatic void check_select();
+    logic [Threads-1:0] expected;
+    expected = '0;
+    if (fe_take_valid) expected[int'(fe_take_thread)] = 1'b1;
+    if (r1_select !== expected)
+      fail($sformatf("R1 select %b, taken thread %0d valid %0b", r1_select, fe_take_thread,
+                     fe_take_valid));
+    if (alloc.valid && !r1_select_q[int'(alloc.thread)])
+      fail($sformatf("R2 allocates for thread %0d, R1 selected %b", alloc.thread, r1_select_q));
+    r1_select_q = r1_select;
+  endfunction
+
   task automatic sample_outputs();
     for (int j = 0; j < GroupWidth; j++) if (disp_uop[j].valid) check_dispatch(j);
     check_no_stall();
+    check_select();
     if (fe_take_valid) check_take();
     for (int t = 0; t < Threads; t++) alloc_count_q[t] = 0;
     if (alloc.valid) begin
@@ -793,6 +811,7 @@ module tb_rename
     restart = '0;
     fe_valid = '0;
     fe_uop = '0;
+    r1_select_q = '0;
     commit = '0;
     flush = '0;
     resolve = '0;

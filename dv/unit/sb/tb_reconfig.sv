@@ -38,27 +38,33 @@ module tb_reconfig;
   logic [Threads-1:0] sb_empty;
   logic [Threads-1:0][GroupCntW-1:0] commit_count;
   logic [Threads-1:0] sb_stall;
+  mdp_cnt_t [Threads-1:0] cnt_load_wait;
+  mdp_cnt_t [Threads-1:0] cnt_store_wait;
+  mdp_cnt_t [Threads-1:0] cnt_train_drop;
 
   nh_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk_i         (clk),
-      .rst_ni        (rst_ni),
-      .psel_i        (psel),
-      .penable_i     (penable),
-      .pwrite_i      (pwrite),
-      .paddr_i       (paddr),
-      .pwdata_i      (pwdata),
-      .prdata_o      (prdata),
-      .pready_o      (pready),
-      .pslverr_o     (pslverr),
-      .shadow_o      (shadow),
-      .commit_o      (cfg_commit),
-      .busy_i        (busy),
-      .done_i        (done),
-      .live_i        (live),
-      .commit_count_i(commit_count),
-      .sb_stall_i    (sb_stall)
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .shadow_o        (shadow),
+      .commit_o        (cfg_commit),
+      .busy_i          (busy),
+      .done_i          (done),
+      .live_i          (live),
+      .commit_count_i  (commit_count),
+      .sb_stall_i      (sb_stall),
+      .cnt_load_wait_i (cnt_load_wait),
+      .cnt_store_wait_i(cnt_store_wait),
+      .cnt_train_drop_i(cnt_train_drop)
   );
 
   nh_reconfig #(
@@ -111,6 +117,9 @@ module tb_reconfig;
   logic [31:0] stall_sum[Threads];
   logic [31:0] commit_seen[Threads];
   logic [31:0] stall_seen[Threads];
+  mdp_cnt_t [Threads-1:0] load_wait_seen;
+  mdp_cnt_t [Threads-1:0] store_wait_seen;
+  mdp_cnt_t [Threads-1:0] train_drop_seen;
 
   always @(posedge clk) begin
     if (rst_ni) begin
@@ -170,6 +179,9 @@ module tb_reconfig;
         if (counter_phase) begin
           commit_count[t] = GroupCntW'($urandom_range(CommitWidth));
           sb_stall[t] = 1'($urandom_range(1));
+          cnt_load_wait[t] = $urandom();
+          cnt_store_wait[t] = $urandom();
+          cnt_train_drop[t] = $urandom();
         end
         if (quiesce_flush[t]) begin
           rob_uops[t]   = 0;
@@ -215,6 +227,9 @@ module tb_reconfig;
     error = pslverr;
     commit_seen = commit_sum;
     stall_seen = stall_sum;
+    load_wait_seen = cnt_load_wait;
+    store_wait_seen = cnt_store_wait;
+    train_drop_seen = cnt_train_drop;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -244,6 +259,10 @@ module tb_reconfig;
 
   function automatic apb_addr_t thread_reg(int thread, apb_addr_t offset);
     return NH_THREAD_BASE + apb_addr_t'(thread) * NH_THREAD_STRIDE + offset;
+  endfunction
+
+  function automatic apb_addr_t mdp_counter(int thread, apb_addr_t offset);
+    return NH_MDP_COUNTER_BASE + apb_addr_t'(thread) * NH_COUNTER_STRIDE + offset;
   endfunction
 
   // Wait for NH_STATUS.done by polling, as software does
@@ -295,6 +314,9 @@ module tb_reconfig;
     commit = '0;
     commit_count = '0;
     sb_stall = '0;
+    cnt_load_wait = '0;
+    cnt_store_wait = '0;
+    cnt_train_drop = '0;
     rebuild_done = 1'b0;
     rebuild_timer = 0;
     repartitions = 0;
@@ -332,7 +354,11 @@ module tb_reconfig;
     write_refused(NH_STATUS, 0);
     write_refused(thread_reg(1, NH_DRAIN_OFS), 3);
     write_refused(NH_COUNTER_BASE, 5);
-    write_refused(12'h010, 1);
+    write_refused(12'h014, 1);
+    write_refused(NH_MDP_CTRL, 32'h0000_0701);
+    write_refused(mdp_counter(0, NH_CNT_MDP_LOAD_WAIT_OFS), 1);
+    write_refused(mdp_counter(Threads - 1, NH_CNT_MDP_TRAIN_DROP_OFS), 1);
+    write_refused(mdp_counter(0, 12'h00C), 0);
     write_refused(thread_reg(0, 12'h018), 1);
     apb(1'b0, 12'h7FC, 0, data, error);
     if (!error) fail("read of an unmapped address accepted");
@@ -381,6 +407,34 @@ module tb_reconfig;
     if (rebuilds != 0 || repartitions != 0) fail("cap change rebuilt the partitions");
     if (live.cap_rob[1] != 40) fail("thread 1 ROB cap not applied");
 
+    // Predictor control: reserved intervals are refused and leave the shadow
+    // alone, and a change applies at NH_COMMIT without stopping a thread
+    read_expect(NH_MDP_CTRL, 0);
+    for (int interval = 1; interval < 32; interval++) begin
+      if (interval >= 8 && interval <= 24) continue;
+      write_refused(NH_MDP_CTRL, 32'(interval) << 8 | 32'h5);
+    end
+    read_expect(NH_MDP_CTRL, 0);
+    write_ok(NH_MDP_CTRL, 32'hFFFF_E8FF);
+    read_expect(NH_MDP_CTRL, 32'h0000_080F);
+    write_ok(NH_MDP_CTRL, 32'h0000_1806);
+    read_expect(NH_MDP_CTRL, 32'h0000_1806);
+    write_ok(NH_MDP_CTRL, 32'h0000_0003);
+    read_expect(NH_MDP_CTRL, 32'h0000_0003);
+    write_ok(NH_MDP_CTRL, 32'h0000_1409);
+    if (live.mdp != '0) fail("predictor control live before NH_COMMIT");
+    for (int t = 0; t < Threads; t++) ever_stopped[t] = 1'b0;
+    write_ok(NH_COMMIT, 1);
+    wait_done(took);
+    if (live.mdp.enable != 4'b1001 || live.mdp.interval != 5'd20)
+      fail($sformatf("live predictor control %0h, expected enable 9 interval 20", live.mdp));
+    if (ever_stopped.or() || rebuilds != 0 || repartitions != 0)
+      fail("predictor control change stopped a thread or rebuilt");
+    write_ok(NH_MDP_CTRL, 0);
+    write_ok(NH_COMMIT, 1);
+    wait_done(took);
+    if (live.mdp != '0) fail("predictor not disabled again");
+
     // SMT2 to SMT4 and back to SMT1
     repeat (200) @(negedge clk);
     write_ok(NH_SMT_MODE, 4);
@@ -421,6 +475,18 @@ module tb_reconfig;
             data, error);
         if (error || data !== stall_seen[t])
           fail($sformatf("thread %0d stall counter %0h, model %0h", t, data, stall_seen[t]));
+        apb(1'b0, mdp_counter(t, NH_CNT_MDP_LOAD_WAIT_OFS), 0, data, error);
+        if (error || data !== load_wait_seen[t])
+          fail($sformatf(
+               "thread %0d load wait counter %0h, predictor %0h", t, data, load_wait_seen[t]));
+        apb(1'b0, mdp_counter(t, NH_CNT_MDP_STORE_WAIT_OFS), 0, data, error);
+        if (error || data !== store_wait_seen[t])
+          fail($sformatf(
+               "thread %0d store wait counter %0h, predictor %0h", t, data, store_wait_seen[t]));
+        apb(1'b0, mdp_counter(t, NH_CNT_MDP_TRAIN_DROP_OFS), 0, data, error);
+        if (error || data !== train_drop_seen[t])
+          fail($sformatf(
+               "thread %0d train drop counter %0h, predictor %0h", t, data, train_drop_seen[t]));
       end
     end
     counter_phase = 1'b0;
