@@ -670,7 +670,9 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
    * - unit-rename
      - nh_rename with nh_freelist: sources, old destinations and branch masks
        against a renaming model, register ownership and quotas, nothing lost
-       after flushes, rebuilds across mode changes
+       after flushes, rebuilds across mode changes. The predictor's select
+       ``r1_select_o`` must name exactly the taken thread, and R2 must
+       allocate only for the thread selected in the cycle before
    * - unit-rob
      - nh_rob with nh_recover: commit order and rate, precise exceptions,
        three and more pending flushes, SMT1, SMT2 and SMT4 phases
@@ -701,7 +703,10 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
    * - unit-sb
      - nh_sb against a program-order model (sync and overlap order, nothing
        lost or duplicated, forwarding answers), and nh_regs with nh_reconfig
-       (reset build, refused accesses, mode and cap changes, retained release)
+       (reset build, refused accesses, mode and cap changes, retained release,
+       every reserved NH_MDP_CTRL interval, and a predictor control change
+       applied without a stop or rebuild). Every counter, the NH_CNT_MDP
+       counters included, must read exactly its source
    * - unit-mdp
      - nh_mdp against a cycle model of the predictor, full size only: every
        wait and counter, and every SSIT and LFST entry, in every cycle.
