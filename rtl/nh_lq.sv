@@ -8,7 +8,8 @@
 // from requests registered a cycle ahead. The entries keep what the ordering
 // checks need: whether a load has searched the store queues and whether it has
 // read memory, so that snoops and late store addresses can mark it for a flush
-// at commit.
+// at commit. A mark by a late store address also trains the memory-dependence
+// predictor.
 module nh_lq
   import nh_pkg::*;
 #(
@@ -65,6 +66,10 @@ module nh_lq
     output nh_complete_t   [NumLoadResults-1:0] complete_o,
     output logic           [Cfg.lq_entries-1:0] redo_o,
     output logic           [Cfg.lq_entries-1:0] redo_snoop_o,
+
+    // Predictor training
+    input  pc_t           st_addr_pc_i,
+    output nh_mdp_train_t mdp_train_o,
 
     // Only the load fields of a commit slot are read here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -630,6 +635,36 @@ module nh_lq
   assign redo_o = redo_q;
   assign redo_snoop_o = snoop_q;
 
+  // Training, for the marks of live loads only
+  lq_idx_t [GroupWidth-1:0] disp_idx;
+  pc_t [GroupWidth-1:0] disp_pc;
+  entry_vec_t train_marked;
+  entry_vec_t train_pick;
+
+  always_comb begin
+    for (int unsigned i = 0; i < GroupWidth; i++) begin
+      disp_idx[i] = disp_uop_i[i].lq_idx;
+      disp_pc[i]  = disp_uop_i[i].pc;
+    end
+  end
+
+  nh_lq_train #(
+      .Cfg(Cfg)
+  ) u_train (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .disp_write_i  (disp_write),
+      .disp_idx_i    (disp_idx),
+      .disp_pc_i     (disp_pc),
+      .violation_i   (violation_set & ~kill),
+      .store_thread_i(addr_result_i[NumAddrPorts-1].thread),
+      .head_i        (ring_head),
+      .store_pc_i    (st_addr_pc_i),
+      .marked_o      (train_marked),
+      .pick_o        (train_pick),
+      .mdp_train_o   (mdp_train_o)
+  );
+
   // Entry control
   entry_vec_t stale_kill;
 
@@ -804,6 +839,35 @@ module nh_lq
 
   a_commit_at_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &commit_at_head);
+
+  // The training pick is the oldest of the loads of the store's thread that
+  // its address marked, by ROB order
+  function automatic logic rob_older(rob_idx_t index, rob_idx_t other, rob_idx_t head);
+    logic index_wrapped;
+    logic other_wrapped;
+    index_wrapped = index < head;
+    other_wrapped = other < head;
+    if (index_wrapped == other_wrapped) return index < other;
+    return other_wrapped;
+  endfunction
+
+  thread_t train_thread;
+
+  always_ff @(posedge clk_i) begin
+    train_thread <= addr_result_i[NumAddrPorts-1].thread;
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_train_checks
+    a_train_live_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_marked[e] |-> valid[e] && thread_q[e] == train_thread);
+
+    a_train_oldest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_marked[e] && !train_pick[e] |-> rob_older(
+        rob_idx_q[esel(index_of(train_pick))], rob_idx_q[e], rob_head_i[tsel(train_thread)]
+    ));
+  end
 
   a_snoop_mark_is_redo :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (snoop_q & ~redo_q) == '0);

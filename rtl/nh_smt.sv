@@ -171,6 +171,15 @@ module nh_smt
   logic [Threads-1:0] sb_empty;
   logic [Threads-1:0] lq_empty;
   logic [Threads-1:0] sq_empty;
+  pc_t sq_st_addr_pc;
+
+  // Predictor ports of the LQ and SQ
+  logic [Cfg.sq_entries-1:0] sq_issued;
+  sq_idx_t [GroupWidth-1:0] sq_alloc_pos;
+  // Only the assertions read the request until nh_mdp is connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  nh_mdp_train_t mdp_train;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign active_o  = live.active[Threads-1:0];
   assign flush_o   = flush;
@@ -472,6 +481,8 @@ module nh_smt
       .complete_o     (lq_complete),
       .redo_o         (lq_redo),
       .redo_snoop_o   (lq_redo_snoop),
+      .st_addr_pc_i   (sq_st_addr_pc),
+      .mdp_train_o    (mdp_train),
       .commit_i       (commit),
       .flush_i        (flush)
   );
@@ -485,11 +496,15 @@ module nh_smt
       .repartition_i (repartition),
       .alloc_i       (alloc),
       .alloc_sq_idx_o(alloc_sq_idx),
+      .alloc_pos_o   (sq_alloc_pos),
       .sq_avail_o    (sq_avail),
       .sq_empty_o    (sq_empty),
       .disp_uop_i    (disp_uop),
       .st_addr_i     (addr_result_i[NumAddrPorts-1]),
       .complete_o    (sq_complete),
+      .st_addr_pc_o  (sq_st_addr_pc),
+      .st_issue_i    (issue_o[ISSUE_ST]),
+      .issued_o      (sq_issued),
       .fwd_req_i     (fwd_req),
       .fwd_rsp_o     (sq_fwd_rsp),
       .commit_i      (commit),
@@ -557,6 +572,34 @@ module nh_smt
         flush_thread[flush[s].thread[ThreadIdxW-1:0]] = 1'b1;
       end
     end
+  end
+
+  // Predictor ports of the LQ and SQ. A store issues once per allocation, so
+  // its issued bit is still clear when it does.
+  localparam int unsigned SqEntryW = $clog2(Cfg.sq_entries);
+  localparam int unsigned StorePort = NumAddrPorts - 1;
+
+  a_store_issues_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o[ISSUE_ST].valid |-> !sq_issued[
+      issue_o[ISSUE_ST].sq_idx[SqEntryW-1:0]
+  ])
+  else $error("store issued from an SQ entry whose issued bit is set");
+
+  a_train_after_store_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mdp_train.valid |-> $past(
+      addr_result_i[StorePort].valid, 2
+  ) && mdp_train.thread == $past(
+      addr_result_i[StorePort].thread, 2
+  ))
+  else $error("training request without a store address two cycles before");
+
+  for (genvar j = 0; j < GroupWidth; j++) begin : g_lane_checks
+    a_store_position_lap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc.valid && alloc.uop_valid[j] |->
+        sq_alloc_pos[j][SqIdxW-1:0] == alloc_sq_idx[j][SqIdxW-1:0] &&
+        (alloc.is_store[j] || sq_alloc_pos[j] == alloc_sq_idx[j]))
+    else $error("lane %0d SQ position differs from its allocation index", j);
   end
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread_checks

@@ -2,10 +2,11 @@
 //
 // Stores take consecutive entries of their thread's partition at rename, get
 // address, byte mask and data from the store address port, and leave from the
-// head into the SB as they commit. Each load pipe finds the older stores of
-// its thread that overlap the load in cycle 3 and registers them as entry
-// vectors, and cycle 4 picks the youngest of them and muxes its data into the
-// merge.
+// head into the SB as they commit. Each entry also keeps the store's pc and
+// whether it has issued, for the memory-dependence predictor. Each load pipe
+// finds the older stores of its thread that overlap the load in cycle 3 and
+// registers them as entry vectors, and cycle 4 picks the youngest of them and
+// muxes its data into the merge.
 module nh_sq
   import nh_pkg::*;
 #(
@@ -25,6 +26,7 @@ module nh_sq
     input  nh_alloc_t                     alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output sq_idx_t     [ GroupWidth-1:0] alloc_sq_idx_o,
+    output sq_idx_t     [ GroupWidth-1:0] alloc_pos_o,
     output cap_t        [Cfg.threads-1:0] sq_avail_o,
     output logic        [Cfg.threads-1:0] sq_empty_o,
     // Only the store fields of a dispatched uop are used here
@@ -37,6 +39,13 @@ module nh_sq
     input  nh_addr_result_t st_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output nh_complete_t    complete_o,
+    output pc_t             st_addr_pc_o,
+
+    // Only the valid, thread and position of a store issue are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  nh_issue_t                      st_issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [Cfg.sq_entries-1:0] issued_o,
 
     input  nh_fwd_req_t [NumLoadPipes-1:0] fwd_req_i,
     output nh_fwd_rsp_t [NumLoadPipes-1:0] fwd_rsp_o,
@@ -128,6 +137,7 @@ module nh_sq
     for (int unsigned i = 0; i < GroupWidth; i++) begin
       alloc_sq_idx_o[i] = {lap_of(alloc_pos[i]) && !alloc_take[i], entry_of(alloc_pos[i])};
     end
+    alloc_pos_o = alloc_pos;
     for (int unsigned t = 0; t < Threads; t++) head[t] = entry_of(head_pos[t]);
   end
 
@@ -137,17 +147,48 @@ module nh_sq
   byte_mask_t [Entries-1:0] mask_q;
   xdata_t [Entries-1:0] data_q;
 
+  pc_t [Entries-1:0] pc_q;
+
   // Flushed stores and stores written at dispatch lose their address
+  logic [GroupWidth-1:0] disp_store;
+  entry_vec_t disp_set;
   entry_vec_t addr_clear;
 
   always_comb begin
-    addr_clear = kill;
+    disp_set = '0;
     for (int unsigned i = 0; i < GroupWidth; i++) begin
-      if (disp_uop_i[i].valid && disp_uop_i[i].op == OP_STORE) begin
-        addr_clear[esel(entry_of(disp_uop_i[i].sq_idx))] = 1'b1;
-      end
+      disp_store[i] = disp_uop_i[i].valid && disp_uop_i[i].op == OP_STORE;
+      if (disp_store[i]) disp_set[esel(entry_of(disp_uop_i[i].sq_idx))] = 1'b1;
+    end
+    addr_clear = kill | disp_set;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < GroupWidth; i++) begin
+      if (disp_store[i]) pc_q[esel(entry_of(disp_uop_i[i].sq_idx))] <= disp_uop_i[i].pc;
     end
   end
+
+  // Issued bits. An entry without a store reads as issued from reset, so that
+  // a predicted wait on it is dropped. A flushed store keeps its bit until the
+  // entry is written again.
+  entry_vec_t issue_set;
+  entry_vec_t issued_q;
+
+  always_comb begin
+    issue_set = '0;
+    if (st_issue_i.valid) issue_set[esel(entry_of(st_issue_i.sq_idx))] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '1;
+    end else begin
+      issued_q <= (issued_q | issue_set) & ~disp_set;
+    end
+  end
+
+  assign issued_o = issued_q;
 
   // Store address write
   logic st_write;
@@ -191,6 +232,15 @@ module nh_sq
       complete_o.rob_idx <= st_addr_i.rob_idx;
       complete_o.exc <= st_addr_i.exc;
       complete_o.cause <= st_addr_i.cause;
+    end
+  end
+
+  // Store pc for the LQ's training request, read a cycle after the address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_addr_pc_o <= '0;
+    end else if (st_addr_i.valid) begin
+      st_addr_pc_o <= pc_q[esel(entry_of(st_addr_i.sq_idx))];
     end
   end
 
@@ -348,6 +398,34 @@ module nh_sq
   )) < count_t'(base[tsel(
       st_addr_i.thread
   )]) + part);
+
+  // Issued bits and the store port
+  a_issue_is_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_issue_i.valid |->
+    st_issue_i.op == OP_STORE && !lap_of(
+      st_issue_i.sq_idx
+  ) && entry_of(
+      st_issue_i.sq_idx
+  ) >= base[tsel(
+      st_issue_i.thread
+  )] && count_t'(entry_of(
+      st_issue_i.sq_idx
+  )) < count_t'(base[tsel(
+      st_issue_i.thread
+  )]) + part);
+
+  a_issue_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_set & disp_set) == '0);
+
+  a_issued_clear_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |disp_set |=> (issued_o & $past(
+      disp_set
+  )) == '0);
+
+  a_issued_set_after_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_issue_i.valid |=> |(issued_o & $past(
+      issue_set
+  )));
 
   // Distance of a position from its thread's head, in entries
   function automatic count_t head_distance(sq_idx_t position, sq_idx_t oldest);

@@ -8,6 +8,12 @@
 // miss data comes back out of order. Every first search of a load is also
 // checked against the SQ answer that our own model of the queue predicts.
 //
+// The predictor ports are checked in every mode. Stores issue on the store
+// port before their address, and the SQ's issued bits must match our own
+// copy in every cycle. Each training request must follow a store address by
+// two cycles and name that store's pc and a younger overlapping load that has
+// searched, no younger than the oldest such load known to have completed.
+//
 // The fill mode (+MODE=fill) takes whole groups only and holds a slow uop at
 // the ROB head while the stores behind it fill the thread's SQ partition
 // exactly, so loads search at every position of a full partition, including
@@ -105,6 +111,11 @@ module nh_lsq_tb
   nh_commit_t [CommitWidth-1:0] commit;
   nh_sb_enq_t sb_enq;
   nh_flush_t [NumFlushes-1:0] flush;
+  sq_idx_t [GroupWidth-1:0] alloc_pos;
+  nh_issue_t st_issue;
+  logic [Cfg.sq_entries-1:0] sq_issued;
+  pc_t st_addr_pc;
+  nh_mdp_train_t mdp_train;
 
   nh_lq #(
       .Cfg(Cfg)
@@ -138,6 +149,8 @@ module nh_lsq_tb
       .complete_o     (lq_complete),
       .redo_o         (redo),
       .redo_snoop_o   (redo_snoop),
+      .st_addr_pc_i   (st_addr_pc),
+      .mdp_train_o    (mdp_train),
       .commit_i       (commit),
       .flush_i        (flush)
   );
@@ -151,11 +164,15 @@ module nh_lsq_tb
       .repartition_i (repartition),
       .alloc_i       (alloc),
       .alloc_sq_idx_o(alloc_sq_idx),
+      .alloc_pos_o   (alloc_pos),
       .sq_avail_o    (sq_avail),
       .sq_empty_o    (sq_empty),
       .disp_uop_i    (disp),
       .st_addr_i     (addr[NumAddrPorts-1]),
       .complete_o    (sq_complete),
+      .st_addr_pc_o  (st_addr_pc),
+      .st_issue_i    (st_issue),
+      .issued_o      (sq_issued),
       .fwd_req_i     (fwd_req),
       .fwd_rsp_o     (sq_fwd_rsp),
       .commit_i      (commit),
@@ -236,6 +253,7 @@ module nh_lsq_tb
     int search_cycle;
     bit full_late;
     bit wrap_ckpt;
+    int port_cycle;
   } uop_t;
 
   uop_t rob_q[Threads][$];
@@ -370,6 +388,25 @@ module nh_lsq_tb
   int n_head_wakes;
   int head_wake_max;
 
+  // Predictor ports: our copy of the issued bits, and the training request
+  // expected from the store address of each of the last few cycles. The
+  // candidates are the younger overlapping loads that have searched, oldest
+  // first, and must is the position among them of the oldest one that has
+  // completed, which the LQ has surely marked, or -1.
+  localparam int TrainSlots = 4;
+  bit issued_model[Cfg.sq_entries];
+  bit train_expect[TrainSlots];
+  int train_thread[TrainSlots];
+  pc_t train_store_pc[TrainSlots];
+  pc_t train_candidates[TrainSlots][$];
+  int train_must[TrainSlots];
+  int n_store_issue;
+  int n_issued_checked;
+  int n_train;
+  int n_train_must;
+  int n_train_order;
+  int n_train_none;
+
   // Event counts, checked for a minimum at the end
   int n_commit_load;
   int n_commit_store;
@@ -383,6 +420,11 @@ module nh_lsq_tb
   int n_resend;
   int n_snoop_mark;
   int n_snoop_flush;
+
+  // Instruction pc of a program position, different for every thread
+  function automatic pc_t uop_pc(int thread, int pc);
+    return pc_t'(thread * 16384 + pc % 16384);
+  endfunction
 
   function automatic int window_offset(paddr_t paddr);
     return int'(paddr[7:0]);
@@ -899,6 +941,19 @@ module nh_lsq_tb
               expected
               ));
       end
+      // The predictor's position keeps a store's lap
+      if (alloc_pos[i] != model_position(thread, stores, 1'b0)) begin
+        error($sformatf(
+              "thread %0d pc %0d lane %0d predictor SQ position %h, expected %h",
+              thread,
+              fetch_pc[thread] + i,
+              i,
+              alloc_pos[i],
+              model_position(
+                  thread, stores, 1'b0
+              )
+              ));
+      end
       if (stores / sq_part != first / sq_part && op.kind == KindLoad) begin
         for (int j = 0; j < i; j++) begin
           prog_t older;
@@ -999,7 +1054,8 @@ module nh_lsq_tb
           addr_cycle: -1,
           search_cycle: -1,
           full_late: 1'b0,
-          wrap_ckpt: 1'b0
+          wrap_ckpt: 1'b0,
+          port_cycle: -1
       };
       if (op.kind == KindBranch) begin
         int group_stores;
@@ -1017,6 +1073,7 @@ module nh_lsq_tb
       group[i].dst = '{valid: op.kind == KindLoad, rclass: RC_INT, idx: preg_t'(next_rob[t])};
       group[i].size = op.size;
       group[i].mem_unsigned = op.is_unsigned;
+      group[i].pc = uop_pc(t, fetch_pc[t] + i);
       group[i].rob_idx = rob_idx_t'(next_rob[t]);
       group[i].lq_idx = alloc_lq_idx[i];
       group[i].sq_idx = alloc_sq_idx[i];
@@ -1081,12 +1138,37 @@ module nh_lsq_tb
       end
     end
 
+    // One store issue per cycle on the store port, in any order, some cycles
+    // before its address
+    st_issue = '0;
+    if ($urandom_range(2) != 0) begin
+      int t;
+      t = $urandom_range(threads_used - 1);
+      for (int i = 0; i < rob_q[t].size(); i++) begin
+        if (rob_q[t][i].kind == KindStore && rob_q[t][i].dispatched &&
+            rob_q[t][i].port_cycle < 0 && cycle > rob_q[t][i].age_cycle &&
+            $urandom_range(
+                1
+            ) == 0) begin
+          rob_q[t][i].port_cycle = cycle;
+          st_issue.valid = 1'b1;
+          st_issue.thread = thread_t'(t);
+          st_issue.op = OP_STORE;
+          st_issue.rob_idx = rob_q[t][i].rob_idx;
+          st_issue.sq_idx = rob_q[t][i].sq_idx;
+          n_store_issue++;
+          break;
+        end
+      end
+    end
+
     // One store address per cycle, in any order
     if ($urandom_range(2) != 0) begin
       int t;
       t = $urandom_range(threads_used - 1);
       for (int i = 0; i < rob_q[t].size(); i++) begin
         if (rob_q[t][i].kind == KindStore && rob_q[t][i].dispatched && !rob_q[t][i].issued &&
+            rob_q[t][i].port_cycle >= 0 && cycle > rob_q[t][i].port_cycle &&
             cycle > rob_q[t][i].age_cycle + 2 &&
             $urandom_range(
                 3
@@ -1103,7 +1185,10 @@ module nh_lsq_tb
           addr[2].size = op.size;
           addr[2].data = op.data;
           addr[2].exc = op.exc;
-          if (!op.exc) rob_q[t][i].addr_cycle = cycle;
+          if (!op.exc) begin
+            rob_q[t][i].addr_cycle = cycle;
+            expect_training(t, i);
+          end
           break;
         end
       end
@@ -1128,6 +1213,95 @@ module nh_lsq_tb
       end
     end
   endtask
+
+  // The training request of a store address driven this cycle, due in two
+  // cycles. A load has searched from the cycle after its address on, and
+  // one that completed with data keeps its searched bit until it leaves.
+  function automatic void expect_training(int thread, int position);
+    prog_t store;
+    byte_mask_t store_mask;
+    int slot;
+    store = prog[thread][rob_q[thread][position].pc];
+    store_mask = nh_byte_mask(store.size, store.paddr[2:0]);
+    slot = cycle % TrainSlots;
+    train_expect[slot] = 1'b1;
+    train_thread[slot] = thread;
+    train_store_pc[slot] = uop_pc(thread, rob_q[thread][position].pc);
+    train_candidates[slot].delete();
+    train_must[slot] = -1;
+    for (int j = position + 1; j < rob_q[thread].size(); j++) begin
+      prog_t load;
+      if (rob_q[thread][j].kind != KindLoad) continue;
+      if (rob_q[thread][j].search_cycle < 0 || rob_q[thread][j].search_cycle > cycle) continue;
+      load = prog[thread][rob_q[thread][j].pc];
+      if (load.paddr[PaddrW-1:3] != store.paddr[PaddrW-1:3]) continue;
+      if ((nh_byte_mask(load.size, load.paddr[2:0]) & store_mask) == '0) continue;
+      if (train_must[slot] < 0 && rob_q[thread][j].completed && rob_q[thread][j].data_seen) begin
+        train_must[slot] = train_candidates[slot].size();
+      end
+      train_candidates[slot].push_back(uop_pc(thread, rob_q[thread][j].pc));
+    end
+  endfunction
+
+  function automatic void check_training();
+    int slot;
+    int found;
+    slot = (cycle + TrainSlots - 2) % TrainSlots;
+    if (!train_expect[slot]) begin
+      if (mdp_train.valid) error("training request without a store address two cycles before");
+      return;
+    end
+    train_expect[slot] = 1'b0;
+    if (!mdp_train.valid) begin
+      n_train_none++;
+      if (train_must[slot] >= 0) begin
+        error($sformatf(
+              "no training request for thread %0d store pc %h with a completed younger load",
+              train_thread[slot],
+              train_store_pc[slot]
+              ));
+      end
+      return;
+    end
+    n_train++;
+    found = -1;
+    foreach (train_candidates[slot][k]) begin
+      if (train_candidates[slot][k] == mdp_train.load_pc) found = k;
+    end
+    if (int'(mdp_train.thread) != train_thread[slot] ||
+        mdp_train.store_pc != train_store_pc[slot] || found < 0 ||
+        (train_must[slot] >= 0 && found > train_must[slot])) begin
+      error($sformatf(
+            "training request thread %0d load pc %h store pc %h, expected thread %0d store pc %h and one of %0d loads up to %0d",
+            mdp_train.thread,
+            mdp_train.load_pc,
+            mdp_train.store_pc,
+            train_thread[slot],
+            train_store_pc[slot],
+            train_candidates[slot].size(),
+            train_must[slot]
+            ));
+    end
+    if (train_must[slot] >= 0) n_train_must++;
+    if (train_must[slot] >= 1) n_train_order++;
+  endfunction
+
+  // The SQ's issued bits against our copy, then this cycle's writes and issue
+  function automatic void check_issued();
+    for (int e = 0; e < Cfg.sq_entries; e++) begin
+      if (sq_issued[e] != issued_model[e]) begin
+        error($sformatf(
+              "SQ entry %0d issued bit %0b, expected %0b", e, sq_issued[e], issued_model[e]));
+      end
+    end
+    n_issued_checked++;
+    for (int i = 0; i < GroupWidth; i++) begin
+      if (disp[i].valid && disp[i].op == OP_STORE) begin
+        issued_model[int'(disp[i].sq_idx[SqIdxW-1:0])] = 1'b0;
+      end
+    end
+    if (st_issue.valid) issued_model[int'(st_issue.sq_idx[SqIdxW-1:0])] = 1'b1;
+  endfunction
 
   // A late store waits until a younger load exists and every younger load has
   // searched
@@ -1235,6 +1409,9 @@ module nh_lsq_tb
 
   // Sample the outputs at the end of the cycle
   task automatic sample_outputs(int committed_store_thread);
+    check_issued();
+    check_training();
+
     // Requests answered next cycle
     for (int p = 0; p < NumLoadPipes; p++) begin
       rsp_pending[p] = ld_req[p].valid;
@@ -1655,6 +1832,12 @@ module nh_lsq_tb
       end
     end
     for (int c = 0; c < Cfg.ckpts; c++) ckpt_busy[c] = 1'b0;
+    st_issue = '0;
+    for (int e = 0; e < Cfg.sq_entries; e++) issued_model[e] = 1'b1;
+    for (int s = 0; s < TrainSlots; s++) begin
+      train_expect[s] = 1'b0;
+      train_must[s]   = -1;
+    end
     for (int e = 0; e < Cfg.lq_entries; e++) begin
       retry_request[e] = -1;
       store_wait[e] = 1'b0;
@@ -1766,10 +1949,11 @@ module nh_lsq_tb
     addr   = '0;
     while ((fill_q.size() > 0 || sb_pending()) && cycle < MaxCycles) begin
       cycle++;
-      disp   = '0;
-      commit = '0;
-      flush  = '0;
-      addr   = '0;
+      disp     = '0;
+      commit   = '0;
+      flush    = '0;
+      addr     = '0;
+      st_issue = '0;
       drive_cache();
       drive_rob_state();
       #1;
@@ -1796,6 +1980,10 @@ module nh_lsq_tb
     $display("loads past an in-group wrap %0d, restores past an in-group wrap %0d",
              n_case_wrap_load, n_case_wrap_branch);
     $display("searches after a failed forward %0d", n_wait_resend);
+    $display(
+        "store issues %0d, issued bits checked %0d cycles, training requests %0d, with a completed load %0d, past an older one %0d, store addresses without one %0d",
+        n_store_issue, n_issued_checked, n_train, n_train_must, n_train_order, n_train_none);
+    if (n_store_issue == 0) error("no store was issued");
     if (n_commit_load + n_commit_store < prog_len / (whole_groups ? 4 : 2) * threads_used)
       error("too few commits");
     if (n_search_checked == 0) error("no SQ answer was checked");
@@ -1822,7 +2010,8 @@ module nh_lsq_tb
     end
     if (mode == "random" && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
                        n_resend == 0 || n_stale_drop == 0 || n_redo_flush == 0 ||
-                       n_branch_flush == 0 || n_snoop_mark == 0 || n_snoop_flush == 0)) begin
+                       n_branch_flush == 0 || n_snoop_mark == 0 || n_snoop_flush == 0 ||
+                       n_train == 0 || n_train_must == 0)) begin
       error("an event class never happened");
     end
     if (fill_mode) begin
