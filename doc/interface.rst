@@ -619,6 +619,85 @@ the scheduler entry and sets ``d_wait_kept_i[j]``.
    * - An SSIT write by training and the R1 read of the same entry
      - The read sees the entry as it stood at the start of the cycle.
 
+LQ and SQ predictor ports
+-------------------------
+
+nh_sq and nh_lq have the ports below for the predictor. They are unit ports,
+not ports of the block. The training request itself is described in the
+Training section of *Newhaven-SMT microarchitecture specification*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 6 20 46
+
+   * - Port
+     - Unit
+     - Dir
+     - Type, width
+     - Timing and meaning
+   * - ``alloc_pos_o[4]``
+     - nh_sq
+     - out
+     - ``sq_idx_t``, 7
+     - R2, beside ``alloc_sq_idx_o`` and equal to it, except that a store's
+       bit 6 is the lap bit of the SQ tail at its allocation. To nh_mdp's
+       ``r2_sq_pos_i``
+   * - ``st_issue_i``
+     - nh_sq
+     - in
+     - ``nh_issue_t``
+     - ``issue_o[ISSUE_ST]`` after poison suppression. ``valid``, ``thread``
+       and bits 5:0 of ``sq_idx`` are used. Must name a store of the thread's
+       partition, with bit 6 clear
+   * - ``issued_o[S]``
+     - nh_sq
+     - out
+     - 1 per SQ entry (``S`` = ``Cfg.sq_entries``)
+     - from flops. Bit e is cleared by a store written to entry e in D in
+       cycle N and set by ``st_issue_i`` naming entry e in cycle N, both from
+       N+1. Every bit is set from reset. To the scheduler's ``sq_issued_i``
+   * - ``st_addr_pc_o``
+     - nh_sq
+     - out
+     - ``pc_t``, 16
+     - from a register. The ``pc`` of the store whose address came on
+       ``st_addr_i`` in the cycle before. To nh_lq's ``st_addr_pc_i``
+   * - ``st_addr_pc_i``
+     - nh_lq
+     - in
+     - ``pc_t``, 16
+     - nh_sq's ``st_addr_pc_o``
+   * - ``mdp_train_o``
+     - nh_lq
+     - out
+     - ``nh_mdp_train_t``
+     - from a register. One request in cycle N+2 for every store address in
+       cycle N that marks a load for a violation, and no other. ``thread`` is
+       the store's, ``load_pc`` that of the oldest load it marked and
+       ``store_pc`` that of the store. To nh_mdp's ``train_i``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A store address marks several loads
+     - One request, for the oldest of them in program order.
+   * - A store address marks a load that a flush kills in the same cycle
+     - The killed load is left out. With no other marked load there is no
+       request.
+   * - A store address and a snoop hit mark the same load in one cycle
+     - One request, for the violation. A snoop hit alone never gives one.
+   * - Store addresses in consecutive cycles that both mark loads
+     - Requests in consecutive cycles, in the same order.
+   * - A flush in the cycle after a store address that marked loads
+     - The request still comes, for the oldest load marked in the cycle of
+       the address.
+   * - A store issue and a D write of the same SQ entry
+     - They never meet, because a store issues after its own D cycle and its
+       entry is written again only after it has left. nh_sq asserts this.
+
 Reset
 -----
 

@@ -895,6 +895,15 @@ selected but suppressed at issue by poison has not issued and clears nothing.
 Each scheduler entry needs one SQ-entry comparator against the store port and
 one more term in its ready bit.
 
+The issued bits are flops in nh_sq, so a store written in D in cycle N reads
+as not issued from N+1, and a store named by the store port in cycle N reads
+as issued from N+1. Reset sets every bit, because an entry without a store
+has nothing to wait for. A store killed by a flush before it issued leaves its
+bit clear until the entry is written again. No wait can name it in that time,
+because the age check in R2 rejects its position until a new store has taken
+the entry. A store never issues in the D cycle of its own entry, and nh_sq
+asserts this.
+
 The LFST entry that names a store is cleared in the cycle the store issues,
 by the same match on thread and entry. A write of the set by the R2 group in
 that cycle wins, because the issuing store is always the older one.
@@ -939,6 +948,40 @@ fold to one entry, that entry is written once.
 
 Requests of a thread that is disabled or outside the mode are ignored and not
 counted.
+
+Each LQ and SQ entry keeps the ``pc`` field of its uop, written in D with the
+rest of the entry. A request then takes three cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - N
+     - The store address arrives and nh_lq_order marks the younger
+       overlapping loads of its thread (see Violation check). nh_lq registers
+       the marked loads, leaving out those that a flush kills in N, and nh_sq
+       registers the ``pc`` of the store's entry.
+   * - N+1
+     - nh_lq picks the oldest marked load, the first marked entry from the
+       thread's LQ head on, and reads its ``pc``.
+   * - N+2
+     - The request leaves a register in nh_lq with the thread, the load's
+       ``pc`` and the store's ``pc``.
+
+We train on the oldest load because the thread's flush starts from it, so its
+next fetch is the one that must wait. The younger marked loads are fetched
+again behind it. Only a violation trains. A snoop hit or atomic write, a store
+address with an exception and a load killed in N never give a request. There
+is at most one store address per cycle, so there is at most one request per
+cycle.
+
+For example, thread 2 runs ``sd A; ld A; ld A`` with ``pc`` fields 0x120,
+0x122 and 0x124, and both loads have searched when the store's address comes
+in cycle N. Both are marked, and in N+2 nh_lq sends thread 2, load ``pc``
+0x122 and store ``pc`` 0x120. If a branch flush in N kills the second load,
+the request is the same. If it kills both, there is none.
 
 Clears
 ~~~~~~

@@ -697,7 +697,17 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        own assertions (``a_resend_within_bound``, ``a_wake_within_bound``)
        also check in every simulation. In the same storm each thread's head
        load must be re-sent within 4 cycles of a retry answer in SMT1 and
-       SMT2 and 5 in SMT4, and complete within 1, 2 and 4 cycles of a hit
+       SMT2 and 5 in SMT4, and complete within 1, 2 and 4 cycles of a hit.
+       In every mode stores issue on the store port before their address, the
+       SQ's issued bits are compared with the testbench's own copy in every
+       cycle, and the predictor's SQ position of every allocated lane is
+       checked. Every training request must come two cycles after a store
+       address, with that store's thread and ``pc`` and the ``pc`` of a
+       younger overlapping load that had searched. When one of those loads
+       had completed with data, a request must come and its load must be no
+       younger than the oldest such one. A load that has not completed may
+       have lost its searched bit to a failed forward or a retry, which the
+       testbench does not follow, so for those it accepts a request or none
    * - unit-sb
      - nh_sb against a program-order model (sync and overlap order, nothing
        lost or duplicated, forwarding answers), and nh_regs with nh_reconfig
