@@ -660,9 +660,9 @@ module nh_lq
       .store_thread_i(addr_result_i[NumAddrPorts-1].thread),
       .head_i        (ring_head),
       .store_pc_i    (st_addr_pc_i),
+      .mdp_train_o   (mdp_train_o),
       .marked_o      (train_marked),
-      .pick_o        (train_pick),
-      .mdp_train_o   (mdp_train_o)
+      .pick_o        (train_pick)
   );
 
   // Entry control

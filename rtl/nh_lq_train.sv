@@ -24,11 +24,15 @@ module nh_lq_train
     input logic    [Cfg.lq_entries-1:0] violation_i,
     input thread_t                      store_thread_i,
     input lq_idx_t [   Cfg.threads-1:0] head_i,
-    input pc_t                          store_pc_i,
 
-    output logic          [Cfg.lq_entries-1:0] marked_o,
-    output logic          [Cfg.lq_entries-1:0] pick_o,
-    output nh_mdp_train_t                      mdp_train_o
+    // The store's pc from the SQ, a cycle after its address
+    input pc_t store_pc_i,
+
+    output nh_mdp_train_t mdp_train_o,
+
+    // Registered marks and the pick, for the LQ's checks
+    output logic [Cfg.lq_entries-1:0] marked_o,
+    output logic [Cfg.lq_entries-1:0] pick_o
 );
 
   localparam int unsigned Entries = Cfg.lq_entries;
