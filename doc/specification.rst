@@ -977,11 +977,12 @@ address with an exception and a load killed in N never give a request. There
 is at most one store address per cycle, so there is at most one request per
 cycle.
 
-For example, thread 2 runs ``sd A; ld A; ld A`` with ``pc`` fields 0x120,
-0x122 and 0x124, and both loads have searched when the store's address comes
-in cycle N. Both are marked, and in N+2 nh_lq sends thread 2, load ``pc``
-0x122 and store ``pc`` 0x120. If a branch flush in N kills the second load,
-the request is the same. If it kills both, there is none.
+For example, thread 2 runs ``sd A; ld A; beq; ld A`` with ``pc`` fields
+0x120, 0x122, 0x124 and 0x126, and both loads have searched when the store's
+address comes in cycle N. Both are marked, and in N+2 nh_lq sends thread 2,
+load ``pc`` 0x122 and store ``pc`` 0x120. If the branch's mispredict flush
+comes in N and kills the second load, the request is the same. If a flush in
+N kills both loads, there is none.
 
 Clears
 ~~~~~~
