@@ -6,6 +6,8 @@
 // uop issues in the next cycle unless a flush or a poison has caught it.
 // Wakeups come from our own selects, from granted variable-latency results,
 // from nh_replay for load hits and from the LQ for miss returns and resends.
+// A load or store predicted to depend on an older store also waits until the
+// store port has issued that store's SQ entry.
 module nh_sched
   import nh_pkg::*;
 #(
@@ -27,6 +29,14 @@ module nh_sched
     input  nh_ren_uop_t [ GroupWidth-1:0]                 disp_uop_i,
     input  logic        [ GroupWidth-1:0]                 disp_raw_valid_i,
     input  payload_t                                      disp_payload_i  [GroupWidth],
+
+    // Predicted store waits. The lap bit of a wait is not needed, because an
+    // SQ entry holds one live store.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nh_mdp_wait_t [GroupWidth-1:0] disp_wait_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [Cfg.sq_entries-1:0] sq_issued_i,
+    output logic [GroupWidth-1:0] disp_wait_kept_o,
 
     output nh_issue_t [NumIssuePorts-1:0] issue_o,
     output payload_t                      issue_payload_o[NumIssuePorts],
@@ -84,6 +94,8 @@ module nh_sched
   logic [1:0][Entries-1:0] half_drop;
   logic [PortsA-1:0][Entries-1:0] waiting_a;
   logic [PortsB-1:0][Entries-1:0] waiting_b;
+  logic [1:0][Entries-1:0] store_wait;
+  sq_entry_t [1:0][Entries-1:0] wait_sq;
 
   // Registered occupancy
   logic [Threads-1:0][1:0][CountW-1:0] thread_count_q;
@@ -261,6 +273,32 @@ module nh_sched
     end
   end
 
+  // Predicted store waits. A wait on a store of the same group is always
+  // kept. A wait read from the LFST is dropped when its store has issued
+  // already or issues in this cycle, because no later issue would release it.
+  localparam int unsigned SqSpan = 1 << SqIdxW;
+
+  logic [SqSpan-1:0] sq_issued_span;
+  sq_entry_t store_sq;
+  logic [GroupWidth-1:0] write_wait;
+  sq_entry_t [GroupWidth-1:0] write_wait_sq;
+  logic [GroupWidth-1:0] write_wait_issuing;
+
+  assign sq_issued_span = SqSpan'(sq_issued_i);
+  assign store_sq = issue_o[ISSUE_ST].sq_idx[SqIdxW-1:0];
+
+  always_comb begin
+    for (int unsigned u = 0; u < GroupWidth; u++) begin
+      write_wait_sq[u] = disp_wait_i[u].sq_idx[SqIdxW-1:0];
+      write_wait_issuing[u] = issue_o[ISSUE_ST].valid &&
+          issue_o[ISSUE_ST].thread == disp_uop_i[u].thread && store_sq == write_wait_sq[u];
+      write_wait[u] = disp_wait_i[u].valid && (disp_wait_i[u].group ||
+          (!sq_issued_span[write_wait_sq[u]] && !write_wait_issuing[u]));
+      disp_wait_kept_o[u] = write_wait[u] && disp_live[u] &&
+          (write_valid[0][u] || write_valid[1][u]);
+    end
+  end
+
   nh_sched_ready #(
       .IntRegs(Cfg.int_pregs),
       .FpRegs (Cfg.fp_pregs),
@@ -345,6 +383,8 @@ module nh_sched
       .write_shadow1_i(write_shadow1),
       .write_shadow2_i(write_shadow2),
       .write_payload_i(disp_payload_i),
+      .write_wait_i   (write_wait),
+      .write_wait_sq_i(write_wait_sq),
       .lat_ok_i       (lat_ok_a),
       .lat1_block_i   (lat1_block_a),
       .port_block_i   (block_a),
@@ -355,6 +395,9 @@ module nh_sched
       .poison_i       (shadow_poison_i),
       .flush_i        (flush_i),
       .resolve_i      (resolve_i),
+      .store_valid_i  (issue_o[ISSUE_ST].valid),
+      .store_thread_i (issue_o[ISSUE_ST].thread),
+      .store_sq_i     (store_sq),
       .grant_valid_o  (grant_valid_a),
       .grant_uop_o    (grant_uop_a),
       .grant_shadow_o (grant_shadow_a),
@@ -363,7 +406,9 @@ module nh_sched
       .valid_o        (half_valid[0]),
       .drop_o         (half_drop[0]),
       .thread_o       (half_thread[0]),
-      .waiting_o      (waiting_a)
+      .waiting_o      (waiting_a),
+      .store_wait_o   (store_wait[0]),
+      .wait_sq_o      (wait_sq[0])
   );
 
   nh_sched_half #(
@@ -386,6 +431,8 @@ module nh_sched
       .write_shadow1_i(write_shadow1),
       .write_shadow2_i(write_shadow2),
       .write_payload_i(disp_payload_i),
+      .write_wait_i   (write_wait),
+      .write_wait_sq_i(write_wait_sq),
       .lat_ok_i       (lat_ok_b),
       .lat1_block_i   (lat1_block_b),
       .port_block_i   (block_b),
@@ -396,6 +443,9 @@ module nh_sched
       .poison_i       (shadow_poison_i),
       .flush_i        (flush_i),
       .resolve_i      (resolve_i),
+      .store_valid_i  (issue_o[ISSUE_ST].valid),
+      .store_thread_i (issue_o[ISSUE_ST].thread),
+      .store_sq_i     (store_sq),
       .grant_valid_o  (grant_valid_b),
       .grant_uop_o    (grant_uop_b),
       .grant_shadow_o (grant_shadow_b),
@@ -404,7 +454,9 @@ module nh_sched
       .valid_o        (half_valid[1]),
       .drop_o         (half_drop[1]),
       .thread_o       (half_thread[1]),
-      .waiting_o      (waiting_b)
+      .waiting_o      (waiting_b),
+      .store_wait_o   (store_wait[1]),
+      .wait_sq_o      (wait_sq[1])
   );
 
   // Selects in issue port order
@@ -772,6 +824,23 @@ module nh_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o[p].valid |-> !nh_flush_kills(
         issue_q[p].thread, issue_q[p].br_mask, flush_i
     ));
+  end
+
+  // Predicted store waits. A kept wait belongs to a live uop written with a
+  // valid wait, and an entry waits only on an SQ entry whose store has not
+  // issued since the entry was written.
+  for (genvar u = 0; u < GroupWidth; u++) begin : gen_wait_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        disp_wait_kept_o[u] |-> disp_wait_i[u].valid && disp_live[u] &&
+        (write_valid[0][u] || write_valid[1][u]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        disp_wait_i[u].valid |-> 32'(write_wait_sq[u]) < Cfg.sq_entries);
+  end
+  for (genvar h = 0; h < 2; h++) begin : gen_store_wait_check
+    for (genvar i = 0; i < Entries; i++) begin : gen_entry
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          store_wait[h][i] |-> !sq_issued_span[wait_sq[h][i]]);
+    end
   end
 
   // Only loads use the load ports, only stores the store port

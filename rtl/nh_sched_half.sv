@@ -7,6 +7,8 @@
 // select-to-wakeup loop is kept to the age pick, the destination mux and the
 // tag compare; everything else is settled from registered state. Only the
 // lowest ExecPorts local ports book results and wake dependents on select.
+// An entry may also wait on a predicted older store, named by its SQ entry,
+// until the store port issues that entry for the entry's thread.
 module nh_sched_half
   import nh_pkg::*;
 #(
@@ -34,6 +36,8 @@ module nh_sched_half
     input shadow_t   [GroupWidth-1:0]              write_shadow1_i,
     input shadow_t   [GroupWidth-1:0]              write_shadow2_i,
     input payload_t                                write_payload_i[GroupWidth],
+    input logic      [GroupWidth-1:0]              write_wait_i,
+    input sq_entry_t [GroupWidth-1:0]              write_wait_sq_i,
 
     // Select conditions per local port. Latency fits come from registered
     // booking state, the two blocks arrive late and act after the pick.
@@ -50,6 +54,11 @@ module nh_sched_half
     input nh_flush_t   [ NumFlushes-1:0] flush_i,
     input nh_resolve_t [NumResolves-1:0] resolve_i,
 
+    // Store port as it issues, after poison suppression
+    input logic      store_valid_i,
+    input thread_t   store_thread_i,
+    input sq_entry_t store_sq_i,
+
     // Selected uop per local port
     output logic      [Ports-1:0] grant_valid_o,
     output nh_issue_t [Ports-1:0] grant_uop_o,
@@ -63,7 +72,9 @@ module nh_sched_half
     output logic [Entries-1:0] valid_o,
     output logic [Entries-1:0] drop_o,
     output logic [Entries-1:0][Cfg.threads-1:0] thread_o,
-    output logic [Ports-1:0][Entries-1:0] waiting_o
+    output logic [Ports-1:0][Entries-1:0] waiting_o,
+    output logic [Entries-1:0] store_wait_o,
+    output sq_entry_t [Entries-1:0] wait_sq_o
 );
 
   logic [Entries-1:0] valid_q;
@@ -77,6 +88,8 @@ module nh_sched_half
   shadow_t [Entries-1:0] shadow1_q;
   shadow_t [Entries-1:0] shadow2_q;
   payload_t payload_q[Entries];
+  logic [Entries-1:0] wait_q;
+  sq_entry_t [Entries-1:0] wait_sq_q;
 
   logic [Entries-1:0] valid_d;
   logic [Entries-1:0] issued_d;
@@ -85,6 +98,7 @@ module nh_sched_half
   shadow_t [Entries-1:0] shadow1_d;
   shadow_t [Entries-1:0] shadow2_d;
   br_mask_t [Entries-1:0] mask_d;
+  logic [Entries-1:0] wait_d;
 
   logic [Entries-1:0] at_head;
   logic [Entries-1:0] eligible;
@@ -114,7 +128,7 @@ module nh_sched_half
       poisoned_now[i] = |((shadow1_q[i] | shadow2_q[i]) & poison_i);
       eligible[i] = valid_q[i] && !issued_q[i] && (!serial_q[i] || at_head[i]) &&
           (uop_q[i].lat != LAT_VAR || (shadow1_q[i] == '0 && shadow2_q[i] == '0)) &&
-          ready1_q[i] && ready2_q[i] && !poisoned_now[i];
+          ready1_q[i] && ready2_q[i] && !poisoned_now[i] && !wait_q[i];
       wake_mask[i] = lat1_q[i] && uop_q[i].dst.valid;
     end
     for (int unsigned p = 0; p < Ports; p++) begin
@@ -255,6 +269,10 @@ module nh_sched_half
         end
       end
 
+      // Store wait, released by the issue of the named SQ entry
+      wait_d[i] = wait_q[i] && !(store_valid_i && store_thread_i == uop_q[i].thread &&
+          store_sq_i == wait_sq_q[i]);
+
       mask_d[i] = uop_q[i].br_mask;
       for (int unsigned r = 0; r < NumResolves; r++) begin
         if (resolve_i[r].valid && resolve_i[r].thread == uop_q[i].thread) begin
@@ -283,6 +301,8 @@ module nh_sched_half
       ready2_q <= '0;
       shadow1_q <= '0;
       shadow2_q <= '0;
+      wait_q    <= '0;
+      wait_sq_q <= '0;
     end else begin
       valid_q   <= valid_d;
       issued_q  <= issued_d;
@@ -290,6 +310,7 @@ module nh_sched_half
       ready2_q  <= ready2_d;
       shadow1_q <= shadow1_d;
       shadow2_q <= shadow2_d;
+      wait_q    <= wait_d;
       for (int unsigned i = 0; i < Entries; i++) begin
         uop_q[i].br_mask <= mask_d[i];
       end
@@ -306,6 +327,8 @@ module nh_sched_half
             ready2_q[i]      <= write_ready2_i[u];
             shadow1_q[i]     <= write_shadow1_i[u];
             shadow2_q[i]     <= write_shadow2_i[u];
+            wait_q[i]        <= write_wait_i[u];
+            wait_sq_q[i]     <= write_wait_sq_i[u];
           end
         end
       end
@@ -331,10 +354,12 @@ module nh_sched_half
     end
   end
   assign valid_o = valid_q;
+  assign store_wait_o = valid_q & wait_q;
+  assign wait_sq_o = wait_sq_q;
 
   // Entries whose valid bit falls at this edge. Writes only fill free
   // entries, so no write hides a drop.
-  assign drop_o  = valid_q & ~valid_d;
+  assign drop_o = valid_q & ~valid_d;
 
 `ifndef SYNTHESIS
   for (genvar w = 0; w < Wakeups; w++) begin : gen_wakeup_check
@@ -358,6 +383,8 @@ module nh_sched_half
         (granted[i] && serial_q[i]) |-> at_head[i]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         granted[i] |-> (ready1_q[i] && ready2_q[i] && !poisoned_now[i]));
+    // An entry that waits on a store is never selected
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[i] |-> !granted[i]);
     if (Cfg.threads < MaxThreads) begin : gen_thread_check
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           valid_q[i] |-> (uop_q[i].thread < thread_t'(Cfg.threads)));

@@ -113,6 +113,15 @@ module nh_smt
   payload_t disp_payload[GroupWidth];
   fe_tag_t disp_tag[GroupWidth];
 
+  // Predicted store waits. The predictor is not connected yet, so no uop
+  // waits and the kept waits go nowhere.
+  nh_mdp_wait_t [GroupWidth-1:0] disp_wait;
+  logic [Cfg.sq_entries-1:0] sq_issued;
+  logic [GroupWidth-1:0] disp_wait_kept;
+
+  assign disp_wait = '0;
+  assign sq_issued = '0;
+
   // Free lists
   logic fl_rd_valid;
   thread_t fl_rd_thread;
@@ -408,6 +417,9 @@ module nh_smt
       .disp_uop_i      (disp_uop),
       .disp_raw_valid_i(disp_raw_valid),
       .disp_payload_i  (disp_payload),
+      .disp_wait_i     (disp_wait),
+      .sq_issued_i     (sq_issued),
+      .disp_wait_kept_o(disp_wait_kept),
       .issue_o         (issue_o),
       .issue_payload_o (issue_payload_o),
       .exec_slot_req_i (exec_slot_req_i),
@@ -523,6 +535,11 @@ module nh_smt
 
   // Assertions
 `ifndef SYNTHESIS
+  // With the predictor unconnected no uop is written with a wait
+  a_no_store_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_wait_kept == '0)
+  else $error("scheduler kept a store wait with the predictor unconnected");
+
   logic [CommitWidth-1:0] commit_valid;
   logic [CommitWidth-1:0] commit_valid_port;
 

@@ -41,7 +41,7 @@ $(UNIT_DIR)/sched/tb: $(UNIT_SCHED_SRCS)
 		|| { tail -30 $(@D)/build.log; exit 1; }
 
 unit-sched: $(UNIT_DIR)/sched/tb
-	@for test in chain stream random muldiv flush room; do for seed in $(UNIT_SEEDS); do \
+	@for test in chain stream random muldiv flush room wait wait_thread; do for seed in $(UNIT_SEEDS); do \
 	  $(UNIT_DIR)/sched/tb +TEST=$$test +SEED=$$seed >$(UNIT_DIR)/sched/$$test.$$seed.log 2>&1; \
 	  grep -q "^PASS" $(UNIT_DIR)/sched/$$test.$$seed.log || { echo "FAIL unit sched $$test seed $$seed"; exit 1; }; \
 	  echo "PASS unit sched $$test seed $$seed"; \

@@ -2,7 +2,9 @@
 //
 // A small rename and ROB model feeds random groups. Execution, load pipe and
 // miss return are modelled from the contract timing, and every issue is
-// checked against the cycle its sources were written.
+// checked against the cycle its sources were written. The wait tests add
+// predicted store waits and check them against the testbench's own model of
+// the D keep rule and of the release by the store port.
 module tb_sched;
   import nh_pkg::*;
 
@@ -38,6 +40,9 @@ module tb_sched;
   logic [Cfg.threads-1:0] sb_drained;
   nh_flush_t [NumFlushes-1:0] flush;
   nh_resolve_t [NumResolves-1:0] resolve;
+  nh_mdp_wait_t [GroupWidth-1:0] disp_wait;
+  logic [Cfg.sq_entries-1:0] sq_issued;
+  logic [GroupWidth-1:0] wait_kept;
 
   // Rename drops the D-stage uops a flush of the same cycle kills, and
   // gives the scheduler their valid bits from before the flush as well
@@ -62,6 +67,9 @@ module tb_sched;
       .disp_uop_i      (disp_out),
       .disp_raw_valid_i(disp_raw_valid),
       .disp_payload_i  (disp_payload),
+      .disp_wait_i     (disp_wait),
+      .sq_issued_i     (sq_issued),
+      .disp_wait_kept_o(wait_kept),
       .issue_o         (issue),
       .issue_payload_o (issue_payload),
       .exec_slot_req_i (slot_req),
@@ -106,6 +114,7 @@ module tb_sched;
   int reserve_percent;
   int flush_gap;
   int room_cap;
+  int wait_percent;
   int errors;
 
   // Register state: cycle at the end of which a register was written
@@ -123,6 +132,7 @@ module tb_sched;
     logic valid;
     logic issued;
     int complete_cycle;
+    thread_t thread;
     op_e op;
     lat_e lat;
     preg_ref_t dst;
@@ -243,11 +253,112 @@ module tb_sched;
     return uop;
   endfunction
 
+  // Store queue model. Positions count allocations without wrapping, so the
+  // entry and the lap bit fall out of them.
+  int sq_span;
+  int sq_pos[Cfg.threads];
+  int sq_held[Cfg.threads];
+  logic [Cfg.sq_entries-1:0] sq_bits;
+  int pending_pos[GroupWidth];
+
+  typedef struct {
+    int pos;
+    thread_t thread;
+  } store_ref_t;
+  store_ref_t store_history[$];
+
+  function automatic sq_idx_t sq_position(int pos);
+    sq_idx_t position;
+    position = sq_idx_t'(pos % sq_span);
+    position[SqIdxW] = 1'((pos / sq_span) % 2);
+    return position;
+  endfunction
+
+  // Store positions of a new group. A store carries its entry with the lap
+  // bit clear, a load the position of the next store.
+  function automatic void place_stores(inout nh_ren_uop_t [GroupWidth-1:0] group);
+    for (int u = 0; u < GroupWidth; u++) begin
+      int t;
+      t = int'(group[u].thread);
+      pending_pos[u] = -1;
+      if (group[u].valid && group[u].op == OP_STORE) begin
+        group[u].sq_idx = sq_idx_t'(sq_pos[t] % sq_span);
+        pending_pos[u] = sq_pos[t];
+        sq_pos[t]++;
+        sq_held[t]++;
+      end else if (group[u].valid && group[u].op == OP_LOAD) begin
+        group[u].sq_idx = sq_position(sq_pos[t]);
+      end
+    end
+  endfunction
+
+  // Model of the entries that wait, by ROB index. A wait is released by the
+  // first store port issue of its thread and SQ entry after its D cycle.
+  typedef struct {
+    thread_t thread;
+    int entry;
+    int since;
+    int released;
+  } waiter_t;
+  waiter_t waiters[int];
+
+  int kept_group;
+  int kept_lfst;
+  int dropped_issued;
+  int dropped_issuing;
+  int waits_issued;
+  int poisoned_store_waits;
+  int other_thread_issues;
+  logic store_selected_last;
+  nh_issue_t store_selected_uop;
+  logic flush_last;
+
+  // Predicted waits of the group entering D. A lane waits on the youngest
+  // store of its own group ahead of it, or on a recent older store as the
+  // LFST would name it, preferring the store the port selected last cycle
+  // because that one issues in this D cycle.
+  int wait_issuing_picks;
+
+  function automatic nh_mdp_wait_t [GroupWidth-1:0] choose_waits(
+      nh_ren_uop_t [GroupWidth-1:0] group);
+    nh_mdp_wait_t [GroupWidth-1:0] waits;
+    int youngest;
+    waits = '0;
+    youngest = -1;
+    for (int u = 0; u < GroupWidth; u++) begin
+      if (group[u].valid && (group[u].op == OP_LOAD || group[u].op == OP_STORE) &&
+          $urandom_range(99) < wait_percent) begin
+        if (youngest >= 0 && $urandom_range(1) == 0) begin
+          waits[u] = '{valid: 1'b1, group: 1'b1, sq_idx: sq_position(youngest)};
+        end else if (store_history.size() > 0) begin
+          int pick;
+          int depth;
+          depth = (store_history.size() < 6) ? store_history.size() : 6;
+          pick = store_history[store_history.size()-1-$urandom_range(depth - 1)].pos;
+          if (u_sched.select_valid[ISSUE_ST] && $urandom_range(1) == 0) begin
+            for (int h = 0; h < store_history.size(); h++) begin
+              if (store_history[h].thread == group[u].thread &&
+                  store_history[h].pos % sq_span ==
+                  int'(u_sched.select_uop[ISSUE_ST].sq_idx[SqIdxW-1:0])) begin
+                pick = store_history[h].pos;
+              end
+            end
+            wait_issuing_picks++;
+          end
+          waits[u] = '{valid: 1'b1, group: 1'b0, sq_idx: sq_position(pick)};
+        end
+      end
+      if (group[u].valid && group[u].op == OP_STORE) youngest = pending_pos[u];
+    end
+    return waits;
+  endfunction
+
   // Rename and allocation, one group per cycle when there is room
   nh_ren_uop_t [GroupWidth-1:0] next_group;
   logic next_valid;
   int groups_sent;
   int last_chain_dst;
+  int last_load_dst;
 
   task automatic build_group(output logic valid, output nh_ren_uop_t [GroupWidth-1:0] group);
     bit chain;
@@ -256,13 +367,22 @@ module tb_sched;
     if (groups_sent >= groups_to_send) return;
     if (rob_count > RobSize - 2 * GroupWidth) return;
     if (free_int.size() < 2 * GroupWidth || free_fp.size() < 2 * GroupWidth) return;
+    if (sq_held[0] + GroupWidth > sq_span) return;
     chain = $urandom_range(99) < chain_percent;
     for (int u = 0; u < GroupWidth; u++) begin
       group[u] = make_uop(u, chain, last_chain_dst);
       if (chain && group[u].dst.valid && group[u].dst.rclass == RC_INT) begin
         last_chain_dst = int'(group[u].dst.idx);
       end
+      // Stores of the wait test often read the last load, so that they are
+      // selected on its speculative wakeup and then poisoned
+      if (wait_percent > 0 && group[u].op == OP_STORE && last_load_dst > 0 &&
+          $urandom_range(1) == 0) begin
+        group[u].src1 = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(last_load_dst)};
+      end
+      if (group[u].op == OP_LOAD) last_load_dst = int'(group[u].dst.idx);
     end
+    place_stores(group);
     valid = 1'b1;
     groups_sent++;
   endtask
@@ -290,9 +410,77 @@ module tb_sched;
     groups_sent++;
   endtask
 
+  // Two-thread scene of the wait_thread test, one iteration at a time. Thread 0
+  // sends a load that misses, a store on its result and a load that waits on
+  // that store. Thread 1 then sends a store with ready sources in the same SQ
+  // entry, which a real SQ never does, and it must not release the wait. The
+  // first store is selected on the load's speculative wakeup and poisoned
+  // before it issues for real.
+  int script_step;
+  int script_iter;
+  nh_mdp_wait_t [GroupWidth-1:0] pending_script_waits;
+
+  function automatic nh_ren_uop_t script_uop(op_e op, thread_t thread, int src1);
+    nh_ren_uop_t uop;
+    int areg;
+    uop = '0;
+    uop.valid = 1'b1;
+    uop.thread = thread;
+    uop.op = op;
+    uop.port = (op == OP_LOAD) ? PORT_LOAD : (op == OP_STORE) ? PORT_STORE : PORT_INT;
+    uop.lat = (op == OP_LOAD) ? LAT_4 : LAT_1;
+    uop.src1 = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(src1)};
+    if (op == OP_STORE) begin
+      uop.src2 = '{valid: 1'b1, rclass: RC_INT, idx: '0};
+    end else begin
+      areg = $urandom_range(1, 31);
+      uop.dst = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(free_int.pop_front())};
+      uop.old_dst = preg_t'(map_int[areg]);
+      map_int[areg] = int'(uop.dst.idx);
+      uop.dst_areg = '{valid: 1'b1, rclass: RC_INT, idx: areg_t'(areg)};
+    end
+    return uop;
+  endfunction
+
+  task automatic build_script_group(output logic valid,
+                                    output nh_ren_uop_t [GroupWidth-1:0] group);
+    int entry;
+    group = '0;
+    valid = 1'b0;
+    pending_script_waits = '0;
+    if (groups_sent >= groups_to_send) return;
+    if (script_step == 0 && rob_count > 0) return;
+    if (free_int.size() < 2 * GroupWidth) return;
+    entry = script_iter % (sq_span / 2);
+    if (script_step == 0) begin
+      group[0] = script_uop(OP_LOAD, thread_t'(0), 0);
+      group[1] = script_uop(OP_STORE, thread_t'(0), int'(group[0].dst.idx));
+      group[1].sq_idx = sq_idx_t'(entry);
+      group[2] = script_uop(OP_LOAD, thread_t'(0), 0);
+      group[2].sq_idx = sq_idx_t'(entry + 1);
+      group[3] = script_uop(OP_ALU, thread_t'(0), 0);
+      pending_script_waits[2] = '{valid: 1'b1, group: 1'b1, sq_idx: sq_idx_t'(entry)};
+      script_step = 1;
+    end else begin
+      group[0] = script_uop(OP_STORE, thread_t'(1), 0);
+      group[0].sq_idx = sq_idx_t'(entry);
+      for (int u = 1; u < GroupWidth; u++) group[u] = script_uop(OP_ALU, thread_t'(1), 0);
+      script_step = 0;
+      script_iter++;
+    end
+    for (int u = 0; u < GroupWidth; u++) begin
+      pending_pos[u] = -1;
+      if (group[u].op == OP_STORE) sq_held[int'(group[u].thread)]++;
+    end
+    valid = 1'b1;
+    groups_sent++;
+  endtask
+
   function automatic logic group_fits(nh_ren_uop_t [GroupWidth-1:0] group);
     int a_only;
     int total;
+    int t;
+    t = int'(group[0].thread);
     a_only = 0;
     total  = 0;
     for (int u = 0; u < GroupWidth; u++) begin
@@ -303,20 +491,31 @@ module tb_sched;
         a_only++;
       end
     end
-    return a_only <= int'(nh_group_count(room_a[0])) && total <= int'(nh_group_count(room_all[0]));
+    return a_only <= int'(nh_group_count(room_a[t])) && total <= int'(nh_group_count(room_all[t]));
   endfunction
 
   nh_ren_uop_t [GroupWidth-1:0] pending_group;
   logic pending_valid;
   logic stream_mode;
+  logic script_mode;
 
   task automatic step_rename();
     begin
       logic go;
       nh_alloc_t next_alloc;
+      nh_mdp_wait_t [GroupWidth-1:0] waits;
       // D stage: the group allocated last cycle
       disp <= '0;
+      waits = '0;
       if (alloc.valid) begin
+        if (script_mode) waits = pending_script_waits;
+        else if (wait_percent > 0) waits = choose_waits(pending_group);
+        for (int u = 0; u < GroupWidth; u++) begin
+          if (pending_pos[u] >= 0) begin
+            store_history.push_back('{pos: pending_pos[u], thread: pending_group[u].thread});
+          end
+        end
+        while (store_history.size() > 16) void'(store_history.pop_front());
         for (int u = 0; u < GroupWidth; u++) begin
           nh_ren_uop_t uop;
           uop = pending_group[u];
@@ -327,6 +526,7 @@ module tb_sched;
               valid: 1'b1,
               issued: 1'b0,
               complete_cycle: Never,
+              thread: uop.thread,
               op: uop.op,
               lat: uop.lat,
               dst: uop.dst,
@@ -340,16 +540,19 @@ module tb_sched;
         end
         pending_valid = 1'b0;
       end
+      disp_wait <= waits;
 
       // R1 check against this cycle's room, R2 next cycle
       if (!pending_valid) begin
         if (stream_mode) build_stream_group(pending_valid, pending_group);
+        else if (script_mode) build_script_group(pending_valid, pending_group);
         else build_group(pending_valid, pending_group);
       end
       go = pending_valid && group_fits(pending_group);
       next_alloc = '0;
       if (go) begin
         next_alloc.valid = 1'b1;
+        next_alloc.thread = pending_group[0].thread;
         for (int u = 0; u < GroupWidth; u++) begin
           next_alloc.uop_valid[u] = pending_group[u].valid;
           next_alloc.to_sched[u] = pending_group[u].valid;
@@ -360,6 +563,80 @@ module tb_sched;
         end
       end
       alloc <= next_alloc;
+    end
+  endtask
+
+  // Keep rule, release and SQ issued bits, for the cycle that just ended
+  task automatic step_wait();
+    begin
+      logic flushing;
+      flushing = flush[0].valid || flush[1].valid;
+
+      // Store port issue
+      if (issue[ISSUE_ST].valid) begin
+        int entry;
+        entry = int'(issue[ISSUE_ST].sq_idx[SqIdxW-1:0]);
+        foreach (waiters[r]) begin
+          if (waiters[r].released < 0 && waiters[r].entry == entry) begin
+            if (waiters[r].thread == issue[ISSUE_ST].thread) waiters[r].released = cycle;
+            else other_thread_issues++;
+          end
+        end
+      end
+
+      // A store selected last cycle that did not issue was poisoned
+      if (store_selected_last && !issue[ISSUE_ST].valid && !flushing && !flush_last) begin
+        foreach (waiters[r]) begin
+          if (waiters[r].released < 0 && waiters[r].thread == store_selected_uop.thread &&
+              waiters[r].entry == int'(store_selected_uop.sq_idx[SqIdxW-1:0])) begin
+            poisoned_store_waits++;
+          end
+        end
+      end
+      store_selected_last = u_sched.select_valid[ISSUE_ST];
+      store_selected_uop = u_sched.select_uop[ISSUE_ST];
+      flush_last = flushing;
+
+      // Keep rule in D
+      for (int u = 0; u < GroupWidth; u++) begin
+        logic issuing;
+        logic expect_keep;
+        int entry;
+        entry = int'(disp_wait[u].sq_idx[SqIdxW-1:0]);
+        issuing = issue[ISSUE_ST].valid && issue[ISSUE_ST].thread == disp[u].thread &&
+            int'(issue[ISSUE_ST].sq_idx[SqIdxW-1:0]) == entry;
+        expect_keep = disp_wait[u].valid && disp_out[u].valid &&
+            (disp_wait[u].group || (!sq_issued[entry] && !issuing));
+        if (wait_kept[u] !== expect_keep) begin
+          fail($sformatf("lane %0d wait kept %b, expected %b", u, wait_kept[u], expect_keep));
+        end
+        if (disp_wait[u].valid && disp_out[u].valid) begin
+          if (disp_wait[u].group) kept_group++;
+          else if (sq_issued[entry]) dropped_issued++;
+          else if (issuing) dropped_issuing++;
+          else kept_lfst++;
+        end
+        if (expect_keep) begin
+          waiters[int'(disp[u].rob_idx)] = '{
+              thread: disp[u].thread,
+              entry: entry,
+              since: cycle,
+              released: -1
+          };
+        end
+      end
+
+      // Issued bits of the next cycle. Only thread 0's stores are kept here,
+      // since thread 1 of the wait_thread test shares thread 0's entries.
+      if (issue[ISSUE_ST].valid && issue[ISSUE_ST].thread == '0) begin
+        sq_bits[issue[ISSUE_ST].sq_idx[SqIdxW-1:0]] = 1'b1;
+      end
+      for (int u = 0; u < GroupWidth; u++) begin
+        if (disp_raw_valid[u] && disp[u].op == OP_STORE && disp[u].thread == '0) begin
+          sq_bits[disp[u].sq_idx[SqIdxW-1:0]] = 1'b0;
+        end
+      end
+      sq_issued <= sq_bits;
     end
   endtask
 
@@ -374,6 +651,14 @@ module tb_sched;
           if (!rob[idx].valid) fail($sformatf("port %0d issued a free ROB entry %0d", p, idx));
           else if (rob[idx].issued) fail($sformatf("ROB entry %0d issued twice", idx));
           rob[idx].issued = 1'b1;
+          if (waiters.exists(idx)) begin
+            if (waiters[idx].released < 0 || waiters[idx].released > cycle - 2) begin
+              fail($sformatf("entry %0d issued on a wait for SQ entry %0d released at %0d",
+                             idx, waiters[idx].entry, waiters[idx].released));
+            end
+            waiters.delete(idx);
+            waits_issued++;
+          end
           if (written_of(issue[p].src1) >= cycle) begin
             fail($sformatf(
                  "port %0d entry %0d src1 p%0d not written (at %0d)",
@@ -489,12 +774,13 @@ module tb_sched;
             if (rob[rob_head_idx].old_dst != 0) free_fp.push_back(rob[rob_head_idx].old_dst);
           end
         end
+        if (rob[rob_head_idx].op == OP_STORE) sq_held[int'(rob[rob_head_idx].thread)]--;
         rob[rob_head_idx].valid = 1'b0;
         rob_head_idx = (rob_head_idx + 1) % RobSize;
         rob_count--;
         committed_total++;
       end
-      rob_head[0] <= rob_idx_t'(rob_head_idx);
+      for (int t = 0; t < Cfg.threads; t++) rob_head[t] <= rob_idx_t'(rob_head_idx);
     end
   endtask
 
@@ -541,6 +827,13 @@ module tb_sched;
         map_int = committed_int;
         map_fp = committed_fp;
         last_chain_dst = 0;
+        last_load_dst = 0;
+        sq_pos[0] -= sq_held[0];
+        sq_held[0] = 0;
+        while (store_history.size() > 0 && store_history[$].pos >= sq_pos[0]) begin
+          void'(store_history.pop_back());
+        end
+        waiters.delete();
         for (int p = 0; p < NumExecPorts; p++) var_queue[p].delete();
         foreach (outcome_at[c]) if (c > cycle) outcome_at.delete(c);
         foreach (miss_wakeup_at[c]) if (c > cycle) miss_wakeup_at.delete(c);
@@ -570,6 +863,27 @@ module tb_sched;
     rob_count = 0;
     groups_sent = 0;
     last_chain_dst = 0;
+    last_load_dst = 0;
+    for (int t = 0; t < Cfg.threads; t++) begin
+      sq_pos[t]  = 0;
+      sq_held[t] = 0;
+    end
+    sq_bits = '0;
+    store_history.delete();
+    waiters.delete();
+    script_step = 0;
+    script_iter = 0;
+    kept_group = 0;
+    kept_lfst = 0;
+    dropped_issued = 0;
+    dropped_issuing = 0;
+    waits_issued = 0;
+    poisoned_store_waits = 0;
+    other_thread_issues = 0;
+    wait_issuing_picks = 0;
+    store_selected_last = 1'b0;
+    store_selected_uop = '0;
+    flush_last = 1'b0;
     issued_total = 0;
     committed_total = 0;
   endtask
@@ -588,6 +902,8 @@ module tb_sched;
       ld_wakeup <= '0;
       ld_reserve <= '0;
       flush <= '0;
+      disp_wait <= '0;
+      sq_issued <= '0;
       pending_valid = 1'b0;
     end else begin
       for (int u = 0; u < GroupWidth; u++) begin
@@ -597,6 +913,7 @@ module tb_sched;
         if (issue[p].valid && p < 3) chain_issue[int'(issue[p].rob_idx)] = cycle;
         if (issue[p].valid && cycle >= 50 && cycle < 350) window_issued++;
       end
+      step_wait();
       step_execute();
       step_commit();
       step_rename();
@@ -684,7 +1001,10 @@ module tb_sched;
     chain_percent = 40;
     reserve_percent = 5;
     flush_gap = 0;
+    wait_percent = 0;
+    sq_span = Cfg.sq_entries;
     stream_mode = 1'b0;
+    script_mode = 1'b0;
     if (test_name == "stream") begin
       stream_mode = 1'b1;
       groups_to_send = 400;
@@ -717,6 +1037,16 @@ module tb_sched;
       miss_percent = 0;
       flush_gap = 60;
       room_cap = 20;
+    end else if (test_name == "wait") begin
+      groups_to_send = 2000;
+      store_percent = 20;
+      wait_percent = 50;
+      flush_gap = 600;
+    end else if (test_name == "wait_thread") begin
+      script_mode = 1'b1;
+      groups_to_send = 60;
+      miss_percent = 100;
+      reserve_percent = 0;
     end else if (test_name != "random") begin
       $fatal(1, "unknown test %s", test_name);
     end
@@ -726,6 +1056,11 @@ module tb_sched;
     live.active = 4'b0001;
     live.cap_sched = '{default: cap_t'(64)};
     if (room_cap != 0) live.cap_sched[0] = cap_t'(room_cap);
+    if (script_mode) begin
+      live.smt_mode = SMT2;
+      live.active = 4'b0011;
+      live.cap_sched = '{default: cap_t'(32)};
+    end
     resolve = '0;
     sb_drained = '1;
     rob_head = '0;
@@ -768,6 +1103,24 @@ module tb_sched;
       $display("room: checked in %0d cycles, %0d of them right after a flush", room_checked,
                room_after_flush);
       if (room_checked < 1000 || room_after_flush < 10) fail("room checked too rarely");
+    end
+    if (test_name == "wait" || test_name == "wait_thread") begin
+      $display("%s: waits kept %0d from the group and %0d from the LFST, dropped %0d on the issued bit and %0d on a store issuing in D, %0d issued after release, %0d on a poisoned store select, %0d under another thread's store",
+               test_name, kept_group, kept_lfst, dropped_issued, dropped_issuing, waits_issued,
+               poisoned_store_waits, other_thread_issues);
+      if (waiters.size() != 0) fail($sformatf("%0d waits never issued", waiters.size()));
+      if (poisoned_store_waits == 0) fail("no wait saw a poisoned store select");
+    end
+    if (test_name == "wait") begin
+      if (kept_group == 0 || kept_lfst == 0 || dropped_issued == 0 || dropped_issuing == 0) begin
+        fail("a case of the keep rule was never met");
+      end
+    end
+    if (test_name == "wait_thread") begin
+      if (waits_issued != script_iter) begin
+        fail($sformatf("%0d waits issued in %0d scenes", waits_issued, script_iter));
+      end
+      if (other_thread_issues == 0) fail("no store of the other thread met a wait");
     end
     if (test_name == "chain") begin
       for (int i = 1; i < groups_to_send * GroupWidth; i++) begin
