@@ -619,6 +619,58 @@ the scheduler entry and sets ``d_wait_kept_i[j]``.
    * - An SSIT write by training and the R1 read of the same entry
      - The read sees the entry as it stood at the start of the cycle.
 
+Scheduler ports for the predictor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+nh_sched carries out the D stage's keep rule and holds the waits. These are
+ports of the unit, not of the block. Until nh_mdp is connected, ``nh_smt``
+drives ``disp_wait_i`` and ``sq_issued_i`` with zeros, so nothing waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 26 46
+
+   * - Port
+     - Dir
+     - Type, width
+     - Timing and meaning
+   * - ``disp_wait_i[4]``
+     - in
+     - ``nh_mdp_wait_t``
+     - D, beside ``disp_uop_i``. nh_mdp's ``d_wait_o``. ``valid``,
+       ``group`` and bits 5:0 of ``sq_idx`` are used
+   * - ``sq_issued_i``
+     - in
+     - ``Cfg.sq_entries``
+     - nh_sq's issued bit of each entry, from flops
+   * - ``disp_wait_kept_o[4]``
+     - out
+     - 1 per lane
+     - D. The lane's uop was written into the scheduler as a live entry with
+       its wait. Never set where ``disp_wait_i`` is invalid, where the D
+       cycle's flush kills the uop, or for a uop that takes no scheduler
+       entry. To nh_mdp's ``d_wait_kept_i``
+
+An entry written with a wait is not selected before the cycle after
+``issue_o[ISSUE_ST]`` is valid with the entry's thread and SQ entry, so it
+issues two cycles after that store at the earliest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A store is selected but suppressed at issue by poison or a flush
+     - Nothing is released. The wait clears when the store issues later.
+   * - Several entries wait on one store
+     - The one issue releases all of them.
+   * - The store port issues the same SQ entry for another thread
+     - Nothing is released.
+   * - A group wait names a store whose entry's issued bit is still set
+       from its previous store
+     - The wait is kept, and the SQ clears the bit at the same edge.
+
 Reset
 -----
 

@@ -888,12 +888,33 @@ between the LFST read and the scheduler write is therefore never waited on. A
 committed store's entry keeps its bit set until the entry is written again,
 so a wait on it is dropped too.
 
-A scheduler entry with a wait is not ready. The wait clears when the store
-port issues the named SQ entry for the entry's thread. The match leaves out
-the lap bit, because an SQ entry holds at most one live store. A store that is
-selected but suppressed at issue by poison has not issued and clears nothing.
-Each scheduler entry needs one SQ-entry comparator against the store port and
-one more term in its ready bit.
+The scheduler applies this rule as it writes the group, and each entry holds
+its wait as a valid bit and the 6-bit SQ entry. A scheduler entry with a wait
+is not ready. The wait clears when the store port issues the named SQ entry
+for the entry's thread. The match leaves out the lap bit, because an SQ entry
+holds at most one live store. It is made against ``issue_o[ISSUE_ST]`` as the
+port drives it, after poison and flush suppression, so a store that is
+selected but suppressed at issue has not issued and clears nothing. One issue
+releases every entry that waits on it.
+
+The match only clears the wait bit at the edge, and the bit itself is the
+extra term in the entry's ready bit, so the store port stays out of the
+select-to-wakeup loop. A waiting uop can therefore be selected in the cycle
+after its store issues, and issues two cycles after the store at the
+earliest. For example, a load of thread 1 written in cycle 10 with a kept wait
+on SQ entry 30 is not selected while that store is selected in cycle 13 and
+poisoned at issue in cycle 14. When the store is selected again and issues in
+cycle 20, the load can be selected in cycle 21 and issue in cycle 22. A
+waiting entry counts in the room and in the port balance like any other entry
+that has not issued.
+
+The scheduler reports each lane whose uop it wrote as a live entry with its
+wait on ``disp_wait_kept_o``, for the predictor's wait counters. A lane killed
+by a flush in the D cycle is written as an invalid entry and is not reported.
+With every wait invalid nothing waits, and the scheduler issues exactly as it
+would without the predictor. An assertion checks that no waiting entry names
+an SQ entry whose issued bit is set, since its store would then have issued
+unseen and the wait would never clear.
 
 The LFST entry that names a store is cleared in the cycle the store issues,
 by the same match on thread and entry. A write of the set by the R2 group in

@@ -681,7 +681,16 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        flush about every 60 cycles) checks the room bits in every cycle
        outside the flush cycle against the cap less the testbench's own count
        of entries, D group and R2 group, and requires checks right after a
-       flush
+       flush. The wait test gives loads and stores predicted store waits,
+       from their own group and as the LFST would name them, with a thread
+       flush about every 600 cycles. It checks ``disp_wait_kept_o`` in every
+       cycle against the testbench's own model of the D keep rule, and every
+       issue of a waiting uop against the store port issue that released it,
+       two cycles earlier at the latest. Group waits, kept LFST waits, waits
+       dropped on the issued bit and on a store issuing in D, and a poisoned
+       store select under a wait must each occur. The wait_thread test runs
+       SMT2 scenes in which thread 1 issues a store on the SQ entry that a
+       thread 0 load waits on, which must not release it
    * - unit-lsq
      - nh_lq with nh_sq: every committed load against memory as its thread's
        older stores left it, forwarding, failed forwards, misses, retries,
@@ -1735,7 +1744,10 @@ rate rather than with a backlog in the SB. The head load wakeup of
 the dependent, because the ports do not show the completion.
 
 nh_mdp is not connected in ``nh_smt`` yet, so no top-level test runs the
-predictor. The D-stage merge with the SQ's issued bits, the scheduler's wait
-bit and the training from nh_lq are outside the unit and untested, and the
-unit testbench stands in for them with its own stimulus. Its reference model
-was written by the unit's designer, not by a second engineer.
+predictor. The D-stage merge with the SQ's issued bits and the training from
+nh_lq are outside the unit and untested with it, and the unit testbench stands
+in for them with its own stimulus. Its reference model was written by the
+unit's designer, not by a second engineer. The scheduler's side of the D-stage
+merge and its wait bit are tested in unit-sched, against a model of the wait
+that the scheduler's designer wrote, with the SQ's issued bits modelled by the
+testbench and not by nh_sq.

@@ -317,8 +317,6 @@ module tb_sched;
   // store of its own group ahead of it, or on a recent older store as the
   // LFST would name it, preferring the store the port selected last cycle
   // because that one issues in this D cycle.
-  int wait_issuing_picks;
-
   function automatic nh_mdp_wait_t [GroupWidth-1:0] choose_waits(
       nh_ren_uop_t [GroupWidth-1:0] group);
     nh_mdp_wait_t [GroupWidth-1:0] waits;
@@ -343,7 +341,6 @@ module tb_sched;
                 pick = store_history[h].pos;
               end
             end
-            wait_issuing_picks++;
           end
           waits[u] = '{valid: 1'b1, group: 1'b0, sq_idx: sq_position(pick)};
         end
@@ -656,6 +653,13 @@ module tb_sched;
               fail($sformatf("entry %0d issued on a wait for SQ entry %0d released at %0d",
                              idx, waiters[idx].entry, waiters[idx].released));
             end
+            // Nothing else competes for the load ports in the scene, so the
+            // load issues in the second cycle after its store
+            if (script_mode && waiters[idx].released >= 0 &&
+                cycle != waiters[idx].released + 2) begin
+              fail($sformatf("entry %0d issued %0d cycles after its store", idx,
+                             cycle - waiters[idx].released));
+            end
             waiters.delete(idx);
             waits_issued++;
           end
@@ -880,7 +884,6 @@ module tb_sched;
     waits_issued = 0;
     poisoned_store_waits = 0;
     other_thread_issues = 0;
-    wait_issuing_picks = 0;
     store_selected_last = 1'b0;
     store_selected_uop = '0;
     flush_last = 1'b0;
@@ -1105,9 +1108,12 @@ module tb_sched;
       if (room_checked < 1000 || room_after_flush < 10) fail("room checked too rarely");
     end
     if (test_name == "wait" || test_name == "wait_thread") begin
-      $display("%s: waits kept %0d from the group and %0d from the LFST, dropped %0d on the issued bit and %0d on a store issuing in D, %0d issued after release, %0d on a poisoned store select, %0d under another thread's store",
-               test_name, kept_group, kept_lfst, dropped_issued, dropped_issuing, waits_issued,
-               poisoned_store_waits, other_thread_issues);
+      $display("%s: waits kept %0d from the group and %0d from the LFST", test_name, kept_group,
+               kept_lfst);
+      $display("%s: waits dropped %0d on the issued bit and %0d on a store issuing in D",
+               test_name, dropped_issued, dropped_issuing);
+      $display("%s: %0d waits issued, %0d met a poisoned store, %0d another thread's store",
+               test_name, waits_issued, poisoned_store_waits, other_thread_issues);
       if (waiters.size() != 0) fail($sformatf("%0d waits never issued", waiters.size()));
       if (poisoned_store_waits == 0) fail("no wait saw a poisoned store select");
     end
