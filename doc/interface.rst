@@ -714,8 +714,7 @@ Scheduler predictor ports
 -------------------------
 
 nh_sched carries out the D stage's keep rule and holds the waits. These are
-ports of the unit, not of the block. Until nh_mdp is connected, ``nh_smt``
-drives ``disp_wait_i`` and ``sq_issued_i`` with zeros, so nothing waits.
+ports of the unit, not of the block.
 
 .. list-table::
    :header-rows: 1

@@ -116,22 +116,12 @@ module nh_smt
 
   // Memory-dependence predictor
   pc_t [Threads-1:0][GroupWidth-1:0] r1_pc;
-  sq_idx_t [GroupWidth-1:0] mdp_sq_pos;
   nh_mdp_wait_t [GroupWidth-1:0] mdp_wait;
   logic [GroupWidth-1:0] mdp_wait_kept;
   nh_mdp_train_t mdp_train;
   mdp_cnt_t [Threads-1:0] mdp_load_wait;
   mdp_cnt_t [Threads-1:0] mdp_store_wait;
   mdp_cnt_t [Threads-1:0] mdp_train_drop;
-
-  // Predicted store waits. The predictor is not connected yet, so no uop
-  // waits and the kept waits go nowhere.
-  nh_mdp_wait_t [GroupWidth-1:0] disp_wait;
-  logic [Cfg.sq_entries-1:0] sq_issued;
-  logic [GroupWidth-1:0] disp_wait_kept;
-
-  assign disp_wait = '0;
-  assign sq_issued = '0;
 
   // Free lists
   logic fl_rd_valid;
@@ -193,13 +183,8 @@ module nh_smt
   logic [Threads-1:0] sq_empty;
   pc_t sq_st_addr_pc;
 
-  // Predictor ports of the LQ and SQ
   logic [Cfg.sq_entries-1:0] sq_issued;
   sq_idx_t [GroupWidth-1:0] sq_alloc_pos;
-  // Only the assertions read the request until nh_mdp is connected
-  /* verilator lint_off UNUSEDSIGNAL */
-  nh_mdp_train_t mdp_train;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign active_o  = live.active[Threads-1:0];
   assign flush_o   = flush;
@@ -353,13 +338,6 @@ module nh_smt
     end
   end
 
-  // Allocation positions, without a store's own lap
-  assign mdp_sq_pos = alloc_sq_idx;
-  // The scheduler keeps no wait yet
-  assign mdp_wait_kept = '0;
-  // nh_lq sends no training yet
-  assign mdp_train = '0;
-
   nh_mdp #(
       .Cfg(Cfg)
   ) u_mdp (
@@ -370,7 +348,7 @@ module nh_smt
       .r1_pc_i         (r1_pc),
       .r1_select_i     (r1_select),
       .alloc_i         (alloc),
-      .r2_sq_pos_i     (mdp_sq_pos),
+      .r2_sq_pos_i     (sq_alloc_pos),
       .st_issue_i      (issue_o[ISSUE_ST]),
       .flush_i         (flush),
       .d_wait_o        (mdp_wait),
@@ -478,9 +456,9 @@ module nh_smt
       .disp_uop_i      (disp_uop),
       .disp_raw_valid_i(disp_raw_valid),
       .disp_payload_i  (disp_payload),
-      .disp_wait_i     (disp_wait),
+      .disp_wait_i     (mdp_wait),
       .sq_issued_i     (sq_issued),
-      .disp_wait_kept_o(disp_wait_kept),
+      .disp_wait_kept_o(mdp_wait_kept),
       .issue_o         (issue_o),
       .issue_payload_o (issue_payload_o),
       .exec_slot_req_i (exec_slot_req_i),
@@ -602,11 +580,6 @@ module nh_smt
 
   // Assertions
 `ifndef SYNTHESIS
-  // With the predictor unconnected no uop is written with a wait
-  a_no_store_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_wait_kept == '0)
-  else $error("scheduler kept a store wait with the predictor unconnected");
-
   logic [CommitWidth-1:0] commit_valid;
   logic [CommitWidth-1:0] commit_valid_port;
 
@@ -621,8 +594,7 @@ module nh_smt
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_port == $past(commit_valid))
   else $error("commit port valid bits are not the internal ones of the cycle before");
 
-  // No uop gets a wait while every thread's predictor is off. The waits go no
-  // further than here until the scheduler takes them.
+  // No uop gets a wait while every thread's predictor is off
   logic [GroupWidth-1:0] mdp_wait_valid;
 
   always_comb begin
