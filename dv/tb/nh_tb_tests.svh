@@ -200,14 +200,14 @@ task automatic run_regs_header();
           if (name == $sformatf("NH_CNT_COMMIT(%0d)", t)) expected = int'(NH_CNT_COMMIT(t));
           if (name == $sformatf("NH_CNT_SB_STALL(%0d)", t)) expected = int'(NH_CNT_SB_STALL(t));
           if (name == $sformatf("NH_CNT_MDP_LOAD_WAIT(%0d)", t))
-            expected = int'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
-                            NH_CNT_MDP_LOAD_WAIT_OFS);
+            expected = int'(apb_addr_t'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
+                                        NH_CNT_MDP_LOAD_WAIT_OFS));
           if (name == $sformatf("NH_CNT_MDP_STORE_WAIT(%0d)", t))
-            expected = int'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
-                            NH_CNT_MDP_STORE_WAIT_OFS);
+            expected = int'(apb_addr_t'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
+                                        NH_CNT_MDP_STORE_WAIT_OFS));
           if (name == $sformatf("NH_CNT_MDP_TRAIN_DROP(%0d)", t))
-            expected = int'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
-                            NH_CNT_MDP_TRAIN_DROP_OFS);
+            expected = int'(apb_addr_t'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
+                                        NH_CNT_MDP_TRAIN_DROP_OFS));
         end
       end
     endcase
