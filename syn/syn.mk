@@ -2,7 +2,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 UNIT ?= nh_smt
 SYN_UNITS := nh_rename nh_freelist nh_rob nh_recover nh_sched nh_replay \
-	nh_lq nh_sq nh_sb nh_reconfig nh_regs
+	nh_lq nh_sq nh_sb nh_reconfig nh_regs nh_mdp
 SYN_JOBS ?= $(shell nproc)
 SYN_WORK := $(abspath $(BUILD))/syn
 ORFS = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \

@@ -26,7 +26,7 @@ LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 NET_SIM_DIR := $(NET_DIR)/sim
 NET_SIM_BIN := $(NET_SIM_DIR)/Vnh_tb_top
 NET_PARTS := $(NET_SIM_DIR)/units
-NET_UNITS := nh_freelist nh_lq nh_reconfig nh_recover nh_regs nh_rename nh_replay nh_rob nh_sb \
+NET_UNITS := nh_freelist nh_lq nh_mdp nh_reconfig nh_recover nh_regs nh_rename nh_replay nh_rob nh_sb \
 	nh_sched nh_sq
 NET_GATES := $(NET_PARTS)/nh_smt_gates.v $(NET_UNITS:%=$(NET_PARTS)/%.flat.v)
 NET_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
