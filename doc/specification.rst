@@ -315,15 +315,20 @@ The entries a thread holds in each half, and in both together, are kept in
 registers. A count goes up by the thread's live writes into the half and down
 by the thread's entries whose valid bit falls at the edge, which are the
 entries that leave after issue and those a flush kills. A write only ever fills
-a free entry, so the two never meet on one entry. The drops are settled late in
-the cycle, so before the edge we count them only in two parts (16 entries each
-at full size), and the parts are taken off after the edge, from flops. The count
-seen in a cycle therefore equals the thread's valid entries in that cycle. The
-D group is taken off the limits a cycle ahead, and the registered bounds already
-have the entries before the last drops taken off. In the cycle itself the parts
-are added back, which gives, for each room, a thermometer of free places up to
-eight, and the size of the R2 group only picks one bit of it for each k. The take therefore
-waits neither for an entry count nor for the R2 group's split. The room is
+a free entry, so the two never meet on one entry. The drops settle at the end of
+the select-to-wakeup loop, which leaves time for a count of four entries before
+the edge and no more. So each half's drops are counted in parts of four entries
+(eight parts at full size), the parts are registered, and after the edge they
+are summed and taken off the counts. The count seen in a cycle therefore equals
+the thread's valid entries in that cycle. Registering the drop bits alone would
+move the whole count behind the edge, where the room feeds rename's take path.
+The D group is taken off the
+limits a cycle ahead, and the registered bounds already have the entries before
+the last drops taken off. In the cycle itself each room gives a thermometer of
+free places up to eight, where each step compares the summed parts with a
+threshold made from the registered bound alone, and the size of the R2 group
+only picks one bit of it for each k. The take therefore waits neither for an
+entry count nor for the R2 group's split. The room is
 exact in every cycle, including the one after a flush. The bounds are made
 with the last cycle's limits, so in the first cycle after reset, and in the
 first cycle of a new mode or scheduler cap, no thread is offered room. A mode

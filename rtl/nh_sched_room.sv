@@ -5,8 +5,9 @@
 // and one for all scheduled uops. The entries each thread holds are counted
 // in registers, moved at every edge by the live writes and by the entries the
 // halves drop, and the D group is taken off a cycle ahead into registered
-// bounds. In the cycle itself only the last edge's drops and the R2 group come
-// off, so the room is exact in every cycle, including the one after a flush.
+// bounds. The drops are counted by four entries before the edge and summed
+// after it, where they come off with the R2 group, so the room is exact in
+// every cycle, including the one after a flush.
 module nh_sched_room
   import nh_pkg::*;
 #(
@@ -49,11 +50,13 @@ module nh_sched_room
   localparam int unsigned BoundW = CapW;
   localparam int unsigned MarginW = BoundW + 1;
   localparam int unsigned Steps = 2 * GroupWidth;
-  localparam int unsigned Parts = 2;
-  localparam int unsigned PartEntries = Entries / Parts;
+  localparam int unsigned PartEntries = 4;
+  localparam int unsigned Parts = Entries / PartEntries;
+  localparam int unsigned PartW = $clog2(PartEntries + 1);
 
   typedef logic [BoundW-1:0] bound_t;
   typedef logic [MarginW-1:0] margin_t;
+  typedef logic signed [MarginW:0] need_t;
   typedef logic [Steps-1:0] steps_t;
   typedef logic [GroupWidth:0] r2_onehot_t;
 
@@ -70,12 +73,12 @@ module nh_sched_room
     return node[0];
   endfunction
 
-  // Drops of one part of a half
-  function automatic logic [CountW-1:0] count_part(logic [Entries-1:0] bits, int unsigned part);
-    logic [PartEntries-1:0][CountW-1:0] node;
-    for (int unsigned i = 0; i < PartEntries; i++) node[i] = CountW'(bits[part*PartEntries+i]);
-    for (int unsigned stride = 1; stride < PartEntries; stride = stride * 2) begin
-      for (int unsigned i = 0; i + stride < PartEntries; i = i + 2 * stride) begin
+  // Drops of a half, from its registered parts
+  function automatic logic [CountW-1:0] sum_parts(logic [Parts-1:0][PartW-1:0] parts);
+    logic [Parts-1:0][CountW-1:0] node;
+    for (int unsigned i = 0; i < Parts; i++) node[i] = CountW'(parts[i]);
+    for (int unsigned stride = 1; stride < Parts; stride = stride * 2) begin
+      for (int unsigned i = 0; i + stride < Parts; i = i + 2 * stride) begin
         node[i] = node[i] + node[i+stride];
       end
     end
@@ -88,11 +91,15 @@ module nh_sched_room
 
   // Free places, as a thermometer up to a full R2 group and a full next
   // group. The R2 count only picks a bit of it, which keeps rename's R2
-  // registers to a short path here.
-  function automatic steps_t free_steps(margin_t margin);
+  // registers to a short path here. The drop count is the last thing to
+  // settle, so each step compares it with a threshold made from flops alone
+  // rather than adding it to the clear count first.
+  function automatic steps_t free_steps(margin_t clear, logic [TotalW-1:0] dropped);
     steps_t steps;
     for (int unsigned j = 1; j <= Steps; j++) begin
-      steps[j-1] = !margin[MarginW-1] && margin >= margin_t'(j);
+      need_t need;
+      need = need_t'(j) - need_t'(signed'(clear));
+      steps[j-1] = need_t'(dropped) >= need;
     end
     return steps;
   endfunction
@@ -118,8 +125,9 @@ module nh_sched_room
   logic [Threads-1:0][1:0][CountW-1:0] held_early_q;
   logic [Threads-1:0][TotalW-1:0] held_total_early_d;
   logic [Threads-1:0][TotalW-1:0] held_total_early_q;
-  logic [Threads-1:0][1:0][Parts-1:0][CountW-1:0] dropped_d;
-  logic [Threads-1:0][1:0][Parts-1:0][CountW-1:0] dropped_q;
+  logic [Threads-1:0][1:0][Parts-1:0][PartW-1:0] dropped_d;
+  logic [Threads-1:0][1:0][Parts-1:0][PartW-1:0] dropped_q;
+  logic [Threads-1:0][1:0][CountW-1:0] dropped_count;
   logic [Threads-1:0][1:0][CountW-1:0] held_last_q;
   logic [Threads-1:0][1:0][CountW-1:0] placed_count_q;
   logic [NumIssuePorts-1:0][CountW-1:0] port_count_d;
@@ -167,36 +175,37 @@ module nh_sched_room
   // Entries held in this cycle, from flops alone
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      held_total[t] = held_total_early_q[t];
       for (int unsigned h = 0; h < 2; h++) begin
-        held[t][h] = held_early_q[t][h];
-        for (int unsigned part = 0; part < Parts; part++) begin
-          held[t][h] = held[t][h] - dropped_q[t][h][part];
-          held_total[t] = held_total[t] - TotalW'(dropped_q[t][h][part]);
-        end
+        dropped_count[t][h] = sum_parts(dropped_q[t][h]);
+        held[t][h] = held_early_q[t][h] - dropped_count[t][h];
       end
+      held_total[t] = held_total_early_q[t] - TotalW'(dropped_count[t][0]) -
+          TotalW'(dropped_count[t][1]);
     end
   end
 
-  // Entries held at the next edge. The drops settle late in the cycle, so
-  // we only count them by parts here and take the parts off after the edge.
+  // Entries held at the next edge, less the drops of this cycle. The drop
+  // bits settle at the end of the select-to-wakeup loop, with room for a
+  // count of four entries and no more, so we register one count per four
+  // entries and sum the parts after the edge. Registering the bits alone would
+  // leave the whole count to the room's output, which feeds the take path.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       logic [1:0][GroupCntW-1:0] entering;
       for (int unsigned h = 0; h < 2; h++) begin
         logic [GroupWidth-1:0] mine_in;
-        logic [Entries-1:0] mine_out;
         for (int unsigned u = 0; u < GroupWidth; u++) begin
           mine_in[u] = write_valid_i[h][u] && write_live_i[u] && write_thread_i[u] == thread_t'(t);
         end
-        for (int unsigned i = 0; i < Entries; i++) begin
-          mine_out[i] = drop_i[h][i] && half_thread_i[h][i][t];
+        for (int unsigned part = 0; part < Parts; part++) begin
+          dropped_d[t][h][part] = '0;
+          for (int unsigned i = 0; i < PartEntries; i++) begin
+            dropped_d[t][h][part] += PartW'(drop_i[h][part*PartEntries+i] &&
+                                            half_thread_i[h][part*PartEntries+i][t]);
+          end
         end
         entering[h] = nh_group_count(mine_in);
         held_early_d[t][h] = held[t][h] + CountW'(entering[h]);
-        for (int unsigned part = 0; part < Parts; part++) begin
-          dropped_d[t][h][part] = count_part(mine_out, part);
-        end
       end
       held_total_early_d[t] = held_total[t] + TotalW'(entering[0]) + TotalW'(entering[1]);
     end
@@ -279,13 +288,10 @@ module nh_sched_room
       mine = alloc_i.thread == thread_t'(t);
       r2_all = r2_onehot(mine, now_all_count);
       r2_any = r2_onehot(mine, now_any_count);
-      free_a =
-          free_steps(clear_a_q[t] + margin_t'(dropped_q[t][0][0]) + margin_t'(dropped_q[t][0][1]));
-      free_b =
-          free_steps(clear_b_q[t] + margin_t'(dropped_q[t][1][0]) + margin_t'(dropped_q[t][1][1]));
-      free_thread = free_steps(clear_thread_q[t] + margin_t'(dropped_q[t][0][0]) +
-                               margin_t'(dropped_q[t][0][1]) + margin_t'(dropped_q[t][1][0]) +
-                               margin_t'(dropped_q[t][1][1]));
+      free_a = free_steps(clear_a_q[t], TotalW'(dropped_count[t][0]));
+      free_b = free_steps(clear_b_q[t], TotalW'(dropped_count[t][1]));
+      free_thread = free_steps(clear_thread_q[t],
+                               TotalW'(dropped_count[t][0]) + TotalW'(dropped_count[t][1]));
 
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         logic fits_a;
@@ -312,6 +318,10 @@ module nh_sched_room
   assign alloc_valid_o  = alloc_valid_q;
   assign alloc_sched_o  = alloc_sched_q;
   assign alloc_a_only_o = alloc_a_only_q;
+
+  if (Entries % PartEntries != 0) begin : gen_part_check
+    $error("a half must hold whole parts of %0d entries", PartEntries);
+  end
 
 `ifndef SYNTHESIS
   // Held counts against the valid entries of this cycle
