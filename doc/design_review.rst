@@ -471,8 +471,8 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The SQ keeps an issued bit per entry, set in the store's issue cycle.
        The wait is decided in D from that bit, merged with a store issue of
        the D cycle itself.
-     - ``mdp_store_issue_r2`` at the top level, to be added with the wiring
-       and not yet run. unit-mdp checks only that nh_mdp hands the wait to D
+     - ``mdp_store_issue_r2`` at the top level, which fails at the
+       NH_MDP_CTRL write until the predictor is connected. unit-mdp checks only that nh_mdp hands the wait to D
        in this case, because the merge is outside the unit
    * - MDP-2
      - A store's SQ position at the ports carries lap 0 whatever its
@@ -483,8 +483,8 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - hang
      - The LFST and the age check use each store's real allocation lap,
        carried from R2. The store-port match is on thread and entry only.
-     - ``mdp_lap_wrap`` at the top level, to be added with the wiring and
-       not yet run. unit-mdp runs stale entries after branch flushes and SQ
+     - ``mdp_lap_wrap`` at the top level, which fails at the NH_MDP_CTRL
+       write until the predictor is connected. unit-mdp runs stale entries after branch flushes and SQ
        wraps against its model and requires the age check to reject some
        stale pointers
    * - RT-3

@@ -164,6 +164,56 @@ and that NH_CNT_SB_STALL never goes back.
        and unless both threads issued the shared load at least once per
        iteration
      - violation check
+   * - mdp_train_smt1, mdp_train_smt4
+     - The alias kernel three times at the same PCs: with the predictor off
+       as after reset (200 iterations in SMT1, 100 per thread in SMT4), then
+       with NH_MDP_CTRL enabling every used thread for a training run of 20
+       iterations, then the measured run of the first length. Order flushes
+       are counted at ``flush_o``. Fails unless the measured run takes at most
+       10% of the order flushes of the run with the predictor off, commits
+       more uops per cycle than it, and every thread had an order flush in the
+       training run. The ``MDP alias`` line gives both figures
+     - violation check
+   * - mdp_throughput_smt1, mdp_throughput_smt4
+     - throughput_smt1 and throughput_smt4 with the predictor enabled on every
+       thread, against the same targets. The stream has no store, so it also
+       fails on any order flush and on a non-zero NH_CNT_MDP_LOAD_WAIT or
+       NH_CNT_MDP_STORE_WAIT
+     - DR-12
+   * - mdp_isolation_wait
+     - mdp_isolation with the predictor enabled on both threads. Fails as
+       mdp_isolation does, unless thread 0's NH_CNT_MDP_LOAD_WAIT and
+       NH_CNT_MDP_STORE_WAIT rise over the run, and if thread 1's change at
+       all
+     - violation check
+   * - mdp_store_issue_r2
+     - SMT1, predictor on. A store and a load of the same doubleword about ten
+       groups apart, with the store address from a divide. Each iteration
+       begins behind an illegal instruction, so the front end stops there and
+       the trap starts the next iteration from an empty pipeline with one
+       instance of the pair. Divides of 30 to 40 cycles train the pair until
+       the first order flush, then 1 to 14 cycles move the store's issue across
+       the load's rename (300 iterations, two seeds). The testbench pairs each
+       store issue on ``issue_o`` with the take of the load behind it. Fails
+       unless the store issued 1 cycle before the load's take and 0 to 3
+       cycles after it (R1 is the take cycle, D two cycles later) in at least
+       3 iterations each, unless NH_CNT_MDP_LOAD_WAIT rose in the sweep, and
+       unless the load issued at least once and committed exactly once per
+       iteration. A load left waiting on a store that has issued hangs the
+       thread and fails the commit watchdog
+     - MDP-1
+   * - mdp_lap_wrap
+     - SMT4, predictor on, so each thread has 12 SQ entries. Every thread runs
+       a hammock whose branch tests bit 0 of the loop count, read through a
+       divide, and is taken on even counts, which the static prediction of a
+       forward branch misses. Each side holds a store to the doubleword that
+       the load after the join reads, with the store address from a divide of
+       2 to 40 cycles (150 iterations, two seeds). Fails unless each side's
+       store commits exactly as often as the program takes that side, every
+       taken branch gave a branch flush, the committed store entries wrapped
+       the partition at least 3 times, every thread had an order flush and
+       its NH_CNT_MDP_LOAD_WAIT rose. A hang fails the commit watchdog
+     - MDP-2
    * - snoop_windows
      - SMT2 readers run ``ld flag; ld data`` while another core writes data
        and then flag. The flag load misses, and the data invalidation lands in

@@ -1029,6 +1029,13 @@ task automatic run_test(string name);
     "mdp_alias_smt1": run_mdp_alias(SMT1, 200);
     "mdp_alias_smt4": run_mdp_alias(SMT4, 100);
     "mdp_isolation": run_mdp_isolation(150);
+    "mdp_train_smt1": run_mdp_train(SMT1, 200, 20);
+    "mdp_train_smt4": run_mdp_train(SMT4, 100, 20);
+    "mdp_throughput_smt1": run_mdp_throughput(SMT1, 4.0, 4.0);
+    "mdp_throughput_smt4": run_mdp_throughput(SMT4, 3.6, 0.0);
+    "mdp_isolation_wait": run_mdp_isolation_wait(150);
+    "mdp_store_issue_r2": run_mdp_store_issue_r2(300);
+    "mdp_lap_wrap": run_mdp_lap_wrap(150);
     default: nh_tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
