@@ -18,11 +18,14 @@ function automatic apb_addr_t mdp_counter_addr(mdp_counter_e kind, int thread);
 endfunction
 
 // Port counts per thread while mdp_count_on is set: order, snoop and branch flushes,
-// issues of one load PC, commits by PC and SQ wraps seen in the committed store entries
+// loads and stores taken, issues of one load PC, commits by PC and SQ wraps seen in the
+// committed store entries
 bit mdp_count_on;
 longint unsigned mdp_order_flushes[Threads];
 longint unsigned mdp_snoop_flushes[Threads];
 longint unsigned mdp_branch_flushes[Threads];
+longint unsigned mdp_taken_loads[Threads];
+longint unsigned mdp_taken_stores[Threads];
 longint unsigned mdp_watch_pc;
 longint unsigned mdp_watch_issues[Threads];
 longint unsigned mdp_pc_commits[Threads][longint unsigned];
@@ -35,6 +38,12 @@ always @(posedge clk) begin
       if (flush[f].valid && flush[f].reason == REASON_ORDER) mdp_order_flushes[flush[f].thread]++;
       if (flush[f].valid && flush[f].reason == REASON_SNOOP) mdp_snoop_flushes[flush[f].thread]++;
       if (flush[f].valid && flush[f].kind == FLUSH_BRANCH) mdp_branch_flushes[flush[f].thread]++;
+    end
+    if (fe_take_valid) begin
+      for (int i = 0; i < int'(fe_take_count); i++) begin
+        if (fe_uop[fe_take_thread][i].op == OP_LOAD) mdp_taken_loads[fe_take_thread]++;
+        if (fe_uop[fe_take_thread][i].op == OP_STORE) mdp_taken_stores[fe_take_thread]++;
+      end
     end
     for (int p = int'(ISSUE_LD0); p <= int'(ISSUE_LD1); p++) begin
       if (issue[p].valid && issue_payload[p].pc == mdp_watch_pc)
@@ -62,10 +71,12 @@ endfunction
 
 function automatic void mdp_count_clear();
   for (int t = 0; t < Threads; t++) begin
-    mdp_order_flushes[t]  = 0;
-    mdp_snoop_flushes[t]  = 0;
+    mdp_order_flushes[t] = 0;
+    mdp_snoop_flushes[t] = 0;
     mdp_branch_flushes[t] = 0;
-    mdp_watch_issues[t]   = 0;
+    mdp_taken_loads[t] = 0;
+    mdp_taken_stores[t] = 0;
+    mdp_watch_issues[t] = 0;
     mdp_pc_commits[t].delete();
     mdp_sq_wraps[t] = 0;
     mdp_last_store_entry[t] = -1;
@@ -111,6 +122,12 @@ task automatic mdp_read_counter(mdp_counter_e kind, int thread, output longint u
   value = longint'(word);
 endtask
 
+// Counters wrap at 32 bits
+function automatic longint unsigned mdp_count_since(longint unsigned later,
+                                                    longint unsigned earlier);
+  return longint'(32'(later - earlier));
+endfunction
+
 // Wait counters of every thread, for the difference over a run
 task automatic mdp_read_waits(output longint unsigned loads[Threads],
                               output longint unsigned stores[Threads]);
@@ -119,6 +136,34 @@ task automatic mdp_read_waits(output longint unsigned loads[Threads],
     mdp_read_counter(MDP_STORE_WAIT, t, stores[t]);
   end
 endtask
+
+// Waits of every thread since the readings given
+task automatic mdp_waits_since(
+    input longint unsigned loads_before[Threads], input longint unsigned stores_before[Threads],
+    output longint unsigned load_waits[Threads], output longint unsigned store_waits[Threads]);
+  longint unsigned loads [Threads];
+  longint unsigned stores[Threads];
+  mdp_read_waits(loads, stores);
+  for (int t = 0; t < Threads; t++) begin
+    load_waits[t]  = mdp_count_since(loads[t], loads_before[t]);
+    store_waits[t] = mdp_count_since(stores[t], stores_before[t]);
+  end
+endtask
+
+// Every wait is counted once, at D, so a thread cannot have more waits over a run than
+// loads and stores taken
+function automatic void mdp_wait_bound(int thread, longint unsigned load_waits,
+                                       longint unsigned store_waits);
+  if (load_waits > mdp_taken_loads[thread] || store_waits > mdp_taken_stores[thread])
+    nh_tb_log::error($sformatf(
+                     "thread %0d: %0d load and %0d store waits for %0d loads and %0d stores taken",
+                     thread,
+                     load_waits,
+                     store_waits,
+                     mdp_taken_loads[thread],
+                     mdp_taken_stores[thread]
+                     ));
+endfunction
 
 // Baselines: off unless +MDP_ENABLE=1, which turns the predictor on for every thread
 task automatic mdp_configure(output bit ready);
@@ -213,6 +258,10 @@ task automatic run_mdp_train(smt_mode_e mode, int iterations, int training);
   longint unsigned off_flushes;
   longint unsigned on_flushes;
   longint unsigned train_flushes;
+  longint unsigned loads_before[Threads];
+  longint unsigned stores_before[Threads];
+  longint unsigned load_waits[Threads];
+  longint unsigned store_waits[Threads];
   logic [3:0] enable;
   count = mdp_thread_count(mode);
   if (mode != SMT1) set_mode(mode);
@@ -247,7 +296,16 @@ task automatic run_mdp_train(smt_mode_e mode, int iterations, int training);
 
   // Measured run
   mdp_gen_alias(used, iterations);
+  mdp_read_waits(loads_before, stores_before);
   mdp_run(used, "on", on_rate, on_flushes);
+  mdp_waits_since(loads_before, stores_before, load_waits, store_waits);
+  for (int t = 0; t < count; t++) begin
+    measure($sformatf("on_load_waits_t%0d", t), real'(load_waits[t]));
+    measure($sformatf("on_store_waits_t%0d", t), real'(store_waits[t]));
+    if (load_waits[t] == 0)
+      nh_tb_log::error($sformatf("thread %0d: no load was written with a wait", t));
+    mdp_wait_bound(t, load_waits[t], store_waits[t]);
+  end
   ratio = real'(on_flushes) / real'(off_flushes);
   $display(
       "MDP alias %s: %0d order flushes with the predictor off and %0d with it on (%0.1f%%), %0.3f and %0.3f committed uops per cycle",
@@ -341,8 +399,8 @@ task automatic run_mdp_isolation_wait(int iterations);
   longint unsigned flushes;
   longint unsigned loads_before[Threads];
   longint unsigned stores_before[Threads];
-  longint unsigned loads_after[Threads];
-  longint unsigned stores_after[Threads];
+  longint unsigned load_waits[Threads];
+  longint unsigned store_waits[Threads];
   set_mode(SMT2);
   if (mdp_wanted(1)) begin
     mdp_set_ctrl(4'b0011, 0, ok);
@@ -354,21 +412,19 @@ task automatic run_mdp_isolation_wait(int iterations);
   mdp_isolation_programs(iterations, used);
   mdp_read_waits(loads_before, stores_before);
   mdp_run(used, "", rate, flushes);
-  mdp_read_waits(loads_after, stores_after);
+  mdp_waits_since(loads_before, stores_before, load_waits, store_waits);
   mdp_isolation_check(iterations);
   for (int t = 0; t < 2; t++) begin
-    measure($sformatf("load_waits_t%0d", t), real'(loads_after[t] - loads_before[t]));
-    measure($sformatf("store_waits_t%0d", t), real'(stores_after[t] - stores_before[t]));
+    measure($sformatf("load_waits_t%0d", t), real'(load_waits[t]));
+    measure($sformatf("store_waits_t%0d", t), real'(store_waits[t]));
   end
   $display("MDP isolation: thread 0 %0d load and %0d store waits, thread 1 %0d and %0d",
-           loads_after[0] - loads_before[0], stores_after[0] - stores_before[0],
-           loads_after[1] - loads_before[1], stores_after[1] - stores_before[1]);
-  if (loads_after[0] == loads_before[0])
-    nh_tb_log::error("thread 0: no load was written with a wait");
-  if (stores_after[0] == stores_before[0])
-    nh_tb_log::error("thread 0: no store was written with a wait");
-  if (loads_after[1] != loads_before[1] || stores_after[1] != stores_before[1])
+           load_waits[0], store_waits[0], load_waits[1], store_waits[1]);
+  if (load_waits[0] == 0) nh_tb_log::error("thread 0: no load was written with a wait");
+  if (store_waits[0] == 0) nh_tb_log::error("thread 0: no store was written with a wait");
+  if (load_waits[1] != 0 || store_waits[1] != 0)
     nh_tb_log::error("thread 1 waited at the PCs that only thread 0 trained");
+  mdp_wait_bound(0, load_waits[0], store_waits[0]);
 endtask
 
 // Store issue against the take of the younger load of its pair, in one thread. A record
@@ -457,7 +513,9 @@ task automatic run_mdp_store_issue_r2(int iterations);
   longint unsigned begin_cycle;
   longint unsigned waits_before;
   longint unsigned waits_after;
+  longint unsigned waits;
   longint unsigned load_commits;
+  longint unsigned late;
   string histogram;
   if (mdp_wanted(1)) begin
     mdp_set_ctrl(4'b0001, 0, ok);
@@ -492,6 +550,7 @@ task automatic run_mdp_store_issue_r2(int iterations);
   mdp_count_on = 0;
   finish_check();
   mdp_read_counter(MDP_LOAD_WAIT, 0, waits_after);
+  waits = mdp_count_since(waits_after, waits_before);
 
   histogram = "";
   foreach (mdp_offset_hits[offset])
@@ -513,14 +572,28 @@ task automatic run_mdp_store_issue_r2(int iterations);
   measure("load_commits", real'(load_commits));
   measure("load_issues", real'(mdp_watch_issues[0]));
   measure("order_flushes", real'(mdp_order_flushes[0]));
-  measure("load_waits", real'(waits_after - waits_before));
+  measure("load_waits", real'(waits));
   if (load_commits != longint'(iterations))
     nh_tb_log::error($sformatf(
                      "the load committed %0d times in %0d iterations", load_commits, iterations));
   if (mdp_watch_issues[0] < longint'(iterations))
     nh_tb_log::error(
         $sformatf("the load issued %0d times in %0d iterations", mdp_watch_issues[0], iterations));
-  if (waits_after == waits_before) nh_tb_log::error("no load was written with a wait in the sweep");
+  if (waits == 0) nh_tb_log::error("no load was written with a wait in the sweep");
+
+  // A store that issues after the load's D is still named by the LFST in R2 and not yet
+  // issued in D, so that load must have been written with a wait. We leave a cycle of
+  // slack for where the port shows the issue.
+  late = 0;
+  foreach (mdp_offset_hits[offset]) if (offset >= MdpSweepLast + 1) late += mdp_offset_hits[offset];
+  measure("late_store_iterations", real'(late));
+  if (waits < late)
+    nh_tb_log::error($sformatf(
+                     "%0d loads were written with a wait, but %0d stores issued after their load's D",
+                     waits,
+                     late
+                     ));
+  mdp_wait_bound(0, waits, 0);
 endtask
 
 // Hammock with a trained store on each side. The branch tests bit 0 of the loop count,
@@ -574,8 +647,8 @@ task automatic run_mdp_lap_wrap(int iterations);
   longint unsigned flushes;
   longint unsigned loads_before[Threads];
   longint unsigned stores_before[Threads];
-  longint unsigned loads_after[Threads];
-  longint unsigned stores_after[Threads];
+  longint unsigned load_waits[Threads];
+  longint unsigned store_waits[Threads];
   longint unsigned taken;
   set_mode(SMT4);
   if (mdp_wanted(1)) begin
@@ -592,7 +665,7 @@ task automatic run_mdp_lap_wrap(int iterations);
   end
   mdp_read_waits(loads_before, stores_before);
   mdp_run(used, "", rate, flushes);
-  mdp_read_waits(loads_after, stores_after);
+  mdp_waits_since(loads_before, stores_before, load_waits, store_waits);
 
   // Even loop counts from iterations down to 1 take the branch
   taken = longint'(iterations) / 2;
@@ -603,8 +676,8 @@ task automatic run_mdp_lap_wrap(int iterations);
     else_commits = mdp_commits_at(t, mdp_else_store_pc[t]);
     measure($sformatf("branch_flushes_t%0d", t), real'(mdp_branch_flushes[t]));
     measure($sformatf("sq_wraps_t%0d", t), real'(mdp_sq_wraps[t]));
-    measure($sformatf("load_waits_t%0d", t), real'(loads_after[t] - loads_before[t]));
-    measure($sformatf("store_waits_t%0d", t), real'(stores_after[t] - stores_before[t]));
+    measure($sformatf("load_waits_t%0d", t), real'(load_waits[t]));
+    measure($sformatf("store_waits_t%0d", t), real'(store_waits[t]));
     if (then_commits != longint'(iterations) - taken || else_commits != taken)
       nh_tb_log::error($sformatf(
                        "thread %0d: stores committed %0d and %0d times, expected %0d and %0d",
@@ -623,7 +696,8 @@ task automatic run_mdp_lap_wrap(int iterations);
       nh_tb_log::error($sformatf("thread %0d: the SQ wrapped %0d times", t, mdp_sq_wraps[t]));
     if (mdp_order_flushes[t] == 0)
       nh_tb_log::error($sformatf("thread %0d: no order flush trained the hammock", t));
-    if (loads_after[t] == loads_before[t])
+    if (load_waits[t] == 0)
       nh_tb_log::error($sformatf("thread %0d: no load was written with a wait", t));
+    mdp_wait_bound(t, load_waits[t], store_waits[t]);
   end
 endtask
