@@ -171,9 +171,18 @@ and that NH_CNT_SB_STALL never goes back.
        iterations, then the measured run of the first length. Order flushes
        are counted at ``flush_o``. Fails unless the measured run takes at most
        10% of the order flushes of the run with the predictor off, commits
-       more uops per cycle than it, and every thread had an order flush in the
-       training run. The ``MDP alias`` line gives both figures
+       more uops per cycle than it, every thread had an order flush in the
+       training run and every thread's NH_CNT_MDP_LOAD_WAIT rose over the
+       measured run. The ``MDP alias`` line gives both figures
      - violation check
+   * - mdp_train_smt1, mdp_train_smt4, mdp_isolation_wait,
+       mdp_store_issue_r2, mdp_lap_wrap
+     - In these tests the wait counters are read over APB before and after
+       the run, and a thread fails if its counts exceed the loads or stores it
+       had taken at ``fe_take_valid_o``, since each uop is counted at most once,
+       in D. ``+MDP_ENABLE=0`` runs any of them with the predictor off, and
+       then their predictor checks fail
+     -
    * - mdp_throughput_smt1, mdp_throughput_smt4
      - throughput_smt1 and throughput_smt4 with the predictor enabled on every
        thread, against the same targets. The stream has no store, so it also
@@ -197,10 +206,12 @@ and that NH_CNT_SB_STALL never goes back.
        store issue on ``issue_o`` with the take of the load behind it. Fails
        unless the store issued 1 cycle before the load's take and 0 to 3
        cycles after it (R1 is the take cycle, D two cycles later) in at least
-       3 iterations each, unless NH_CNT_MDP_LOAD_WAIT rose in the sweep, and
-       unless the load issued at least once and committed exactly once per
-       iteration. A load left waiting on a store that has issued hangs the
-       thread and fails the commit watchdog
+       3 iterations each, unless NH_CNT_MDP_LOAD_WAIT rose in the sweep by at
+       least the number of iterations whose store issued 4 or more cycles
+       after the take (a cycle of slack past D), and unless the load issued at
+       least once and committed exactly once per iteration. A load left
+       waiting on a store that has issued hangs the thread and fails the
+       commit watchdog
      - MDP-1
    * - mdp_lap_wrap
      - SMT4, predictor on, so each thread has 12 SQ entries. Every thread runs
