@@ -92,6 +92,10 @@ function automatic bit mdp_wanted(bit default_on);
   return value != 0;
 endfunction
 
+function automatic bit mdp_enable_requested();
+  return mdp_wanted(0);
+endfunction
+
 // NH_MDP_CTRL shadow write, read back, then NH_COMMIT. A refused write fails the test
 // and leaves ok clear, so the caller stops instead of running without the predictor.
 task automatic mdp_set_ctrl(logic [3:0] enable, int interval, output bit ok);
