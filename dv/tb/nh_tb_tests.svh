@@ -463,6 +463,7 @@ task automatic run_rv64();
 
   if (highest >= 2) set_mode(SMT4);
   else if (highest == 1) set_mode(SMT2);
+  mdp_ctl_plusarg_enable();
   start_programs(used);
   wait_programs(2_000_000);
   finish_check();
@@ -800,11 +801,20 @@ endtask
 `include "nh_tb_flush_edge_tests.svh"
 `include "nh_tb_store_tests.svh"
 `include "nh_tb_mdp_tests.svh"
+`include "nh_tb_mdp_ctl_tests.svh"
 
 task automatic run_test(string name);
+  string base;
+  bit found;
+  base = mdp_ctl_base_name(name);
+  if (base != name) begin
+    bit ok;
+    mdp_ctl_variant_start(ok);
+    if (!ok) return;
+  end
   mix(50, 5, 2, 15, 10, 8, 2, 0, 0, 0, 0, 0, 0);
   window(256);
-  unique case (name)
+  unique case (base)
     "smoke": run_random(SMT1, 200);
     "rv64": run_rv64();
     "model_crosscheck": run_model_crosscheck(20);
@@ -1029,6 +1039,10 @@ task automatic run_test(string name);
     "mdp_alias_smt1": run_mdp_alias(SMT1, 200);
     "mdp_alias_smt4": run_mdp_alias(SMT4, 100);
     "mdp_isolation": run_mdp_isolation(150);
-    default: nh_tb_log::error($sformatf("unknown test %s", name));
+    default: begin
+      run_mdp_ctl_test(name, found);
+      if (!found) nh_tb_log::error($sformatf("unknown test %s", name));
+    end
   endcase
+  if (base != name) mdp_ctl_variant_report();
 endtask

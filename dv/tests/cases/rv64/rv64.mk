@@ -137,6 +137,12 @@ rv64-run: $(SIM_BIN) $(RV64_HEX) $(RV64_REF_LOGS)
 	done; \
 	echo "rv64-run: $$passed passed, $$failed failed"; test $$failed -eq 0
 
+# The same runs with every thread's predictor enabled by +MDP_ENABLE=1
+.PHONY: rv64-run-mdp
+rv64-run-mdp:
+	$(MAKE) --no-print-directory rv64-run BUILD=$(BUILD) RV64_RUN_DIR=$(BUILD)/rv64run-mdp \
+		RV64_RUN_ARGS="$(RV64_RUN_ARGS) +MDP_ENABLE=1"
+
 # Memory-order checker on its directed cases
 TSO_SELFTEST_DIR := $(BUILD)/tsocheck
 TSO_SELFTEST_BIN := $(TSO_SELFTEST_DIR)/nh_tso_selftest
