@@ -164,6 +164,62 @@ and that NH_CNT_SB_STALL never goes back.
        and unless both threads issued the shared load at least once per
        iteration
      - violation check
+   * - mdp_ctl_regs
+     - NH_MDP_CTRL and the twelve predictor counters read 0 after reset.
+       Accepted writes, with bits outside the fields set, read back without
+       them. Each reserved interval (1 to 7, 25 to 31) is refused with PSLVERR,
+       leaves the register as it was and sets NH_STATUS.error, which the next
+       accepted NH_COMMIT clears. Counter writes and the word after each
+       thread's counters are refused. The SMT1 alias kernel then runs 200
+       iterations with the predictor disabled, and a shadow enable without
+       NH_COMMIT is written in mid-run. Fails unless there are exactly 200
+       order flushes and every counter stays 0
+     -
+   * - mdp_ctl_mode_change
+     - SMT2 alias kernels on threads 0 and 1 until each has trained (an order
+       flush, a rising load-wait count, then 400 cycles without an order
+       flush), then SMT2 to SMT4 while loads wait. The load-wait counters are
+       read in the background throughout. From each thread's reconfiguration
+       flush until a store of its pair issues after a load of the pair, no
+       load may wait, because the tables were cleared and nothing has trained
+       them again. Fails otherwise, or without a new order flush on each
+       thread, or if the counters do not rise again after that
+     -
+   * - mdp_ctl_cap_change
+     - As above, but NH_CAP_ROB(1) and NH_CAP_SCHED(1) change instead of the
+       mode. The tables are kept, so thread 1 must wait again after its
+       restart, and neither thread may take another order flush
+     -
+   * - mdp_ctl_flush_waits
+     - SMT2 with a 256-cycle clear interval. Thread 0 runs the alias loop with
+       an illegal instruction in every fourth iteration, after the pair, so
+       each trap flushes the thread while later iterations wait on their
+       stores. Thread 1 runs the plain loop and is flushed for order after
+       each clear. Fails on a hang, a reference mismatch, a trap count other
+       than 100, or no load wait on either thread
+     -
+   * - mdp_ctl_disable
+     - SMT2 alias kernels trained, then thread 0 disabled for 1500 cycles and
+       enabled again. Thread 0's load-wait count must hold from the disable
+       until its pair has met again after the enable, and its store-wait count
+       over the disabled stretch. Thread 0 must take order flushes while
+       disabled and train again after the enable. Thread 1 must keep waiting
+       and take no order flush
+     -
+   * - mdp_ctl_interval_8, mdp_ctl_interval_9_smt2, mdp_ctl_interval_0
+     - The alias kernel (600 iterations) with clear interval 8 in SMT1, 9 in
+       SMT2 and 0 in SMT1. For N of 8 or 9, every whole interval of 2^N cycles
+       (counted from the first cycle after reset) between the first order
+       flush and the last commit must hold one or two order flushes, and at
+       least four intervals must be checked. For N = 0, no order flush may
+       come more than 2000 cycles after the first
+     -
+   * - random_smt1_mdp, random_smt2_mdp, random_smt4_mdp, mode_change_mdp,
+       mode_change_down_mdp
+     - The test without the suffix, on the same three seeds, after every
+       thread's predictor has been enabled. The test prints the predictor
+       counters at the end
+     -
    * - snoop_windows
      - SMT2 readers run ``ld flag; ld data`` while another core writes data
        and then flag. The flag load misses, and the data invalidation lands in
