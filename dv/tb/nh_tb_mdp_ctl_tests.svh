@@ -196,7 +196,7 @@ task automatic mdp_ctl_set(input logic [3:0] enable, input int interval,
                            output longint unsigned done_cycle);
   logic [31:0] unused;
   bit err;
-  apb_transfer(1, MdpCtrlAddr, mdp_ctrl_value(enable, interval), unused, err);
+  apb_transfer(1, TbMdpCtrlAddr, mdp_ctrl_value(enable, interval), unused, err);
   ok = !err;
   done_cycle = cycle;
   if (err) begin
@@ -589,7 +589,7 @@ task automatic run_mdp_ctl_regs();
   bit used[Threads];
 
   // Reset values
-  apb_transfer(0, MdpCtrlAddr, '0, value, err);
+  apb_transfer(0, TbMdpCtrlAddr, '0, value, err);
   if (err || value != 0)
     nh_tb_log::error($sformatf("NH_MDP_CTRL reads %h (PSLVERR %0d) after reset", value, err));
   for (int t = 0; t < Threads; t++) begin
@@ -606,24 +606,24 @@ task automatic run_mdp_ctl_regs();
   // Accepted values read back without the bits outside the fields
   for (int k = 0; k < 12; k++) begin
     int interval;
-    interval = k == 0 ? 0 : k == 1 ? MdpCtrlIntervalLow : k == 2 ? MdpCtrlIntervalHigh :
-        MdpCtrlIntervalLow + int'($urandom % (MdpCtrlIntervalHigh - MdpCtrlIntervalLow + 1));
+    interval = k == 0 ? 0 : k == 1 ? TbMdpIntervalLow : k == 2 ? TbMdpIntervalHigh :
+        TbMdpIntervalLow + int'($urandom % (TbMdpIntervalHigh - TbMdpIntervalLow + 1));
     written = mdp_ctrl_value(4'($urandom), interval) | ($urandom & ~32'h1F0F);
-    apb_transfer(1, MdpCtrlAddr, written, value, err);
+    apb_transfer(1, TbMdpCtrlAddr, written, value, err);
     if (err) nh_tb_log::error($sformatf("NH_MDP_CTRL write of %h refused", written));
-    nh_cfg_read(MdpCtrlAddr, value);
+    nh_cfg_read(TbMdpCtrlAddr, value);
     if (value != mdp_ctrl_readback(written, Threads))
       nh_tb_log::error($sformatf("NH_MDP_CTRL reads %h after a write of %h", value, written));
   end
 
   // Reserved intervals are refused and change nothing
-  nh_cfg_write(MdpCtrlAddr, mdp_ctrl_value(4'b0101, 12));
+  nh_cfg_write(TbMdpCtrlAddr, mdp_ctrl_value(4'b0101, 12));
   for (int interval = 1; interval < 32; interval++) begin
     if (!mdp_interval_reserved(interval)) continue;
-    nh_cfg_read(MdpCtrlAddr, previous);
-    apb_transfer(1, MdpCtrlAddr, mdp_ctrl_value(4'b1010, interval), value, err);
+    nh_cfg_read(TbMdpCtrlAddr, previous);
+    apb_transfer(1, TbMdpCtrlAddr, mdp_ctrl_value(4'b1010, interval), value, err);
     if (!err) nh_tb_log::error($sformatf("reserved interval %0d was not refused", interval));
-    nh_cfg_read(MdpCtrlAddr, value);
+    nh_cfg_read(TbMdpCtrlAddr, value);
     if (value != previous)
       nh_tb_log::error($sformatf("refused interval %0d changed NH_MDP_CTRL from %h to %h",
                                  interval, previous, value));
@@ -660,7 +660,7 @@ task automatic run_mdp_ctl_regs();
   start_programs(used);
   mdp_ctl_sample_start(4'b0001);
   repeat (2000) @(posedge clk);
-  nh_cfg_write(MdpCtrlAddr, mdp_ctrl_value(4'hF, 8));
+  nh_cfg_write(TbMdpCtrlAddr, mdp_ctrl_value(4'hF, 8));
   mdp_ctl_finish();
   measure("order_flushes_t0", real'(mdp_ctl_order_cycles[0].size()));
   if (mdp_ctl_order_cycles[0].size() != 200)
@@ -677,7 +677,7 @@ task automatic run_mdp_ctl_regs();
                                    value));
     end
   end
-  nh_cfg_read(MdpCtrlAddr, value);
+  nh_cfg_read(TbMdpCtrlAddr, value);
   if (value != mdp_ctrl_value(4'hF, 8))
     nh_tb_log::error($sformatf("NH_MDP_CTRL shadow reads %h", value));
 endtask

@@ -200,29 +200,29 @@ package nh_tb_pkg;
 
   // Predictor control and counters, typed in from the register map rather than taken
   // from the design package, so a wrong address in the package shows up as a refusal
-  localparam apb_addr_t MdpCtrlAddr = 12'h010;
-  localparam apb_addr_t MdpCounterBase = 12'h300;
-  localparam apb_addr_t MdpCounterStride = 12'h010;
-  localparam int MdpCtrlIntervalLsb = 8;
-  localparam int MdpCtrlIntervalHigh = 24;
-  localparam int MdpCtrlIntervalLow = 8;
+  localparam apb_addr_t TbMdpCtrlAddr = 12'h010;
+  localparam apb_addr_t TbMdpCounterBase = 12'h300;
+  localparam apb_addr_t TbMdpCounterStride = 12'h010;
+  localparam int TbMdpIntervalLsb = 8;
+  localparam int TbMdpIntervalHigh = 24;
+  localparam int TbMdpIntervalLow = 8;
 
   function automatic apb_addr_t mdp_load_wait_addr(int t);
-    return MdpCounterBase + apb_addr_t'(t) * MdpCounterStride;
+    return TbMdpCounterBase + apb_addr_t'(t) * TbMdpCounterStride;
   endfunction
   function automatic apb_addr_t mdp_store_wait_addr(int t);
-    return MdpCounterBase + apb_addr_t'(t) * MdpCounterStride + 12'h004;
+    return TbMdpCounterBase + apb_addr_t'(t) * TbMdpCounterStride + 12'h004;
   endfunction
   function automatic apb_addr_t mdp_train_drop_addr(int t);
-    return MdpCounterBase + apb_addr_t'(t) * MdpCounterStride + 12'h008;
+    return TbMdpCounterBase + apb_addr_t'(t) * TbMdpCounterStride + 12'h008;
   endfunction
 
   function automatic logic [31:0] mdp_ctrl_value(logic [3:0] enable, int interval);
-    return 32'(enable) | (32'(interval) << MdpCtrlIntervalLsb);
+    return 32'(enable) | (32'(interval) << TbMdpIntervalLsb);
   endfunction
 
   function automatic bit mdp_interval_reserved(int interval);
-    return interval != 0 && (interval < MdpCtrlIntervalLow || interval > MdpCtrlIntervalHigh);
+    return interval != 0 && (interval < TbMdpIntervalLow || interval > TbMdpIntervalHigh);
   endfunction
 
   // What NH_MDP_CTRL reads after an accepted write, with the enable bits of threads
@@ -230,7 +230,7 @@ package nh_tb_pkg;
   function automatic logic [31:0] mdp_ctrl_readback(logic [31:0] written, int threads);
     logic [31:0] enable_mask;
     enable_mask = (32'd1 << threads) - 1;
-    return (written & enable_mask & 32'hF) | (written & (32'h1F << MdpCtrlIntervalLsb));
+    return (written & enable_mask & 32'hF) | (written & (32'h1F << TbMdpIntervalLsb));
   endfunction
 
   // Instruction fields
