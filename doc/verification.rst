@@ -214,6 +214,13 @@ and that NH_CNT_SB_STALL never goes back.
        least four intervals must be checked. For N = 0, no order flush may
        come more than 2000 cycles after the first
      -
+   * - mdp_ctl_reset
+     - The SMT1 alias kernel trains with every thread enabled and clear
+       interval 24, then the block is reset in mid-run. NH_MDP_CTRL must read
+       0 in the first cycle after the reset and every counter 0 after the
+       build. The kernel then runs 200 iterations at the reset state and must
+       take 200 order flushes with no load wait
+     -
    * - random_smt1_mdp, random_smt2_mdp, random_smt4_mdp, mode_change_mdp,
        mode_change_down_mdp
      - The test without the suffix, on the same three seeds, after every

@@ -315,7 +315,7 @@ task automatic run_mdp_ctl_mode_change();
   settle = cycle;
   wait ((mdp_ctl_window_end[0] != MdpCtlNever && mdp_ctl_window_end[1] != MdpCtlNever) ||
         cycle - settle > 20000 || thread_done[0] || thread_done[1]);
-  repeat (MdpCtlQuietCycles) @(posedge clk);
+  repeat (int'(MdpCtlQuietCycles)) @(posedge clk);
   for (int t = 0; t < 2; t++) held[t] = mdp_ctl_latest(t);
   mdp_ctl_finish();
 
@@ -478,7 +478,7 @@ task automatic run_mdp_ctl_disable();
   mdp_ctl_set(4'h3, 0, 4'b0001, ok, on_cycle);
   if (!ok) return;
   wait (mdp_ctl_window_end[0] != MdpCtlNever || thread_done[0]);
-  repeat (MdpCtlQuietCycles) @(posedge clk);
+  repeat (int'(MdpCtlQuietCycles)) @(posedge clk);
   held = mdp_ctl_latest(0);
   mdp_ctl_finish();
 
@@ -682,6 +682,51 @@ task automatic run_mdp_ctl_regs();
     nh_tb_log::error($sformatf("NH_MDP_CTRL shadow reads %h", value));
 endtask
 
+// Reset in mid-run with a trained predictor. NH_MDP_CTRL reads 0 in the first cycle after
+// the reset, every counter reads 0, and the alias kernel then runs as with no predictor.
+task automatic run_mdp_ctl_reset();
+  logic [31:0] value;
+  longint unsigned setup_done;
+  bit ok;
+  bit trained;
+  bit used[Threads];
+  mdp_ctl_set(4'hF, TbMdpIntervalHigh, '0, ok, setup_done);
+  if (!ok) return;
+  mdp_ctl_start_alias(4'b0001, MdpCtlIterations);
+  mdp_ctl_wait_trained(4'b0001, trained);
+  if (!trained) return;
+  mdp_ctl_sample_stop();
+  mdp_ctl_on = 0;
+
+  reset_in_traffic(0);
+  release_with_access(0, TbMdpCtrlAddr, '0, '0);
+  wait_not_busy(200);
+  for (int t = 0; t < Threads; t++) begin
+    apb_addr_t addrs[3];
+    addrs = '{mdp_load_wait_addr(t), mdp_store_wait_addr(t), mdp_train_drop_addr(t)};
+    foreach (addrs[k]) begin
+      nh_cfg_read(addrs[k], value);
+      if (value != 0)
+        nh_tb_log::error($sformatf("counter %03h reads %0d after the reset", addrs[k], value));
+    end
+  end
+
+  mdp_knobs();
+  gen[0].gen_alias(0, 200, AliasLoadOffset);
+  for (int t = 0; t < Threads; t++) used[t] = t == 0;
+  mdp_ctl_watch();
+  start_programs(used);
+  mdp_ctl_sample_start(4'b0001);
+  mdp_ctl_finish();
+  measure("order_flushes_after_reset_t0", real'(mdp_ctl_order_cycles[0].size()));
+  if (mdp_ctl_order_cycles[0].size() != 200)
+    nh_tb_log::error($sformatf("%0d order flushes in 200 iterations after the reset",
+                               mdp_ctl_order_cycles[0].size()));
+  void'(mdp_ctl_check_flat(0, 0, cycle, "after the reset"));
+  if (mdp_ctl_latest(0) != 0)
+    nh_tb_log::error($sformatf("thread 0: %0d load waits after the reset", mdp_ctl_latest(0)));
+endtask
+
 // A name <test>_mdp runs that test with every thread's predictor enabled first, so its
 // traffic trains and waits. The checks are the test's own, against the reference model.
 function automatic string mdp_ctl_base_name(string name);
@@ -735,6 +780,7 @@ task automatic run_mdp_ctl_test(input string name, output bit found);
     "mdp_ctl_interval_8": run_mdp_ctl_interval(SMT1, 8, 600);
     "mdp_ctl_interval_9_smt2": run_mdp_ctl_interval(SMT2, 9, 600);
     "mdp_ctl_interval_0": run_mdp_ctl_interval(SMT1, 0, 600);
+    "mdp_ctl_reset": run_mdp_ctl_reset();
     default: found = 0;
   endcase
 endtask
