@@ -67,3 +67,10 @@ export HOLD_SLACK_MARGIN = 20
 export MAX_REPAIR_TIMING_ITER = 300
 export PRE_CTS_TCL = $(NH_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(NH_ROOT)/syn/pnr_repair.tcl
+
+# The proof-size rename overflowed global routing at 40% utilization and a
+# placement density of 0.55
+ifeq ($(DESIGN_NICKNAME),nh_rename_proof)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
