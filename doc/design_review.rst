@@ -23,8 +23,7 @@ before their RTL was written (SR-1 to SR-5). The scheduler room that rename now 
 from the entries of the cycle, registered bounds for the D group and the R2
 group, had the same review before its RTL was written (RT-1 and RT-2). So did
 the entry counts that now feed that room from registers (RT-3), and the
-store-set predictor (MDP-1 and MDP-2), whose unit is built but not yet
-connected at the top.
+store-set predictor (MDP-1 and MDP-2).
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -471,9 +470,10 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The SQ keeps an issued bit per entry, set in the store's issue cycle.
        The wait is decided in D from that bit, merged with a store issue of
        the D cycle itself.
-     - ``mdp_store_issue_r2`` at the top level, which fails at the
-       NH_MDP_CTRL write until the predictor is connected. unit-mdp checks only that nh_mdp hands the wait to D
-       in this case, because the merge is outside the unit
+     - ``mdp_store_issue_r2`` at the top level (seeds 89 and 189), which
+       moves the store's issue from one cycle before the load's R1 to three
+       after it. unit-mdp checks only that nh_mdp hands the wait to D in this
+       case, because the merge is outside the unit
    * - MDP-2
      - A store's SQ position at the ports carries lap 0 whatever its
        allocation lap, so a wait on a store allocated on lap 1 never matches
@@ -483,10 +483,10 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - hang
      - The LFST and the age check use each store's real allocation lap,
        carried from R2. The store-port match is on thread and entry only.
-     - ``mdp_lap_wrap`` at the top level, which fails at the NH_MDP_CTRL
-       write until the predictor is connected. unit-mdp runs stale entries after branch flushes and SQ
-       wraps against its model and requires the age check to reject some
-       stale pointers
+     - ``mdp_lap_wrap`` at the top level (seeds 90 and 190), with the age
+       assertion of nh_mdp (``a_wait_older``) on. unit-mdp runs stale entries after branch
+       flushes and SQ wraps against its model and requires the age check to
+       reject some stale pointers
    * - RT-3
      - An entry leaves once it has issued and no shadow is left, and both are
        settled at the end of the select-to-wakeup loop of its half: the next
