@@ -24,8 +24,12 @@ and the Known issues table gives the best figures reached.
    +-------------+   +--------v---------+   +-------------+
    | nh_freelist |<->|    nh_rename     |-->|   nh_rob    |--> commit (4 slots)
    +-------------+   | maps, checkpoints|   +------+------+
-                     +--------+---------+          |
-                              | D stage            | thread flush requests
+   +-------------+   +--------+---------+          |
+   |   nh_mdp    |<-R1, R2----+                    |
+   | SSIT, LFST  |--waits---->| D stage            | thread flush requests
+   | (nh_lq      |            |                    |
+   |  trains it) |            |                    |
+   +-------------+            |                    |
           +-------------------+------------+  +----v-------+
           |                   |            |  | nh_recover |--> flush, redirect,
    +------v------+     +------v---+   +----v+ +------------+     branch resolve
@@ -53,7 +57,7 @@ and the Known issues table gives the best figures reached.
 | LQ and SQ | 64 and 48 entries, two load pipes, byte-granular forwarding, partial-overlap wait, violation check, invalidation and store snoop, stale miss returns, priority for each thread's oldest load in the re-send and wakeup picks |
 | Store buffer | 16 shared slots, per-thread region flag, STRICT, REGION and REGION_RETAIN drain, forwarding search |
 | Configuration | APB3 shadow registers, NH_COMMIT, reconfiguration with quiesce, drain, rebuild and restart |
-| Store-set predictor | nh_mdp with its SSIT, LFST and training, built and tested as a unit, not yet connected at the top (see Known issues) |
+| Store-set predictor | per-thread store sets (nh_mdp): a 512-entry SSIT and 64 LFST ids split by mode, four lookups per cycle in R1 and R2, waits decided in D against the SQ's issued bits and held in the scheduler entries, training from the LQ's memory-order violations, NH_MDP_CTRL with per-thread enable and clear interval, per-thread wait and drop counters |
 
 ## Layout
 
@@ -126,16 +130,21 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Hitting stores leaving back to back (SMT1, 192 stores, STRICT and REGION) | one request per cycle while a store is due | 192 of 192 due cycles carry a request, in one run of 192, under both policies | `make test TEST=store_stream` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 107 to 123 over the mode-change tests, 8 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 4 to 9 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
+| Memory-order flushes of the trained alias kernel, against the predictor off | at most 10% | 0 of 200 in SMT1, 4 of 400 (1.0%) in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
+| Committed uops per cycle of the alias kernel, predictor on against off | higher | 1.749 against 0.154 in SMT1, 1.770 against 0.557 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
+| Renames and commits per cycle with the predictor enabled | 4 and 4 on one thread, at least 3.6 in SMT4 | 4.000 and 4.000, 4.000 in SMT4 | `make test TEST=mdp_throughput_smt1`, `mdp_throughput_smt4` |
 | RTL line and branch coverage | at least 90% each | 100.0% of lines (2477 of 2477), 100.0% of branches (900 of 900), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
 | Cover points | every point hit | 83 of 83 | `make coverage` |
 | Planted faults killed | every one, at most two waived | 29 of 30 killed, m15 waived | `make mutants` |
 
-The alias kernels of the store-set predictor run today without it, as the
-baseline the predictor will be measured against: `mdp_alias_smt1` (seed 81)
-takes 200 memory-order flushes in 200 iterations at 0.156 committed uops per
-cycle, `mdp_alias_smt4` (seed 82) 400 flushes at 0.562 uops per cycle for the
-four threads, and `mdp_isolation` (seed 83) 150 flushes on thread 0 and none on
-thread 1 (`make test TEST=<name> SEED=<seed>`).
+The alias kernel of the store-set predictor is a loop in which a store's
+address comes from a long divide and a later load reads the same address.
+`mdp_train_smt1` (seed 84) and `mdp_train_smt4` (seed 85) run it three times at
+the same PCs: with the predictor off, for 20 training iterations with it on,
+and for the measured run with it on (200 iterations in SMT1, 100 per thread in
+SMT4), and count the memory-order flushes at `flush_o`. In
+`mdp_isolation_wait` (seed 88) the same code runs on two threads and only
+thread 0 aliases. Thread 0 has 150 load and 149 store waits and thread 1 none.
 
 The RV64 programs run on the design alone in SMT1 and in sets of two and four
 in SMT2 and SMT4, and every commit log matches Spike's (`make rv64-run`,
