@@ -590,12 +590,11 @@ one-hot select behind the take ports, so it has the bit of
 ``fe_take_thread_o`` set whenever ``fe_take_valid_o`` is set and is 0
 otherwise. ``live_i`` and ``ctrl_i`` come from nh_reconfig's live
 configuration, ``alloc_i`` from rename, ``st_issue_i`` is ``issue_o`` of the
-store port, and the counters are read through nh_regs. The SQ, scheduler and
-LQ ports that feed ``r2_sq_pos_i``, ``d_wait_kept_i`` and ``train_i`` and
-take ``d_wait_o`` are not built yet. Until they are, ``r2_sq_pos_i`` is the
-allocation's ``sq_idx`` (without a store's own lap), ``d_wait_kept_i`` and
-``train_i`` are 0, and ``d_wait_o`` goes nowhere. An enabled predictor then
-changes no uop's timing, and its counters stay at 0.
+store port, and the counters are read through nh_regs. ``r2_sq_pos_i`` is
+nh_sq's ``alloc_pos_o`` and ``train_i`` is nh_lq's ``mdp_train_o``.
+``d_wait_o`` goes to the scheduler's ``disp_wait_i``, and ``d_wait_kept_i``
+comes from its ``disp_wait_kept_o``. These unit ports are listed under LQ and
+SQ predictor ports and Scheduler predictor ports below.
 
 The D stage keeps lane j's wait when ``d_wait_o[j].valid`` is set and either
 ``d_wait_o[j].group`` is set, or the SQ's issued bit of entry
@@ -658,8 +657,9 @@ Training section of *Newhaven-SMT microarchitecture specification*.
      - nh_sq
      - in
      - ``nh_issue_t``
-     - ``issue_o[ISSUE_ST]`` after poison suppression. ``valid``, ``thread``
-       and bits 5:0 of ``sq_idx`` are used. Must name a store of the thread's
+     - ``issue_o[ISSUE_ST]`` after poison suppression. ``valid`` and bits
+       5:0 of ``sq_idx`` set the entry's issued bit, and ``thread`` and ``op``
+       are read only by assertions. Must name a store of the thread's
        partition, with bit 6 clear
    * - ``issued_o[S]``
      - nh_sq
@@ -673,7 +673,9 @@ Training section of *Newhaven-SMT microarchitecture specification*.
      - out
      - ``pc_t``, 16
      - from a register. The ``pc`` of the store whose address came on
-       ``st_addr_i`` in the cycle before. To nh_lq's ``st_addr_pc_i``
+       ``st_addr_i`` in the cycle before, with or without an exception. It
+       holds its value after a cycle without a store address. To nh_lq's
+       ``st_addr_pc_i``
    * - ``st_addr_pc_i``
      - nh_lq
      - in
@@ -686,7 +688,8 @@ Training section of *Newhaven-SMT microarchitecture specification*.
      - from a register. One request in cycle N+2 for every store address in
        cycle N that marks a load for a violation, and no other. ``thread`` is
        the store's, ``load_pc`` that of the oldest load it marked and
-       ``store_pc`` that of the store. To nh_mdp's ``train_i``
+       ``store_pc`` that of the store. The fields of a cycle without a
+       request hold no meaning. To nh_mdp's ``train_i``
 
 .. list-table::
    :header-rows: 1

@@ -990,8 +990,10 @@ rest of the entry. A request then takes three cycles:
        the marked loads, leaving out those that a flush kills in N, and nh_sq
        registers the ``pc`` of the store's entry.
    * - N+1
-     - nh_lq picks the oldest marked load, the first marked entry from the
-       thread's LQ head on, and reads its ``pc``.
+     - nh_lq picks the oldest marked load and reads its ``pc``. That is the
+       lowest marked entry at or above the thread's LQ head, or the lowest
+       marked entry when every one lies below the head, where the partition
+       has wrapped.
    * - N+2
      - The request leaves a register in nh_lq with the thread, the load's
        ``pc`` and the store's ``pc``.
