@@ -657,10 +657,10 @@ Training section of *Newhaven-SMT microarchitecture specification*.
      - nh_sq
      - in
      - ``nh_issue_t``
-     - ``issue_o[ISSUE_ST]`` after poison suppression. ``valid`` and bits
-       5:0 of ``sq_idx`` set the entry's issued bit, and ``thread`` and ``op``
-       are read only by assertions. Must name a store of the thread's
-       partition, with bit 6 clear
+     - ``issue_o[ISSUE_ST]`` after poison and flush suppression. ``valid``
+       and bits 5:0 of ``sq_idx`` set the entry's issued bit, and ``thread``
+       and ``op`` are read only by assertions. Must name a store of the
+       thread's partition, with bit 6 clear
    * - ``issued_o[S]``
      - nh_sq
      - out
