@@ -153,8 +153,8 @@ and that NH_CNT_SB_STALL never goes back.
        ready base register (200 iterations in SMT1, 100 per thread in SMT4).
        The test prints the flushes with ``REASON_ORDER`` per thread and the
        committed uops per cycle up to the last commit, and fails if a thread
-       had no order flush. ``+MDP_ENABLE=1`` asks for the store-set
-       predictor, which the block does not have yet, so such a run fails
+       had no order flush. ``+MDP_ENABLE=1`` runs it with the store-set
+       predictor enabled on every thread
      - violation check
    * - mdp_isolation
      - SMT2. Threads 0 and 1 run the same loop at the same addresses, each
@@ -168,7 +168,9 @@ and that NH_CNT_SB_STALL never goes back.
      - The alias kernel three times at the same PCs: with the predictor off
        as after reset (200 iterations in SMT1, 100 per thread in SMT4), then
        with NH_MDP_CTRL enabling every used thread for a training run of 20
-       iterations, then the measured run of the first length. Order flushes
+       iterations, then the measured run of the first length. Each thread's
+       prologue is drawn from the same seed in every run, so the loop keeps
+       its PCs, and the test fails if a load PC moves. Order flushes
        are counted at ``flush_o``. Fails unless the measured run takes at most
        10% of the order flushes of the run with the predictor off, commits
        more uops per cycle than it, every thread had an order flush in the
@@ -187,7 +189,8 @@ and that NH_CNT_SB_STALL never goes back.
      - throughput_smt1 and throughput_smt4 with the predictor enabled on every
        thread, against the same targets. The stream has no store, so it also
        fails on any order flush and on a non-zero NH_CNT_MDP_LOAD_WAIT or
-       NH_CNT_MDP_STORE_WAIT
+       NH_CNT_MDP_STORE_WAIT. They also print the renames and commits per
+       cycle over the same window in both modes, as figures without a target
      - DR-12
    * - mdp_isolation_wait
      - mdp_isolation with the predictor enabled on both threads. Fails as
@@ -206,10 +209,11 @@ and that NH_CNT_SB_STALL never goes back.
        store issue on ``issue_o`` with the take of the load behind it. Fails
        unless the store issued 1 cycle before the load's take and 0 to 3
        cycles after it (R1 is the take cycle, D two cycles later) in at least
-       3 iterations each, unless NH_CNT_MDP_LOAD_WAIT rose in the sweep by at
-       least the number of iterations whose store issued 4 or more cycles
-       after the take (a cycle of slack past D), and unless the load issued at
-       least once and committed exactly once per iteration. A load left
+       3 iterations each, and unless the load issued at least once and
+       committed exactly once per iteration. NH_CNT_MDP_LOAD_WAIT must rise in
+       the sweep by at least the number of iterations whose store issued 3 or
+       more cycles after the take, which are the loads that must wait, and by
+       at most that number plus the loads taken outside a record. A load left
        waiting on a store that has issued hangs the thread and fails the
        commit watchdog
      - MDP-1

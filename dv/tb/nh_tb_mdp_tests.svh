@@ -223,8 +223,32 @@ task automatic mdp_run(bit used[Threads], string tag, output real rate,
   measure({prefix, "commits_per_cycle"}, rate);
 endtask
 
+// The prologue draws its length at random, so we seed each thread's draw from the test
+// seed. Every call then puts the loop at the same PCs, whatever the iteration count.
 function automatic void mdp_gen_alias(bit used[Threads], int iterations);
-  for (int t = 0; t < Threads; t++) if (used[t]) gen[t].gen_alias(t, iterations, AliasLoadOffset);
+  for (int t = 0; t < Threads; t++) begin
+    if (!used[t]) continue;
+    void'($urandom(seed * Threads + t));
+    gen[t].gen_alias(t, iterations, AliasLoadOffset);
+  end
+endfunction
+
+// The load PC of each used thread, which every later run must repeat
+longint unsigned mdp_trained_load_pc[Threads];
+
+function automatic void mdp_keep_load_pcs(bit used[Threads]);
+  for (int t = 0; t < Threads; t++) if (used[t]) mdp_trained_load_pc[t] = gen[t].alias_load_pc;
+endfunction
+
+function automatic bit mdp_same_load_pcs(bit used[Threads], string run);
+  for (int t = 0; t < Threads; t++) begin
+    if (used[t] && gen[t].alias_load_pc != mdp_trained_load_pc[t]) begin
+      nh_tb_log::error($sformatf("thread %0d: the %s run has its load at %h, not at %h", t, run,
+                                 gen[t].alias_load_pc, mdp_trained_load_pc[t]));
+      return 0;
+    end
+  end
+  return 1;
 endfunction
 
 // Every thread runs its own alias kernel
@@ -278,6 +302,7 @@ task automatic run_mdp_train(smt_mode_e mode, int iterations, int training);
 
   // Predictor off, as after reset
   mdp_gen_alias(used, iterations);
+  mdp_keep_load_pcs(used);
   mdp_run(used, "off", off_rate, off_flushes);
   if (off_flushes == 0) begin
     nh_tb_log::error("the alias kernel raised no order flush with the predictor off");
@@ -292,6 +317,7 @@ task automatic run_mdp_train(smt_mode_e mode, int iterations, int training);
     $display("mdp: predictor left off by +MDP_ENABLE=0");
   end
   mdp_gen_alias(used, training);
+  if (!mdp_same_load_pcs(used, "training")) return;
   mdp_run(used, "train", train_rate, train_flushes);
   for (int t = 0; t < count; t++) begin
     if (mdp_order_flushes[t] == 0)
@@ -300,6 +326,7 @@ task automatic run_mdp_train(smt_mode_e mode, int iterations, int training);
 
   // Measured run
   mdp_gen_alias(used, iterations);
+  if (!mdp_same_load_pcs(used, "measured")) return;
   mdp_read_waits(loads_before, stores_before);
   mdp_run(used, "on", on_rate, on_flushes);
   mdp_waits_since(loads_before, stores_before, load_waits, store_waits);
@@ -321,6 +348,47 @@ task automatic run_mdp_train(smt_mode_e mode, int iterations, int training);
         $sformatf("committed uops per cycle did not rise: %0.3f off, %0.3f on", off_rate, on_rate));
 endtask
 
+// Rename and commit totals per cycle while mdp_count_on is set. They are sampled at the
+// falling edge, after the monitor's updates of the rising edge.
+longint unsigned mdp_trace_cycle[$];
+longint unsigned mdp_trace_renamed[$];
+longint unsigned mdp_trace_committed[$];
+
+always @(negedge clk) begin
+  if (rst_n && mdp_count_on) begin
+    mdp_trace_cycle.push_back(cycle);
+    mdp_trace_renamed.push_back(renamed_uops);
+    mdp_trace_committed.push_back(committed_uops);
+  end
+end
+
+// Renames and commits per cycle over the window of run_throughput, from a fifth to four
+// fifths of the stream committed. Throughput_smt4 has no rename target, so the figure is
+// taken here for both modes.
+function automatic void mdp_window_rates(int count);
+  longint unsigned total;
+  int first;
+  int last;
+  total = 0;
+  for (int t = 0; t < count; t++) total += longint'(gen[t].code.size());
+  first = -1;
+  last  = -1;
+  foreach (mdp_trace_committed[i]) begin
+    if (first < 0 && mdp_trace_committed[i] >= total / 5) first = i;
+    if (last < 0 && mdp_trace_committed[i] >= total * 4 / 5) last = i;
+  end
+  if (first < 0 || last <= first) begin
+    nh_tb_log::error("the stream did not commit four fifths of its uops");
+    return;
+  end
+  measure("window_renames_per_cycle",
+          real'(mdp_trace_renamed[last] - mdp_trace_renamed[first]) /
+              real'(mdp_trace_cycle[last] - mdp_trace_cycle[first]));
+  measure("window_commits_per_cycle",
+          real'(mdp_trace_committed[last] - mdp_trace_committed[first]) /
+              real'(mdp_trace_cycle[last] - mdp_trace_cycle[first]));
+endfunction
+
 // The throughput tests with the predictor on for every thread. The stream has no store,
 // so no set is ever trained and no uop may be written with a wait.
 task automatic run_mdp_throughput(smt_mode_e mode, real min_commits, real min_renames);
@@ -334,9 +402,13 @@ task automatic run_mdp_throughput(smt_mode_e mode, real min_commits, real min_re
     $display("mdp: predictor left off by +MDP_ENABLE=0");
   end
   mdp_count_clear();
+  mdp_trace_cycle.delete();
+  mdp_trace_renamed.delete();
+  mdp_trace_committed.delete();
   mdp_count_on = 1;
   run_throughput(mode, min_commits, min_renames);
   mdp_count_on = 0;
+  mdp_window_rates(mdp_thread_count(mode));
   mdp_read_waits(loads, stores);
   for (int t = 0; t < mdp_thread_count(mode); t++) begin
     if (mdp_order_flushes[t] != 0)
@@ -477,6 +549,7 @@ end
 // cycle either side
 localparam int MdpSweepFirst = -1;
 localparam int MdpSweepLast = 3;
+localparam int MdpLoadDOffset = 2;
 localparam int MdpSweepMinHits = 3;
 localparam int MdpSweepFillers = 40;
 
@@ -520,6 +593,8 @@ task automatic run_mdp_store_issue_r2(int iterations);
   longint unsigned waits;
   longint unsigned load_commits;
   longint unsigned late;
+  longint unsigned recorded;
+  longint unsigned unrecorded;
   string histogram;
   if (mdp_wanted(1)) begin
     mdp_set_ctrl(4'b0001, 0, ok);
@@ -586,16 +661,25 @@ task automatic run_mdp_store_issue_r2(int iterations);
   if (waits == 0) nh_tb_log::error("no load was written with a wait in the sweep");
 
   // A store that issues after the load's D is still named by the LFST in R2 and not yet
-  // issued in D, so that load must have been written with a wait. We leave a cycle of
-  // slack for where the port shows the issue.
+  // issued in D, so its load must be written with a wait. One that issues in R1 is gone
+  // from the LFST by R2, and one that issues in R2 or D is dropped in D, so those loads
+  // must not wait. Only loads outside the records (the one refetched after training) may
+  // add waits.
   late = 0;
-  foreach (mdp_offset_hits[offset]) if (offset >= MdpSweepLast + 1) late += mdp_offset_hits[offset];
+  recorded = 0;
+  foreach (mdp_offset_hits[offset]) begin
+    recorded += mdp_offset_hits[offset];
+    if (offset > MdpLoadDOffset) late += mdp_offset_hits[offset];
+  end
+  unrecorded = mdp_taken_loads[0] > recorded ? mdp_taken_loads[0] - recorded : 0;
   measure("late_store_iterations", real'(late));
-  if (waits < late)
+  measure("unrecorded_load_takes", real'(unrecorded));
+  if (waits < late || waits > late + unrecorded)
     nh_tb_log::error($sformatf(
-                     "%0d loads were written with a wait, but %0d stores issued after their load's D",
+                     "%0d loads were written with a wait, but %0d stores issued after their load's D and %0d loads were taken outside the records",
                      waits,
-                     late
+                     late,
+                     unrecorded
                      ));
   mdp_wait_bound(0, waits, 0);
 endtask
