@@ -227,7 +227,16 @@ and that NH_CNT_SB_STALL never goes back.
        store commits exactly as often as the program takes that side, every
        taken branch gave a branch flush, the committed store entries wrapped
        the partition at least 3 times, every thread had an order flush and
-       its NH_CNT_MDP_LOAD_WAIT rose. A hang fails the commit watchdog
+       its NH_CNT_MDP_LOAD_WAIT rose. A hang fails the commit watchdog.
+       Order flushes still come after both stores have trained (9 to 23 over
+       the four threads in 22 seeds). In seed 190 each of the 15 that came
+       after the first 400 cycles followed a branch flush onto the else side
+       by 25 to 50 cycles. The wrong-path store had replaced
+       the older store in the LFST and was then killed, and the correct-path
+       store takes the same SQ position, so the age check rejects the entry
+       and the store waits on nothing. The load then passes the older store.
+       The specification leaves the LFST as it is on a branch flush, so this
+       is expected and the test sets no limit on these flushes
      - MDP-2
    * - mdp_ctl_regs
      - NH_MDP_CTRL and the twelve predictor counters read 0 after reset.
