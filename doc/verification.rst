@@ -228,8 +228,8 @@ and that NH_CNT_SB_STALL never goes back.
        taken branch gave a branch flush, the committed store entries wrapped
        the partition at least 3 times, every thread had an order flush and
        its NH_CNT_MDP_LOAD_WAIT rose. A hang fails the commit watchdog.
-       Order flushes still come after both stores have trained (9 to 23 over
-       the four threads in 22 seeds). In seed 190 each of the 15 that came
+       A run takes 9 to 23 order flushes over the four threads (22 seeds),
+       more than the one or two per thread that train the stores. In seed 190 each of the 15 that came
        after the first 400 cycles followed a branch flush onto the else side
        by 25 to 50 cycles. The wrong-path store had replaced
        the older store in the LFST and was then killed, and the correct-path
