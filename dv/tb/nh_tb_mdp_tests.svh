@@ -243,8 +243,13 @@ endfunction
 function automatic bit mdp_same_load_pcs(bit used[Threads], string run);
   for (int t = 0; t < Threads; t++) begin
     if (used[t] && gen[t].alias_load_pc != mdp_trained_load_pc[t]) begin
-      nh_tb_log::error($sformatf("thread %0d: the %s run has its load at %h, not at %h", t, run,
-                                 gen[t].alias_load_pc, mdp_trained_load_pc[t]));
+      nh_tb_log::error($sformatf(
+                       "thread %0d: the %s run has its load at %h, not at %h",
+                       t,
+                       run,
+                       gen[t].alias_load_pc,
+                       mdp_trained_load_pc[t]
+                       ));
       return 0;
     end
   end
