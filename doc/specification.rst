@@ -72,8 +72,7 @@ Units
        requests
      - nh_rename, nh_sched, nh_lq, nh_sq
 
-The top is ``nh_smt``. nh_mdp is built and tested as a unit but is not yet
-connected in ``nh_smt``. Shared types, the configuration struct ``nh_cfg_t`` and
+The top is ``nh_smt``. Shared types, the configuration struct ``nh_cfg_t`` and
 the register map live in ``nh_pkg``. The front-end payload and tag, and the cache
 request and response types, are type parameters of the top.
 

@@ -1895,11 +1895,12 @@ rate rather than with a backlog in the SB. The head load wakeup of
 ``head_load_wait_smt1`` and ``head_load_wait_smt4`` is checked at the issue of
 the dependent, because the ports do not show the completion.
 
-nh_mdp is not connected in ``nh_smt`` yet, so no top-level test runs the
-predictor. The D-stage merge with the SQ's issued bits and the training from
-nh_lq are outside the unit and untested with it, and the unit testbench stands
-in for them with its own stimulus. Its reference model was written by the
-unit's designer, not by a second engineer. The scheduler's side of the D-stage
-merge and its wait bit are tested in unit-sched, against a model of the wait
-that the scheduler's designer wrote, with the SQ's issued bits modelled by the
-testbench and not by nh_sq.
+The predictor's unit testbench stands in for rename, the SQ and the LQ with
+its own stimulus, and its reference model was written by the unit's designer,
+not by a second engineer. The scheduler's side of the D-stage merge and its
+wait bit are tested in unit-sched against a model of the wait that the
+scheduler's designer wrote, with the SQ's issued bits modelled by the
+testbench. The whole path, with the D-stage merge, the SQ's issued bits and
+the training from nh_lq, runs only in the top-level predictor tests, which
+check waits through the counters and the ports and do not model which uop
+waits on which store.
