@@ -130,8 +130,8 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Hitting stores leaving back to back (SMT1, 192 stores, STRICT and REGION) | one request per cycle while a store is due | 192 of 192 due cycles carry a request, in one run of 192, under both policies | `make test TEST=store_stream` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 107 to 123 over the mode-change tests, 8 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 4 to 9 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
-| Memory-order flushes of the trained alias kernel, against the predictor off | at most 10% | 0 of 200 in SMT1, 4 of 400 (1.0%) in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
-| Committed uops per cycle of the alias kernel, predictor on against off | higher | 1.749 against 0.154 in SMT1, 1.770 against 0.557 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
+| Memory-order flushes of the trained alias kernel, against the predictor off | at most 10% | 0 of 200 in SMT1, 0 of 400 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
+| Committed uops per cycle of the alias kernel, predictor on against off | higher | 1.678 against 0.154 in SMT1, 1.881 against 0.560 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
 | Renames and commits per cycle with the predictor enabled | 4 and 4 on one thread, at least 3.6 in SMT4 | 4.000 and 4.000, 4.000 in SMT4 | `make test TEST=mdp_throughput_smt1`, `mdp_throughput_smt4` |
 | RTL line and branch coverage | at least 90% each | 100.0% of lines (2477 of 2477), 100.0% of branches (900 of 900), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
 | Cover points | every point hit | 83 of 83 | `make coverage` |
