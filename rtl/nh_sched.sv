@@ -722,7 +722,8 @@ module nh_sched
 
   // Room of every thread in every cycle, so also in the one after a flush.
   // It is worked out at full width from the entries, the D group and the R2
-  // group of this cycle, with a new mode or cap seen one cycle late.
+  // group of this cycle, with a new mode or cap seen one cycle late. A cap
+  // change of any thread holds back the room of every thread for that cycle.
   logic check_primed_q;
   smt_mode_e check_mode_q;
   cap_t [Threads-1:0] check_cap_q;
@@ -793,7 +794,7 @@ module nh_sched
       else room_all = (room_thread < room_b) ? room_thread : room_b;
       avail_a = (room_a < room_all) ? room_a : room_all;
       fresh = check_primed_q && check_mode_q == live_i.smt_mode &&
-          check_cap_q[t] == live_i.cap_sched[t] && live_i.active[t];
+          check_cap_q == live_i.cap_sched[Threads-1:0] && live_i.active[t];
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         expect_a[k-1]   = fresh && avail_a >= int'(k);
         expect_all[k-1] = fresh && room_all >= int'(k);
@@ -804,7 +805,8 @@ module nh_sched
 
   a_room_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &room_exact)
-  else $error("scheduler room differs from the entries and groups of this cycle");
+  else $error("scheduler room of threads %b differs from the entries and groups of this cycle",
+              ~room_exact);
 
   // Threads left out by a repartition hold no entries
   logic [Threads-1:0] thread_present;
