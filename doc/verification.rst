@@ -243,13 +243,16 @@ and that NH_CNT_SB_STALL never goes back.
        read in the background throughout. From each thread's reconfiguration
        flush until a store of its pair issues after a load of the pair, no
        load may wait, because the tables were cleared and nothing has trained
-       them again. Fails otherwise, or without a new order flush on each
-       thread, or if the counters do not rise again after that
+       them again. A thread whose ROB is already empty at its flush point is
+       not flushed, and its stretch starts when NH_STATUS first shows SMT4.
+       Fails otherwise, or without a new order flush on each thread, or if
+       the counters do not rise again after that
      -
    * - mdp_ctl_cap_change
      - As above, but NH_CAP_ROB(1) and NH_CAP_SCHED(1) change instead of the
        mode. The tables are kept, so thread 1 must wait again after its
-       restart, and neither thread may take another order flush
+       restart, and neither thread may take another order flush. Thread 0
+       must not be flushed, and whether thread 1 was is only printed
      -
    * - mdp_ctl_flush_waits
      - SMT2 with a 256-cycle clear interval. Thread 0 runs the alias loop with
@@ -268,19 +271,23 @@ and that NH_CNT_SB_STALL never goes back.
        and take no order flush
      -
    * - mdp_ctl_interval_8, mdp_ctl_interval_9_smt2, mdp_ctl_interval_0
-     - The alias kernel (600 iterations) with clear interval 8 in SMT1, 9 in
-       SMT2 and 0 in SMT1. For N of 8 or 9, every whole interval of 2^N cycles
-       (counted from the first cycle after reset) between the first order
-       flush and the last commit must hold one or two order flushes, and at
-       least four intervals must be checked. For N = 0, no order flush may
-       come more than 2000 cycles after the first
+     - The alias kernel with clear interval 8 in SMT1 and 9 in SMT2 (600
+       iterations), and 0 in SMT1 (2000 iterations). For N of 8 or 9, every
+       whole interval of 2^N cycles (counted from the first cycle after
+       reset) between the first order flush and the last commit must hold one
+       or two order flushes, and at least four intervals must be checked. For
+       N = 0, the run must last at least 6000 cycles past the first order
+       flush, and no order flush may come more than 2000 cycles after it
      -
    * - mdp_ctl_reset
      - The SMT1 alias kernel trains with every thread enabled and clear
-       interval 24, then the block is reset in mid-run. NH_MDP_CTRL must read
-       0 in the first cycle after the reset and every counter 0 after the
-       build. The kernel then runs 200 iterations at the reset state and must
-       take 200 order flushes with no load wait
+       interval 24, then the block is reset in mid-run. A new kernel of 200
+       iterations is offered from inside the reset. NH_MDP_CTRL must read 0
+       in the first cycle after the reset, no output may be active during
+       the build, the offered group must be taken by the time NH_STATUS reads
+       idle and every counter must read 0 after the build. The kernel
+       then runs at the reset state and must take 200 order flushes with no
+       load wait
      -
    * - random_smt1_mdp, random_smt2_mdp, random_smt4_mdp, mode_change_mdp,
        mode_change_down_mdp
@@ -558,7 +565,10 @@ and that NH_CNT_SB_STALL never goes back.
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
-       compared with Spike's
+       compared with Spike's. ``make rv64-run-mdp`` runs the same 16 sets with
+       every thread's predictor enabled (``+MDP_ENABLE=1``) and then prints
+       each thread's NH_CNT_MDP counters per set. It is not part of
+       ``make test`` or ``make refcheck``
      -
    * - model_crosscheck
      - Generated programs run on the testbench's execution helpers and on the

@@ -506,6 +506,7 @@ task automatic run_rv64();
   mdp_ctl_plusarg_enable();
   start_programs(used);
   wait_programs(2_000_000);
+  if (mdp_enable_requested()) mdp_ctl_variant_report();
   finish_check();
 endtask
 

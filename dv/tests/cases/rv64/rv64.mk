@@ -137,11 +137,24 @@ rv64-run: $(SIM_BIN) $(RV64_HEX) $(RV64_REF_LOGS)
 	done; \
 	echo "rv64-run: $$passed passed, $$failed failed"; test $$failed -eq 0
 
-# The same runs with every thread's predictor enabled by +MDP_ENABLE=1
+# The same runs with every thread's predictor enabled by +MDP_ENABLE=1, then each
+# set's predictor counters per thread as the testbench read them at the end
+RV64_MDP_RUN_DIR := $(BUILD)/rv64run-mdp
+
 .PHONY: rv64-run-mdp
 rv64-run-mdp:
-	$(MAKE) --no-print-directory rv64-run BUILD=$(BUILD) RV64_RUN_DIR=$(BUILD)/rv64run-mdp \
-		RV64_RUN_ARGS="$(RV64_RUN_ARGS) +MDP_ENABLE=1"
+	@status=0; $(MAKE) --no-print-directory rv64-run BUILD=$(BUILD) RV64_RUN_DIR=$(RV64_MDP_RUN_DIR) \
+		RV64_RUN_ARGS="$(RV64_RUN_ARGS) +MDP_ENABLE=1" || status=1; \
+	for set in $(RV64_RUN_SETS); do \
+		log=$(RV64_MDP_RUN_DIR)/$$set.sim.log; \
+		if grep -q '^mdp: predictor enabled on every thread$$' $$log 2>/dev/null && \
+			grep -q '^MEASURE train_drops_t3 ' $$log; then \
+			awk -v set=$$set '$$1 == "MEASURE" && $$2 ~ /^(load_waits|store_waits|train_drops)_t[0-3]$$/ \
+				{ split($$2, part, "_t"); value[part[1]] = value[part[1]] " " int($$3) } \
+				END { printf "mdp %s: load waits%s, store waits%s, training drops%s\n", set, \
+					value["load_waits"], value["store_waits"], value["train_drops"] }' $$log; \
+		else echo "mdp $$set: no predictor counters in $$log"; status=1; fi; \
+	done; exit $$status
 
 # Memory-order checker on its directed cases
 TSO_SELFTEST_DIR := $(BUILD)/tsocheck
