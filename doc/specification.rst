@@ -72,8 +72,7 @@ Units
        requests
      - nh_rename, nh_sched, nh_lq, nh_sq
 
-The top is ``nh_smt``. nh_mdp is built and tested as a unit but is not yet
-connected in ``nh_smt``. Shared types, the configuration struct ``nh_cfg_t`` and
+The top is ``nh_smt``. Shared types, the configuration struct ``nh_cfg_t`` and
 the register map live in ``nh_pkg``. The front-end payload and tag, and the cache
 request and response types, are type parameters of the top.
 
@@ -990,8 +989,10 @@ rest of the entry. A request then takes three cycles:
        the marked loads, leaving out those that a flush kills in N, and nh_sq
        registers the ``pc`` of the store's entry.
    * - N+1
-     - nh_lq picks the oldest marked load, the first marked entry from the
-       thread's LQ head on, and reads its ``pc``.
+     - nh_lq picks the oldest marked load and reads its ``pc``. That is the
+       lowest marked entry at or above the thread's LQ head, or the lowest
+       marked entry when every one lies below the head, where the partition
+       has wrapped.
    * - N+2
      - The request leaves a register in nh_lq with the thread, the load's
        ``pc`` and the store's ``pc``.
