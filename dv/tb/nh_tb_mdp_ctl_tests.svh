@@ -54,7 +54,7 @@ end
 // Start the monitors for the alias pairs that the generator has placed
 function automatic void mdp_ctl_watch();
   for (int t = 0; t < Threads; t++) begin
-    mdp_ctl_load_pc[t] = gen[t].alias_load_pc;
+    mdp_ctl_load_pc[t]  = gen[t].alias_load_pc;
     mdp_ctl_store_pc[t] = gen[t].alias_load_pc - 4;
     mdp_ctl_order_cycles[t].delete();
     mdp_ctl_exceptions[t] = 0;
@@ -69,7 +69,7 @@ endfunction
 
 function automatic void mdp_ctl_open_window(int t, longint unsigned from);
   mdp_ctl_window_from[t] = from;
-  mdp_ctl_window_end[t] = MdpCtlNever;
+  mdp_ctl_window_end[t]  = MdpCtlNever;
   mdp_ctl_window_load[t] = 0;
 endfunction
 
@@ -139,7 +139,7 @@ endfunction
 // The counter must hold one value over [from, to]. The check needs two samples in the
 // range, and a range with fewer fails rather than pass unchecked.
 function automatic logic [31:0] mdp_ctl_check_flat(int t, longint unsigned from,
-                                                    longint unsigned to, string what);
+                                                   longint unsigned to, string what);
   int count;
   logic [31:0] first;
   count = 0;
@@ -178,7 +178,7 @@ function automatic longint mdp_ctl_rise(int t, longint unsigned from, longint un
   logic [31:0] last;
   found = 0;
   first = '0;
-  last = '0;
+  last  = '0;
   foreach (mdp_ctl_sample_cycle[t][k]) begin
     if (mdp_ctl_sample_cycle[t][k] < from || mdp_ctl_sample_cycle[t][k] > to) continue;
     if (!found) first = mdp_ctl_sample_value[t][k];
@@ -200,8 +200,8 @@ task automatic mdp_ctl_set(input logic [3:0] enable, input int interval,
   ok = !err;
   done_cycle = cycle;
   if (err) begin
-    nh_tb_log::error($sformatf("NH_MDP_CTRL write of enable %b, interval %0d refused", enable,
-                               interval));
+    nh_tb_log::error($sformatf(
+                     "NH_MDP_CTRL write of enable %b, interval %0d refused", enable, interval));
     return;
   end
   wait_not_busy(200);
@@ -221,9 +221,8 @@ task automatic mdp_ctl_wait_trained(logic [Threads-1:0] mask, output bit trained
     repeat (8) @(posedge clk);
     for (int t = 0; t < Threads; t++) begin
       if (!mask[t]) continue;
-      if (mdp_ctl_order_cycles[t].size() == 0 || mdp_ctl_latest(t) == 0 ||
-          cycle - mdp_ctl_last_order(t) < MdpCtlQuietCycles)
-        trained = 0;
+      if (mdp_ctl_order_cycles[t].size() == 0 || mdp_ctl_latest(t) == 0) trained = 0;
+      else if (cycle - mdp_ctl_last_order(t) < MdpCtlQuietCycles) trained = 0;
       if (thread_done[t]) begin
         nh_tb_log::error($sformatf("thread %0d ended before its predictor settled", t));
         return;
@@ -231,8 +230,8 @@ task automatic mdp_ctl_wait_trained(logic [Threads-1:0] mask, output bit trained
     end
   end while (!trained && cycle - begin_cycle < MdpCtlTrainLimit);
   if (!trained) begin
-    nh_tb_log::error($sformatf("predictor of threads %b not settled after %0d cycles", mask,
-                               MdpCtlTrainLimit));
+    nh_tb_log::error(
+        $sformatf("predictor of threads %b not settled after %0d cycles", mask, MdpCtlTrainLimit));
     return;
   end
   for (int t = 0; t < Threads; t++) begin
@@ -264,8 +263,8 @@ function automatic void mdp_ctl_check_waiting(logic [Threads-1:0] mask, longint 
     rise = mdp_ctl_rise(t, at - 200, at);
     measure($sformatf("waits_before_change_t%0d", t), real'(rise));
     if (rise <= 0)
-      nh_tb_log::error($sformatf("thread %0d: no load wait in the 200 cycles before the change",
-                                 t));
+      nh_tb_log::error($sformatf("thread %0d: no load wait in the 200 cycles before the change", t
+                       ));
   end
 endfunction
 
@@ -332,18 +331,22 @@ task automatic run_mdp_ctl_mode_change();
 
   for (int t = 0; t < 2; t++) begin
     logic [31:0] flat;
+    int orders;
     if (mdp_ctl_window_end[t] == MdpCtlNever) begin
-      nh_tb_log::error($sformatf("thread %0d: its alias pair never met again after the change",
-                                 t));
+      nh_tb_log::error($sformatf("thread %0d: its alias pair never met again after the change", t));
       continue;
     end
     measure($sformatf("window_cycles_t%0d", t),
             real'(mdp_ctl_window_end[t] - mdp_ctl_window_from[t]));
-    flat = mdp_ctl_check_flat(t, mdp_ctl_window_from[t] + 1, mdp_ctl_window_end[t],
-                              "after the mode change and before a new violation");
-    measure($sformatf("order_flushes_after_change_t%0d", t),
-            real'(mdp_ctl_orders_since(t, commit_cycle)));
-    if (mdp_ctl_orders_since(t, commit_cycle) == 0)
+    flat = mdp_ctl_check_flat(
+        t,
+        mdp_ctl_window_from[t] + 1,
+        mdp_ctl_window_end[t],
+        "after the mode change and before a new violation"
+    );
+    orders = mdp_ctl_orders_since(t, commit_cycle);
+    measure($sformatf("order_flushes_after_change_t%0d", t), real'(orders));
+    if (orders == 0)
       nh_tb_log::error($sformatf("thread %0d: no order flush after the mode change", t));
     if (held[t] <= flat)
       nh_tb_log::error($sformatf("thread %0d: no load wait after training again", t));
@@ -380,20 +383,21 @@ task automatic run_mdp_ctl_cap_change();
     nh_tb_log::error("thread 0: flushed by a cap change of thread 1");
   repeat (2000) @(posedge clk);
   for (int t = 0; t < 2; t++) begin
-    if (thread_done[t]) nh_tb_log::error($sformatf("thread %0d ended too soon after the change", t));
+    if (thread_done[t])
+      nh_tb_log::error($sformatf("thread %0d ended too soon after the change", t));
   end
   mdp_ctl_finish();
 
   for (int t = 0; t < 2; t++) begin
     longint rise;
+    int orders;
     rise = mdp_ctl_rise(t, done_cycle, done_cycle + 2000);
     measure($sformatf("waits_after_change_t%0d", t), real'(rise));
-    measure($sformatf("order_flushes_after_change_t%0d", t),
-            real'(mdp_ctl_orders_since(t, commit_cycle)));
+    orders = mdp_ctl_orders_since(t, commit_cycle);
+    measure($sformatf("order_flushes_after_change_t%0d", t), real'(orders));
     if (rise <= 0) nh_tb_log::error($sformatf("thread %0d: no load wait after the cap change", t));
-    if (mdp_ctl_orders_since(t, commit_cycle) != 0)
-      nh_tb_log::error($sformatf("thread %0d: %0d order flushes after the cap change", t,
-                                 mdp_ctl_orders_since(t, commit_cycle)));
+    if (orders != 0)
+      nh_tb_log::error($sformatf("thread %0d: %0d order flushes after the cap change", t, orders));
   end
 endtask
 
@@ -442,8 +446,11 @@ task automatic run_mdp_ctl_flush_waits();
 
   measure("exception_flushes_t0", real'(mdp_ctl_exceptions[0]));
   if (mdp_ctl_exceptions[0] != 64'(MdpCtlIterations / 4))
-    nh_tb_log::error($sformatf("thread 0: %0d exception flushes, the program traps %0d times",
-                               mdp_ctl_exceptions[0], MdpCtlIterations / 4));
+    nh_tb_log::error($sformatf(
+                     "thread 0: %0d exception flushes, the program traps %0d times",
+                     mdp_ctl_exceptions[0],
+                     MdpCtlIterations / 4
+                     ));
   for (int t = 0; t < 2; t++) begin
     measure($sformatf("order_flushes_t%0d", t), real'(mdp_ctl_order_cycles[t].size()));
     measure($sformatf("load_waits_t%0d", t), real'(mdp_ctl_latest(t)));
@@ -482,8 +489,10 @@ task automatic run_mdp_ctl_disable();
   repeat (1500) @(posedge clk);
   nh_cfg_read(mdp_store_wait_addr(0), store_waits_on);
   if (store_waits_on != store_waits_off)
-    nh_tb_log::error($sformatf("thread 0: store waits went from %0d to %0d while disabled",
-                               store_waits_off, store_waits_on));
+    nh_tb_log::error(
+        $sformatf(
+        "thread 0: store waits went from %0d to %0d while disabled", store_waits_off, store_waits_on
+        ));
 
   mdp_ctl_set(4'h3, 0, 4'b0001, ok, on_cycle);
   if (!ok) return;
@@ -500,8 +509,8 @@ task automatic run_mdp_ctl_disable();
   end
   flat = mdp_ctl_check_flat(0, off_cycle, mdp_ctl_window_end[0],
                             "while disabled and before a violation after the enable");
-  measure("order_flushes_disabled_t0", real'(mdp_ctl_orders_since(0, off_cycle) -
-                                              mdp_ctl_orders_since(0, on_cycle)));
+  measure("order_flushes_disabled_t0", real'(mdp_ctl_orders_since(0, off_cycle
+          ) - mdp_ctl_orders_since(0, on_cycle)));
   if (mdp_ctl_orders_since(0, off_cycle) - mdp_ctl_orders_since(0, on_cycle) == 0)
     nh_tb_log::error("thread 0: no order flush while its predictor was disabled");
   measure("order_flushes_enabled_t0", real'(mdp_ctl_orders_since(0, on_cycle)));
@@ -512,8 +521,10 @@ task automatic run_mdp_ctl_disable();
   if (mdp_ctl_rise(1, off_cycle, on_cycle) <= 0)
     nh_tb_log::error("thread 1: no load wait while thread 0 was disabled");
   if (mdp_ctl_orders_since(1, off_cycle) != 0)
-    nh_tb_log::error($sformatf("thread 1: %0d order flushes after thread 0's disable",
-                               mdp_ctl_orders_since(1, off_cycle)));
+    nh_tb_log::error(
+        $sformatf(
+        "thread 1: %0d order flushes after thread 0's disable", mdp_ctl_orders_since(1, off_cycle)
+        ));
 endtask
 
 // Clear interval N. The SSIT is cleared at the end of every cycle whose number since reset
@@ -554,11 +565,9 @@ task automatic run_mdp_ctl_interval(smt_mode_e mode, int interval, int iteration
       if (last < first + 6000)
         nh_tb_log::error($sformatf("thread %0d: run too short to see a missing clear", t));
       if (late != 0)
-        nh_tb_log::error($sformatf(
-                         "thread %0d: %0d order flushes after the loop settled, with no clear",
-                         t,
-                         late
-                         ));
+        nh_tb_log::error(
+            $sformatf("thread %0d: %0d order flushes after the loop settled, with no clear", t, late
+            ));
       continue;
     end
 
@@ -575,9 +584,9 @@ task automatic run_mdp_ctl_interval(smt_mode_e mode, int interval, int iteration
           in_interval++;
       end
       if (in_interval < 1 || in_interval > 2)
-        nh_tb_log::error($sformatf(
-                         "thread %0d: %0d order flushes in the interval from cycle %0d", t,
-                         in_interval, b));
+        nh_tb_log::error(
+            $sformatf(
+            "thread %0d: %0d order flushes in the interval from cycle %0d", t, in_interval, b));
       checked++;
     end
     measure($sformatf("intervals_checked_t%0d", t), real'(checked));
@@ -608,8 +617,8 @@ task automatic run_mdp_ctl_regs();
     foreach (addrs[k]) begin
       apb_transfer(0, addrs[k], '0, value, err);
       if (err || value != 0)
-        nh_tb_log::error($sformatf("counter %03h reads %0d (PSLVERR %0d) after reset", addrs[k],
-                                   value, err));
+        nh_tb_log::error($sformatf(
+                         "counter %03h reads %0d (PSLVERR %0d) after reset", addrs[k], value, err));
     end
   end
 
@@ -635,12 +644,12 @@ task automatic run_mdp_ctl_regs();
     if (!err) nh_tb_log::error($sformatf("reserved interval %0d was not refused", interval));
     nh_cfg_read(TbMdpCtrlAddr, value);
     if (value != previous)
-      nh_tb_log::error($sformatf("refused interval %0d changed NH_MDP_CTRL from %h to %h",
-                                 interval, previous, value));
+      nh_tb_log::error(
+          $sformatf(
+          "refused interval %0d changed NH_MDP_CTRL from %h to %h", interval, previous, value));
     nh_cfg_read(NH_STATUS, status);
     if (!status[StatusErrorBit])
-      nh_tb_log::error($sformatf("NH_STATUS.error clear after interval %0d was refused", interval
-                       ));
+      nh_tb_log::error($sformatf("NH_STATUS.error clear after interval %0d was refused", interval));
   end
 
   // Counters and the gap after them are not writable
@@ -650,8 +659,9 @@ task automatic run_mdp_ctl_regs();
     apb_transfer(1, mdp_train_drop_addr(t), 32'h55, value, err);
     if (!err) nh_tb_log::error($sformatf("write to NH_CNT_MDP_TRAIN_DROP(%0d) was not refused", t));
     apb_transfer(0, mdp_train_drop_addr(t) + 4, '0, value, err);
-    if (!err) nh_tb_log::error($sformatf("read of unmapped %03h was not refused",
-                                         mdp_train_drop_addr(t) + 4));
+    if (!err)
+      nh_tb_log::error($sformatf("read of unmapped %03h was not refused", mdp_train_drop_addr(t) + 4
+                       ));
   end
 
   // The next accepted NH_COMMIT clears the error bit. The shadow goes back to disabled
@@ -674,8 +684,10 @@ task automatic run_mdp_ctl_regs();
   mdp_ctl_finish();
   measure("order_flushes_t0", real'(mdp_ctl_order_cycles[0].size()));
   if (mdp_ctl_order_cycles[0].size() != 200)
-    nh_tb_log::error($sformatf("%0d order flushes in 200 iterations with the predictor off",
-                               mdp_ctl_order_cycles[0].size()));
+    nh_tb_log::error(
+        $sformatf(
+        "%0d order flushes in 200 iterations with the predictor off", mdp_ctl_order_cycles[0].size()
+        ));
   void'(mdp_ctl_check_flat(0, 0, cycle, "with the predictor disabled"));
   for (int t = 0; t < Threads; t++) begin
     apb_addr_t addrs[3];
@@ -683,8 +695,8 @@ task automatic run_mdp_ctl_regs();
     foreach (addrs[k]) begin
       nh_cfg_read(addrs[k], value);
       if (value != 0)
-        nh_tb_log::error($sformatf("counter %03h reads %0d with the predictor disabled", addrs[k],
-                                   value));
+        nh_tb_log::error($sformatf(
+                         "counter %03h reads %0d with the predictor disabled", addrs[k], value));
     end
   end
   nh_cfg_read(TbMdpCtrlAddr, value);
@@ -733,8 +745,9 @@ task automatic run_mdp_ctl_reset();
   mdp_ctl_finish();
   measure("order_flushes_after_reset_t0", real'(mdp_ctl_order_cycles[0].size()));
   if (mdp_ctl_order_cycles[0].size() != 200)
-    nh_tb_log::error($sformatf("%0d order flushes in 200 iterations after the reset",
-                               mdp_ctl_order_cycles[0].size()));
+    nh_tb_log::error(
+        $sformatf(
+        "%0d order flushes in 200 iterations after the reset", mdp_ctl_order_cycles[0].size()));
   void'(mdp_ctl_check_flat(0, 0, cycle, "after the reset"));
   if (mdp_ctl_latest(0) != 0)
     nh_tb_log::error($sformatf("thread 0: %0d load waits after the reset", mdp_ctl_latest(0)));
