@@ -831,9 +831,8 @@ Prediction in rename
      - Work
    * - R1
      - SSIT read for the four lanes of the taken group, registered into R2.
-       Rename's thread select is late in R1, so the four indices of every
-       thread are folded from its offered group before the select, and the
-       select only picks one thread's indices ahead of the read
+       Rename's thread select is late in R1, so the read does not wait for
+       it (see below)
    * - R2
      - LFST read, group bypass and age check. The youngest store of each set
        in the group is written into the LFST. Each lane's wait is registered
@@ -841,6 +840,15 @@ Prediction in rename
    * - D
      - the wait is merged with the SQ's issued bits and written into the
        scheduler entry with the uop
+
+The SSIT is built as four banks of 128 entries (entries 0 to 127, 128 to 255
+and so on). In every mode each bank belongs to exactly one thread, so for each
+lane we read every bank at the entry that its owner's offered PC folds to,
+without knowing the select. The select then only picks the bank, which is the
+selected thread's bank in SMT4, and one of its two or four banks, chosen by the
+top bits of the fold, in SMT2 and SMT1. For example, in SMT2 lane 0 of thread 1
+with a fold of 0xb5 reads bank 3 at entry 0x35 of the bank, and that result is
+kept when rename selects thread 1.
 
 A load or store whose SSIT entry is valid is in a set. In R2 it takes as its
 wait the youngest store of its set in the lower lanes of its own group, or,
@@ -908,9 +916,13 @@ store's ``pc``, which the SQ keeps for each entry. At most one request arrives
 per cycle. nh_mdp holds one request per thread. A request that finds its
 thread's register holding one that does not move on in the same cycle is
 dropped and counted. A rotating pick moves one held request into T0 whenever
-T1 is free. T0 reads both SSIT entries and T1 writes them, so at most one
-training completes every second cycle and each training reads the writes of
-the one before.
+T1 is free. The training has one SSIT read port of its own, which T0 uses for
+the load's entry and T1 for the store's entry, and T2 writes both entries. So a
+training starts at most every second cycle, and one taken into T0 in cycle c
+writes the SSIT at the end of cycle c + 2, where an R1 read in cycle c + 3
+sees it. A training takes both entries as they stand at the end of its T1
+cycle, so it sees the write of the training before it (made in its T0 cycle)
+and an interval clear in its T0 or T1 cycle.
 
 .. list-table::
    :header-rows: 1
@@ -979,9 +991,8 @@ Clears
 Every mode gives each thread a different partition, so a mode change clears
 the whole of both tables, in the cycle in which the live mode changes. No
 group is renamed in that cycle. A clear by reset, mode change or disable wins
-over every write. A training write wins over the interval clear of its cycle,
-and T0 reads an entry cleared in its own cycle as invalid. The R1 read sees the
-SSIT as it stands at the start of the cycle.
+over every write. A training write wins over the interval clear of its cycle.
+The R1 read sees the SSIT as it stands at the start of the cycle.
 
 With a clear interval N, the SSIT valid bits of every thread are cleared at
 the end of each cycle whose number is a non-zero multiple of 2^N, counting the

@@ -47,6 +47,23 @@ module nh_mdp
 
   localparam int unsigned Threads = Cfg.threads;
   localparam int unsigned GroupAddW = $clog2(GroupWidth + 1);
+  localparam int unsigned Banks = 4;
+  localparam int unsigned BankEntries = MdpSsitEntries / Banks;
+  localparam int unsigned BankIdxW = $clog2(BankEntries);
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned BankLowW = 4;
+  localparam int unsigned BankHighW = BankIdxW - BankLowW;
+  localparam int unsigned BankLows = 1 << BankLowW;
+  localparam int unsigned BankHighs = 1 << BankHighW;
+  localparam int unsigned QuarterSets = MdpSets / Banks;
+  localparam int unsigned SetLowW = 3;
+  localparam int unsigned SetHighW = MdpSetW - SetLowW;
+  localparam int unsigned SetLows = 1 << SetLowW;
+  localparam int unsigned SetHighs = 1 << SetHighW;
+  localparam int unsigned WriteLowW = 5;
+  localparam int unsigned WriteHighW = MdpSsitIdxW - WriteLowW;
+  localparam int unsigned WriteLows = 1 << WriteLowW;
+  localparam int unsigned WriteHighs = 1 << WriteHighW;
 
   // Mode of the tables and the clears
 
@@ -87,25 +104,76 @@ module nh_mdp
     end
   end
 
-  // SSIT
+  // SSIT, four banks of 128 entries. Every mode gives each bank to exactly
+  // one thread, and a thread's banks are consecutive.
 
   logic [MdpSsitEntries-1:0] ssit_valid_q;
   mdp_set_t [MdpSsitEntries-1:0] ssit_set_q;
 
-  mdp_ssit_idx_t [1:0] train_rd_index;
-  mdp_ssit_entry_t [1:0] train_rd_entry;
-  logic [1:0] train_wr_valid;
+  thread_t [Banks-1:0] bank_owner;
+  logic [Banks-1:0] bank_enable;
+
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      bank_owner[b]  = nh_mdp_ssit_owner(mode_q, mdp_ssit_idx_t'(b * BankEntries));
+      bank_enable[b] = enable[bank_owner[b]];
+    end
+  end
+
+  mdp_ssit_idx_t train_rd_index;
+  mdp_ssit_entry_t train_rd_entry;
+  logic train_wr_valid;
   mdp_ssit_idx_t [1:0] train_wr_index;
   mdp_set_t train_wr_set;
   thread_t train_wr_thread;
   logic [Threads-1:0] train_drop;
 
+  // Every read port is built as two AND-OR levels over the decoded halves of
+  // its index, rows by the low half and then the row by the high half. Mapped
+  // this way, a port takes about half the cells of a multiplexer tree.
+  logic [WriteHighs-1:0] train_rd_high;
+  logic [WriteLows-1:0] train_rd_low;
+
+  always_comb begin
+    for (int unsigned h = 0; h < WriteHighs; h++) begin
+      train_rd_high[h] = train_rd_index[MdpSsitIdxW-1:WriteLowW] == WriteHighW'(h);
+    end
+    for (int unsigned l = 0; l < WriteLows; l++) begin
+      train_rd_low[l] = train_rd_index[WriteLowW-1:0] == WriteLowW'(l);
+    end
+    train_rd_entry = '0;
+    for (int unsigned h = 0; h < WriteHighs; h++) begin
+      automatic mdp_ssit_entry_t row = '0;
+      for (int unsigned l = 0; l < WriteLows; l++) begin
+        if (train_rd_low[l]) begin
+          row.valid |= ssit_valid_q[h*WriteLows+l];
+          row.set |= ssit_set_q[h*WriteLows+l];
+        end
+      end
+      if (train_rd_high[h]) train_rd_entry |= row;
+    end
+  end
+
+  // Write decode from the two halves of each index
+  logic [1:0][WriteHighs-1:0] write_high;
+  logic [1:0][WriteLows-1:0] write_low;
+  logic [MdpSsitEntries-1:0] ssit_write;
+
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
-      train_rd_entry[p] = '{
-          valid: ssit_valid_q[train_rd_index[p]],
-          set: ssit_set_q[train_rd_index[p]]
-      };
+      for (int unsigned h = 0; h < WriteHighs; h++) begin
+        write_high[p][h] = train_wr_valid &&
+            train_wr_index[p][MdpSsitIdxW-1:WriteLowW] == WriteHighW'(h);
+      end
+      for (int unsigned l = 0; l < WriteLows; l++) begin
+        write_low[p][l] = train_wr_index[p][WriteLowW-1:0] == WriteLowW'(l);
+      end
+    end
+    for (int unsigned h = 0; h < WriteHighs; h++) begin
+      for (int unsigned l = 0; l < WriteLows; l++) begin
+        ssit_write[h*WriteLows+l] = (write_high[0][h] && write_low[0][l]) ||
+            (write_high[1][h] && write_low[1][l]);
+      end
     end
   end
 
@@ -113,15 +181,11 @@ module nh_mdp
     if (!rst_ni) begin
       ssit_valid_q <= '0;
     end else begin
-      for (int unsigned i = 0; i < MdpSsitEntries; i++) begin
-        automatic thread_t owner = nh_mdp_ssit_owner(mode_q, mdp_ssit_idx_t'(i));
-        if (!enable[owner]) begin
-          ssit_valid_q[i] <= 1'b0;
-        end else if ((train_wr_valid[0] && train_wr_index[0] == mdp_ssit_idx_t'(i)) ||
-                     (train_wr_valid[1] && train_wr_index[1] == mdp_ssit_idx_t'(i))) begin
-          ssit_valid_q[i] <= 1'b1;
-        end else if (interval_clear_q) begin
-          ssit_valid_q[i] <= 1'b0;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        for (int unsigned e = b * BankEntries; e < (b + 1) * BankEntries; e++) begin
+          if (!bank_enable[b]) ssit_valid_q[e] <= 1'b0;
+          else if (ssit_write[e]) ssit_valid_q[e] <= 1'b1;
+          else if (interval_clear_q) ssit_valid_q[e] <= 1'b0;
         end
       end
     end
@@ -129,10 +193,7 @@ module nh_mdp
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < MdpSsitEntries; i++) begin
-      if ((train_wr_valid[0] && train_wr_index[0] == mdp_ssit_idx_t'(i)) ||
-          (train_wr_valid[1] && train_wr_index[1] == mdp_ssit_idx_t'(i))) begin
-        ssit_set_q[i] <= train_wr_set;
-      end
+      if (ssit_write[i]) ssit_set_q[i] <= train_wr_set;
     end
   end
 
@@ -154,19 +215,68 @@ module nh_mdp
       .wr_thread_o     (train_wr_thread)
   );
 
-  // R1: each thread's indices are folded ahead of the select, so the select
-  // only picks among them before the read
+  // R1: each bank is read for every lane at the index that its owner's PC
+  // folds to, and rename's late thread select only picks the bank. Within a
+  // mode the bank of a PC is fixed by its thread and its fold.
 
-  mdp_ssit_idx_t   [GroupWidth-1:0] r1_index;
+  pc_t [GroupWidth-1:0][Banks-1:0] bank_pc;
+  mdp_ssit_idx_t [GroupWidth-1:0][Banks-1:0] bank_index;
+  logic [GroupWidth-1:0][Banks-1:0] bank_match;
+  mdp_ssit_entry_t [GroupWidth-1:0][Banks-1:0] bank_entry;
+  logic [Banks-1:0] bank_select;
+  mdp_ssit_entry_t [GroupWidth-1:0] r1_entry;
   mdp_ssit_entry_t [GroupWidth-1:0] r2_entry_q;
 
   always_comb begin
-    for (int unsigned j = 0; j < GroupWidth; j++) begin
-      r1_index[j] = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      bank_select[b] = 1'b0;
       for (int unsigned t = 0; t < Threads; t++) begin
-        if (r1_select_i[t]) begin
-          r1_index[j] |= nh_mdp_ssit_index(mode_q, thread_t'(t), r1_pc_i[t][j]);
+        if (bank_owner[b] == thread_t'(t)) bank_select[b] = r1_select_i[t];
+      end
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        bank_pc[j][b] = '0;
+        for (int unsigned t = 0; t < Threads; t++) begin
+          if (bank_owner[b] == thread_t'(t)) bank_pc[j][b] = r1_pc_i[t][j];
         end
+        bank_index[j][b] = nh_mdp_ssit_index(mode_q, bank_owner[b], bank_pc[j][b]);
+        bank_match[j][b] = bank_index[j][b][MdpSsitIdxW-1-:BankW] == BankW'(b);
+      end
+    end
+  end
+
+  logic [GroupWidth-1:0][Banks-1:0][BankHighs-1:0] bank_high;
+  logic [GroupWidth-1:0][Banks-1:0][ BankLows-1:0] bank_low;
+
+  always_comb begin
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        for (int unsigned h = 0; h < BankHighs; h++) begin
+          bank_high[j][b][h] = bank_match[j][b] &&
+              bank_index[j][b][BankIdxW-1:BankLowW] == BankHighW'(h);
+        end
+        for (int unsigned l = 0; l < BankLows; l++) begin
+          bank_low[j][b][l] = bank_index[j][b][BankLowW-1:0] == BankLowW'(l);
+        end
+        bank_entry[j][b] = '0;
+        for (int unsigned h = 0; h < BankHighs; h++) begin
+          automatic mdp_ssit_entry_t row = '0;
+          for (int unsigned l = 0; l < BankLows; l++) begin
+            if (bank_low[j][b][l]) begin
+              row.valid |= ssit_valid_q[b*BankEntries+h*BankLows+l];
+              row.set |= ssit_set_q[b*BankEntries+h*BankLows+l];
+            end
+          end
+          if (bank_high[j][b][h]) bank_entry[j][b] |= row;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      r1_entry[j] = '0;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        if (bank_select[b]) r1_entry[j] |= bank_entry[j][b];
       end
     end
   end
@@ -175,9 +285,7 @@ module nh_mdp
     if (!rst_ni) begin
       r2_entry_q <= '0;
     end else begin
-      for (int unsigned j = 0; j < GroupWidth; j++) begin
-        r2_entry_q[j] <= '{valid: ssit_valid_q[r1_index[j]], set: ssit_set_q[r1_index[j]]};
-      end
+      r2_entry_q <= r1_entry;
     end
   end
 
@@ -199,6 +307,38 @@ module nh_mdp
   sq_idx_t [GroupWidth-1:0] wait_pos;
 
   assign r2_enable = enable[alloc_i.thread];
+
+  logic [GroupWidth-1:0][SetHighs-1:0] set_high;
+  logic [GroupWidth-1:0][SetLows-1:0] set_low;
+  logic [GroupWidth-1:0] lfst_read_valid;
+  sq_idx_t [GroupWidth-1:0] lfst_read_pos;
+
+  always_comb begin
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      for (int unsigned h = 0; h < SetHighs; h++) begin
+        set_high[j][h] = r2_entry_q[j].set[MdpSetW-1:SetLowW] == SetHighW'(h);
+      end
+      for (int unsigned l = 0; l < SetLows; l++) begin
+        set_low[j][l] = r2_entry_q[j].set[SetLowW-1:0] == SetLowW'(l);
+      end
+      lfst_read_valid[j] = 1'b0;
+      lfst_read_pos[j]   = '0;
+      for (int unsigned h = 0; h < SetHighs; h++) begin
+        automatic logic row_valid = 1'b0;
+        automatic sq_idx_t row_pos = '0;
+        for (int unsigned l = 0; l < SetLows; l++) begin
+          if (set_low[j][l]) begin
+            row_valid |= lfst_valid_q[h*SetLows+l];
+            row_pos |= lfst_pos_q[h*SetLows+l];
+          end
+        end
+        if (set_high[j][h]) begin
+          lfst_read_valid[j] |= row_valid;
+          lfst_read_pos[j] |= row_pos;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned j = 0; j < GroupWidth; j++) begin
@@ -226,15 +366,14 @@ module nh_mdp
         if (store_member[k] && same_set[j][k]) youngest[j] = 1'b0;
       end
 
-      lfst_hit[j] = lfst_valid_q[r2_entry_q[j].set] &&
-          nh_sq_older(lfst_pos_q[r2_entry_q[j].set], r2_sq_pos_i[j]);
+      lfst_hit[j]   = lfst_read_valid[j] && nh_sq_older(lfst_read_pos[j], r2_sq_pos_i[j]);
       wait_valid[j] = member[j] && (group_hit[j] || lfst_hit[j]);
-      wait_pos[j] = group_hit[j] ? group_pos[j] : lfst_pos_q[r2_entry_q[j].set];
+      wait_pos[j]   = group_hit[j] ? group_pos[j] : lfst_read_pos[j];
       lfst_write[j] = store_member[j] && youngest[j];
     end
   end
 
-  // LFST
+  // LFST, in four quarters of 16 sets that each belong to one thread
 
   logic [MaxThreads-1:0] thread_flush;
 
@@ -246,12 +385,32 @@ module nh_mdp
     end
   end
 
-  logic [MdpSets-1:0] lfst_written;
+  logic [Banks-1:0] quarter_keep;
+  logic [Banks-1:0] quarter_issue;
 
   always_comb begin
-    lfst_written = '0;
-    for (int unsigned j = 0; j < GroupWidth; j++) begin
-      if (lfst_write[j]) lfst_written[r2_entry_q[j].set] = 1'b1;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      automatic thread_t owner = nh_mdp_set_owner(mode_q, mdp_set_t'(b * QuarterSets));
+      quarter_keep[b]  = enable[owner] && !thread_flush[owner];
+      quarter_issue[b] = st_issue_i.valid && st_issue_i.thread == owner;
+    end
+  end
+
+  // At most one lane writes a set, its youngest store, so the write needs
+  // no priority
+  logic [MdpSets-1:0] lfst_written;
+  sq_idx_t [MdpSets-1:0] lfst_new_pos;
+
+  always_comb begin
+    for (int unsigned e = 0; e < MdpSets; e++) begin
+      lfst_written[e] = 1'b0;
+      lfst_new_pos[e] = '0;
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        if (lfst_write[j] && r2_entry_q[j].set == mdp_set_t'(e)) begin
+          lfst_written[e] = 1'b1;
+          lfst_new_pos[e] |= r2_sq_pos_i[j];
+        end
+      end
     end
   end
 
@@ -261,15 +420,16 @@ module nh_mdp
     if (!rst_ni) begin
       lfst_valid_q <= '0;
     end else begin
-      for (int unsigned e = 0; e < MdpSets; e++) begin
-        automatic thread_t owner = nh_mdp_set_owner(mode_q, mdp_set_t'(e));
-        if (!enable[owner] || thread_flush[owner]) begin
-          lfst_valid_q[e] <= 1'b0;
-        end else if (lfst_written[e]) begin
-          lfst_valid_q[e] <= 1'b1;
-        end else if (st_issue_i.valid && st_issue_i.thread == owner &&
-                     st_issue_i.sq_idx[SqIdxW-1:0] == lfst_pos_q[e][SqIdxW-1:0]) begin
-          lfst_valid_q[e] <= 1'b0;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        for (int unsigned e = b * QuarterSets; e < (b + 1) * QuarterSets; e++) begin
+          if (!quarter_keep[b]) begin
+            lfst_valid_q[e] <= 1'b0;
+          end else if (lfst_written[e]) begin
+            lfst_valid_q[e] <= 1'b1;
+          end else if (quarter_issue[b] &&
+                       st_issue_i.sq_idx[SqIdxW-1:0] == lfst_pos_q[e][SqIdxW-1:0]) begin
+            lfst_valid_q[e] <= 1'b0;
+          end
         end
       end
     end
@@ -277,9 +437,7 @@ module nh_mdp
 
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < MdpSets; e++) begin
-      for (int unsigned j = 0; j < GroupWidth; j++) begin
-        if (lfst_write[j] && r2_entry_q[j].set == mdp_set_t'(e)) lfst_pos_q[e] <= r2_sq_pos_i[j];
-      end
+      if (lfst_written[e]) lfst_pos_q[e] <= lfst_new_pos[e];
     end
   end
 
@@ -323,6 +481,32 @@ module nh_mdp
     end
   end
 
+  // One adder per counter kind, because D holds one thread's group and
+  // training drops at most one request per cycle
+  mdp_cnt_t load_wait_now;
+  mdp_cnt_t store_wait_now;
+  mdp_cnt_t train_drop_now;
+  mdp_cnt_t load_wait_next;
+  mdp_cnt_t store_wait_next;
+  mdp_cnt_t train_drop_next;
+
+  always_comb begin
+    load_wait_now  = '0;
+    store_wait_now = '0;
+    train_drop_now = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (d_thread_q == thread_t'(t)) begin
+        load_wait_now  = load_wait_q[t];
+        store_wait_now = store_wait_q[t];
+      end
+      if (train_i.thread == thread_t'(t)) train_drop_now = train_drop_q[t];
+    end
+  end
+
+  assign load_wait_next  = load_wait_now + mdp_cnt_t'(d_load_kept);
+  assign store_wait_next = store_wait_now + mdp_cnt_t'(d_store_kept);
+  assign train_drop_next = train_drop_now + 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_wait_q  <= '0;
@@ -331,10 +515,10 @@ module nh_mdp
     end else begin
       for (int unsigned t = 0; t < Threads; t++) begin
         if (d_thread_q == thread_t'(t)) begin
-          load_wait_q[t]  <= load_wait_q[t] + mdp_cnt_t'(d_load_kept);
-          store_wait_q[t] <= store_wait_q[t] + mdp_cnt_t'(d_store_kept);
+          load_wait_q[t]  <= load_wait_next;
+          store_wait_q[t] <= store_wait_next;
         end
-        if (train_drop[t]) train_drop_q[t] <= train_drop_q[t] + 1'b1;
+        if (train_drop[t]) train_drop_q[t] <= train_drop_next;
       end
     end
   end
@@ -358,6 +542,7 @@ module nh_mdp
 
   logic ssit_sets_owned;
   logic lfst_pos_owned;
+  logic lfst_two_writers;
 
   always_comb begin
     ssit_sets_owned = 1'b1;
@@ -368,6 +553,12 @@ module nh_mdp
               mode_q, mdp_ssit_idx_t'(i)
           ))
         ssit_sets_owned = 1'b0;
+    end
+    lfst_two_writers = 1'b0;
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      for (int unsigned k = j + 1; k < GroupWidth; k++) begin
+        if (lfst_write[j] && lfst_write[k] && same_set[j][k]) lfst_two_writers = 1'b1;
+      end
     end
     lfst_pos_owned = 1'b1;
     for (int unsigned e = 0; e < MdpSets; e++) begin
@@ -392,13 +583,21 @@ module nh_mdp
 
   a_train_write_own :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      train_wr_valid[0] |-> enable[train_wr_thread] &&
+      train_wr_valid |-> enable[train_wr_thread] &&
       nh_mdp_ssit_owner(
       mode_q, train_wr_index[0]
   ) == train_wr_thread && nh_mdp_ssit_owner(
       mode_q, train_wr_index[1]
   ) == train_wr_thread)
   else $error("training writes another thread's SSIT partition");
+
+  a_lfst_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lfst_two_writers)
+  else $error("two lanes write one LFST entry");
+
+  a_one_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(train_drop))
+  else $error("more than one training request dropped in a cycle");
 
   a_interval_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) nh_mdp_interval_legal(ctrl_i.interval))

@@ -1,12 +1,12 @@
-// Store-set training: held requests, SSIT read in T0, update in T1
+// Store-set training: held requests, SSIT reads in T0 and T1, update in T2
 //
 // nh_lq sends the load and store PCs of each violation it marks. We hold one
 // request per thread and drop a request that finds its thread's register
-// still full. A rotating pick moves one held request into T0, which
-// reads both SSIT entries, and T1 applies the update rule and writes them. T0
-// waits while T1 is busy, so a training always reads the previous one's write
-// and needs no bypass. That allows one training every second cycle, which is
-// plenty, because every violation costs its thread a flush.
+// still full. A rotating pick moves one held request into T0, which reads the
+// load's SSIT entry, T1 reads the store's entry through the same port, and T2
+// applies the update rule and writes both. T0 waits while T1 is busy, so one
+// training starts every second cycle, which is plenty because every violation
+// costs its thread a flush.
 module nh_mdp_train
   import nh_pkg::*;
 #(
@@ -22,12 +22,12 @@ module nh_mdp_train
     input  nh_mdp_train_t               train_i,
     output logic          [Threads-1:0] drop_o,
 
-    // T0 reads, load entry in port 0 and store entry in port 1
-    output mdp_ssit_idx_t   [1:0] rd_index_o,
-    input  mdp_ssit_entry_t [1:0] rd_entry_i,
+    // One SSIT read port, the load's entry in T0 and the store's in T1
+    output mdp_ssit_idx_t   rd_index_o,
+    input  mdp_ssit_entry_t rd_entry_i,
 
-    // T1 writes, both entries take the same id
-    output logic          [1:0] wr_valid_o,
+    // T2 writes, both entries take the same id
+    output logic                wr_valid_o,
     output mdp_ssit_idx_t [1:0] wr_index_o,
     output mdp_set_t            wr_set_o,
     output thread_t             wr_thread_o
@@ -49,7 +49,12 @@ module nh_mdp_train
   logic t1_valid_q;
   thread_t t1_thread_q;
   mdp_ssit_idx_t [1:0] t1_index_q;
-  mdp_ssit_entry_t [1:0] t1_entry_q;
+  mdp_ssit_entry_t t1_load_q;
+
+  logic t2_valid_q;
+  thread_t t2_thread_q;
+  mdp_ssit_idx_t [1:0] t2_index_q;
+  mdp_ssit_entry_t [1:0] t2_entry_q;
 
   logic [Threads-1:0] accept;
   logic [Threads-1:0] take;
@@ -110,68 +115,105 @@ module nh_mdp_train
     end
   end
 
-  // T0: both SSIT entries, as they stand after this cycle's interval clear
+  // T0: the load's entry, with this cycle's T2 write and interval clear
 
-  mdp_ssit_idx_t   [1:0] t0_index;
-  mdp_ssit_entry_t [1:0] t0_entry;
+  mdp_ssit_idx_t [1:0] t0_index;
+  mdp_ssit_entry_t t0_load;
+  mdp_set_t t2_set;
+  logic t2_live;
 
   always_comb begin
     t0_index[PortLoad] =
         nh_mdp_ssit_index(mode_i, thread_t'(take_thread), held_load_pc_q[take_thread]);
     t0_index[PortStore] =
         nh_mdp_ssit_index(mode_i, thread_t'(take_thread), held_store_pc_q[take_thread]);
-    for (int unsigned p = 0; p < 2; p++) begin
-      t0_entry[p] = rd_entry_i[p];
-      if (interval_clear_i) t0_entry[p].valid = 1'b0;
+    t0_load = rd_entry_i;
+    if (interval_clear_i) t0_load.valid = 1'b0;
+    if (t2_live && (t0_index[PortLoad] == t2_index_q[PortLoad] ||
+                    t0_index[PortLoad] == t2_index_q[PortStore])) begin
+      t0_load = '{valid: 1'b1, set: t2_set};
     end
   end
 
-  assign rd_index_o = t0_index;
+  // The port belongs to T1 whenever T1 is busy, because T0 then waits
+  assign rd_index_o = t1_valid_q ? t1_index_q[PortStore] : t0_index[PortLoad];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t1_valid_q  <= 1'b0;
       t1_thread_q <= '0;
       t1_index_q  <= '0;
-      t1_entry_q  <= '0;
+      t1_load_q   <= '0;
     end else begin
       t1_valid_q <= take_valid;
       if (take_valid) begin
         t1_thread_q <= thread_t'(take_thread);
         t1_index_q  <= t0_index;
-        t1_entry_q  <= t0_entry;
+        t1_load_q   <= t0_load;
       end
     end
   end
 
-  // T1: new set, join or merge to the smaller id
+  // T1: the store's entry, and both entries as they stand after this cycle.
+  // No training writes in a T1 cycle, because the one before is then in T0's
+  // place or gone.
 
-  mdp_set_t [Threads-1:0] next_id_q;
   logic t1_live;
-  logic t1_new;
-  mdp_set_t t1_set;
+  mdp_ssit_entry_t [1:0] t1_entry;
 
   assign t1_live = t1_valid_q && enable_i[t1_thread_q[ThreadIdxW-1:0]];
-  assign t1_new  = !t1_entry_q[PortLoad].valid && !t1_entry_q[PortStore].valid;
 
   always_comb begin
-    if (t1_new) begin
-      t1_set = nh_mdp_set_id(mode_i, t1_thread_q, next_id_q[t1_thread_q[ThreadIdxW-1:0]]);
-    end else if (!t1_entry_q[PortStore].valid) begin
-      t1_set = t1_entry_q[PortLoad].set;
-    end else if (!t1_entry_q[PortLoad].valid) begin
-      t1_set = t1_entry_q[PortStore].set;
-    end else if (t1_entry_q[PortLoad].set < t1_entry_q[PortStore].set) begin
-      t1_set = t1_entry_q[PortLoad].set;
-    end else begin
-      t1_set = t1_entry_q[PortStore].set;
+    t1_entry[PortLoad]  = t1_load_q;
+    t1_entry[PortStore] = rd_entry_i;
+    if (interval_clear_i) begin
+      t1_entry[PortLoad].valid  = 1'b0;
+      t1_entry[PortStore].valid = 1'b0;
     end
   end
 
-  assign wr_valid_o  = {2{t1_live}};
-  assign wr_index_o  = t1_index_q;
-  assign wr_set_o    = t1_set;
-  assign wr_thread_o = t1_thread_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_valid_q  <= 1'b0;
+      t2_thread_q <= '0;
+      t2_index_q  <= '0;
+      t2_entry_q  <= '0;
+    end else begin
+      t2_valid_q <= t1_live;
+      if (t1_live) begin
+        t2_thread_q <= t1_thread_q;
+        t2_index_q  <= t1_index_q;
+        t2_entry_q  <= t1_entry;
+      end
+    end
+  end
+
+  // T2: new set, join or merge to the smaller id
+
+  mdp_set_t [Threads-1:0] next_id_q;
+  logic t2_new;
+
+  assign t2_live = t2_valid_q && enable_i[t2_thread_q[ThreadIdxW-1:0]];
+  assign t2_new  = !t2_entry_q[PortLoad].valid && !t2_entry_q[PortStore].valid;
+
+  always_comb begin
+    if (t2_new) begin
+      t2_set = nh_mdp_set_id(mode_i, t2_thread_q, next_id_q[t2_thread_q[ThreadIdxW-1:0]]);
+    end else if (!t2_entry_q[PortStore].valid) begin
+      t2_set = t2_entry_q[PortLoad].set;
+    end else if (!t2_entry_q[PortLoad].valid) begin
+      t2_set = t2_entry_q[PortStore].set;
+    end else if (t2_entry_q[PortLoad].set < t2_entry_q[PortStore].set) begin
+      t2_set = t2_entry_q[PortLoad].set;
+    end else begin
+      t2_set = t2_entry_q[PortStore].set;
+    end
+  end
+
+  assign wr_valid_o  = t2_live;
+  assign wr_index_o  = t2_index_q;
+  assign wr_set_o    = t2_set;
+  assign wr_thread_o = t2_thread_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +222,7 @@ module nh_mdp_train
       for (int unsigned t = 0; t < Threads; t++) begin
         if (!enable_i[t]) begin
           next_id_q[t] <= '0;
-        end else if (t1_live && t1_new && t1_thread_q == thread_t'(t)) begin
+        end else if (t2_live && t2_new && t2_thread_q == thread_t'(t)) begin
           next_id_q[t] <= (next_id_q[t] + 1'b1) & nh_mdp_set_mask(mode_i);
         end
       end
@@ -215,14 +257,18 @@ module nh_mdp_train
       take_valid |-> held_q[take_thread] && !t1_valid_q)
   else $error("training taken without a held request or into a busy T1");
 
+  a_port_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(t1_valid_q && t2_valid_q))
+  else $error("training write in a T1 cycle");
+
   a_write_own_partition :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) t1_live |-> nh_mdp_ssit_owner(
-      mode_i, t1_index_q[PortLoad]
-  ) == t1_thread_q && nh_mdp_ssit_owner(
-      mode_i, t1_index_q[PortStore]
-  ) == t1_thread_q && nh_mdp_set_owner(
-      mode_i, t1_set
-  ) == t1_thread_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t2_live |-> nh_mdp_ssit_owner(
+      mode_i, t2_index_q[PortLoad]
+  ) == t2_thread_q && nh_mdp_ssit_owner(
+      mode_i, t2_index_q[PortStore]
+  ) == t2_thread_q && nh_mdp_set_owner(
+      mode_i, t2_set
+  ) == t2_thread_q)
   else $error("training writes outside its thread's partition");
 
   a_train_thread :

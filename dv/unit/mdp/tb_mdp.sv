@@ -113,8 +113,11 @@ module tb_mdp;
   bit m_t1_valid;
   int m_t1_thread;
   int m_t1_index[2];
-  bit m_t1_entry_valid[2];
-  int m_t1_entry_set[2];
+  bit m_t2_valid;
+  int m_t2_thread;
+  int m_t2_index[2];
+  bit m_t2_entry_valid[2];
+  int m_t2_entry_set[2];
   int m_next_id[Threads];
   smt_mode_e m_mode;
   int unsigned m_cycle;
@@ -149,9 +152,17 @@ module tb_mdp;
   int ev_wait_mode[3];
   int ev_cross_thread_pc;
   int ev_issue_in_r2;
+  int ev_same_set;
+  int ev_one_entry;
+  int ev_write_over_interval;
+  int ev_read_after_write;
+  int ev_reset_clear;
 
   task automatic model_reset();
-    for (int i = 0; i < SsitSize; i++) m_ssit_valid[i] = 1'b0;
+    for (int i = 0; i < SsitSize; i++) begin
+      if (m_ssit_valid[i]) ev_reset_clear++;
+      m_ssit_valid[i] = 1'b0;
+    end
     for (int e = 0; e < Sets; e++) m_lfst_valid[e] = 1'b0;
     for (int t = 0; t < Threads; t++) begin
       m_held[t] = 1'b0;
@@ -162,6 +173,7 @@ module tb_mdp;
     end
     m_rotate = 0;
     m_t1_valid = 1'b0;
+    m_t2_valid = 1'b0;
     m_mode = SMT1;
     m_cycle = 0;
     m_interval_clear = 1'b0;
@@ -196,8 +208,9 @@ module tb_mdp;
     bit dropped[Threads];
     int take;
     int t0_index[2];
-    bit t0_valid[2];
-    int t0_set[2];
+    bit t1_live;
+    bit t1_valid[2];
+    int t1_set[2];
     bit write;
     int write_set;
     bit flushed[Threads];
@@ -280,7 +293,7 @@ module tb_mdp;
       end
     end
 
-    // Training: held requests, the T1 rule, then T0
+    // Training: held requests, the T2 rule, then T1 and T0
     for (int t = 0; t < Threads; t++) begin
       accept[t]  = train.valid && train.thread == t && enabled[t];
       dropped[t] = 1'b0;
@@ -292,30 +305,32 @@ module tb_mdp;
       if (take < 0 && !m_t1_valid && m_held[t] && enabled[t]) take = t;
     end
 
-    write = m_t1_valid && enabled[m_t1_thread];
+    write = m_t2_valid && enabled[m_t2_thread];
     write_set = 0;
     if (write) begin
-      if (!m_t1_entry_valid[0] && !m_t1_entry_valid[1]) begin
-        write_set = m_t1_thread * set_part(m_mode) + m_next_id[m_t1_thread];
+      if (!m_t2_entry_valid[0] && !m_t2_entry_valid[1]) begin
+        write_set = m_t2_thread * set_part(m_mode) + m_next_id[m_t2_thread];
         ev_new++;
-        if (m_next_id[m_t1_thread] == set_part(m_mode) - 1) ev_wrap++;
-      end else if (m_t1_entry_valid[0] && m_t1_entry_valid[1]) begin
-        write_set = m_t1_entry_set[0] < m_t1_entry_set[1] ? m_t1_entry_set[0] : m_t1_entry_set[1];
-        if (m_t1_entry_set[0] != m_t1_entry_set[1]) ev_merge++;
+        if (m_next_id[m_t2_thread] == set_part(m_mode) - 1) ev_wrap++;
+      end else if (m_t2_entry_valid[0] && m_t2_entry_valid[1]) begin
+        write_set = m_t2_entry_set[0] < m_t2_entry_set[1] ? m_t2_entry_set[0] : m_t2_entry_set[1];
+        if (m_t2_entry_set[0] != m_t2_entry_set[1]) ev_merge++;
+        else ev_same_set++;
       end else begin
-        write_set = m_t1_entry_valid[0] ? m_t1_entry_set[0] : m_t1_entry_set[1];
+        write_set = m_t2_entry_valid[0] ? m_t2_entry_set[0] : m_t2_entry_set[1];
         ev_join++;
       end
+      if (m_t2_index[0] == m_t2_index[1]) ev_one_entry++;
+      if (m_interval_clear) ev_write_over_interval++;
     end
 
     if (take >= 0) begin
       t0_index[0] = ssit_index(m_mode, take, m_held_load_pc[take]);
       t0_index[1] = ssit_index(m_mode, take, m_held_store_pc[take]);
-      for (int p = 0; p < 2; p++) begin
-        t0_valid[p] = m_ssit_valid[t0_index[p]] && !m_interval_clear;
-        t0_set[p]   = m_ssit_set[t0_index[p]];
-      end
+      if (write && (t0_index[0] == m_t2_index[0] || t0_index[0] == m_t2_index[1]))
+        ev_read_after_write++;
     end
+    t1_live = m_t1_valid && enabled[m_t1_thread];
 
     for (int t = 0; t < Threads; t++) begin
       if (accept[t] && m_held[t] && take != t) begin
@@ -343,7 +358,7 @@ module tb_mdp;
           else ev_disable_clear++;
         end
         m_ssit_valid[i] = 1'b0;
-      end else if (write && (m_t1_index[0] == i || m_t1_index[1] == i)) begin
+      end else if (write && (m_t2_index[0] == i || m_t2_index[1] == i)) begin
         m_ssit_valid[i] = 1'b1;
         m_ssit_set[i]   = write_set;
       end else if (m_interval_clear) begin
@@ -368,20 +383,33 @@ module tb_mdp;
       end
     end
 
+    // T1 takes both entries as they stand after this cycle's updates
+    if (t1_live) begin
+      for (int p = 0; p < 2; p++) begin
+        t1_valid[p] = m_ssit_valid[m_t1_index[p]];
+        t1_set[p]   = m_ssit_set[m_t1_index[p]];
+      end
+    end
+
     // Pipeline registers
-    if (write && !m_t1_entry_valid[0] && !m_t1_entry_valid[1]) begin
-      m_next_id[m_t1_thread] = (m_next_id[m_t1_thread] + 1) % set_part(m_mode);
+    if (write && !m_t2_entry_valid[0] && !m_t2_entry_valid[1]) begin
+      m_next_id[m_t2_thread] = (m_next_id[m_t2_thread] + 1) % set_part(m_mode);
     end
     for (int t = 0; t < Threads; t++) if (!enabled[t]) m_next_id[t] = 0;
 
+    m_t2_valid = t1_live;
+    if (t1_live) begin
+      m_t2_thread = m_t1_thread;
+      for (int p = 0; p < 2; p++) begin
+        m_t2_index[p] = m_t1_index[p];
+        m_t2_entry_valid[p] = t1_valid[p];
+        m_t2_entry_set[p] = t1_set[p];
+      end
+    end
     m_t1_valid = take >= 0;
     if (take >= 0) begin
       m_t1_thread = take;
-      for (int p = 0; p < 2; p++) begin
-        m_t1_index[p] = t0_index[p];
-        m_t1_entry_valid[p] = t0_valid[p];
-        m_t1_entry_set[p] = t0_set[p];
-      end
+      for (int p = 0; p < 2; p++) m_t1_index[p] = t0_index[p];
       m_rotate = (take + 1) % Threads;
     end
     for (int t = 0; t < Threads; t++) begin
@@ -537,6 +565,8 @@ module tb_mdp;
     bit r2_killed;
     bit d_killed;
     int candidates[$];
+    bit near_clear;
+    bit train_now;
 
     mode = live.smt_mode;
     drive_idle();
@@ -665,8 +695,13 @@ module tb_mdp;
       end
     end
 
-    // Training, in bursts at times
-    if ($urandom_range(999) < train_percent || ($urandom_range(99) < burst_percent)) begin
+    // Training, in bursts at times and often just ahead of an interval clear
+    near_clear = ctrl.interval != 0 &&
+        (m_cycle & ((1 << ctrl.interval) - 1)) + 8 >= (1 << ctrl.interval) - 1;
+    train_now = $urandom_range(999) < train_percent;
+    if ($urandom_range(99) < burst_percent) train_now = 1'b1;
+    if (near_clear && $urandom_range(1) == 0) train_now = 1'b1;
+    if (train_now) begin
       int thread;
       thread = $urandom_range(mode_threads(mode) - 1);
       train.valid = 1'b1;
@@ -678,6 +713,8 @@ module tb_mdp;
         train.load_pc  = pc_t'($urandom_range(16'hffff));
         train.store_pc = pc_t'($urandom_range(16'hffff));
       end
+      // Both PCs on one entry
+      if ($urandom_range(15) == 0) train.store_pc = train.load_pc;
     end
 
     // Rare enable toggles
@@ -787,7 +824,7 @@ module tb_mdp;
         cycles: 4000,
         interval: 8,
         burst: 0,
-        toggle: 5,
+        toggle: 20,
         reset_before: 0
     };
     phases[2] = '{
@@ -795,7 +832,7 @@ module tb_mdp;
         cycles: 3000,
         interval: 9,
         burst: 0,
-        toggle: 5,
+        toggle: 20,
         reset_before: 1
     };
     phases[3] = '{
@@ -811,8 +848,8 @@ module tb_mdp;
         cycles: 2000,
         interval: 10,
         burst: 5,
-        toggle: 10,
-        reset_before: 0
+        toggle: 30,
+        reset_before: 1
     };
     phases[5] = '{
         mode: SMT1,
@@ -881,6 +918,11 @@ module tb_mdp;
     require(ev_drop, "dropped training");
     require(ev_issue_in_r2, "store issue in the R2 cycle of its waiter");
     require(ev_cross_thread_pc, "PC trained in two threads");
+    require(ev_same_set, "training with both entries in one set");
+    require(ev_one_entry, "training with both PCs on one entry");
+    require(ev_write_over_interval, "training write in an interval clear cycle");
+    require(ev_read_after_write, "training read of the entry written in its T0 cycle");
+    require(ev_reset_clear, "clear by a reset");
     require(checked_waits, "wait checked");
     for (int m = 0; m < 3; m++) require(ev_wait_mode[m], $sformatf("wait in SMT%0d", 1 << m));
 
@@ -891,6 +933,9 @@ module tb_mdp;
              ev_lfst_wait, ev_stale_rejected, ev_issue_clear, ev_flush_clear, ev_disable_clear,
              ev_interval_clear, ev_mode_clear);
     $display("issue in R2 %0d, same PC in two threads %0d", ev_issue_in_r2, ev_cross_thread_pc);
+    $display("same set %0d one entry %0d write over interval %0d read after write %0d reset %0d",
+             ev_same_set, ev_one_entry, ev_write_over_interval, ev_read_after_write,
+             ev_reset_clear);
     $display("drops %0d waits SMT1 %0d SMT2 %0d SMT4 %0d, %0d waits checked", ev_drop,
              ev_wait_mode[0], ev_wait_mode[1], ev_wait_mode[2], checked_waits);
     if (errors == 0) $display("PASS");
