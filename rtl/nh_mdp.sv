@@ -51,7 +51,7 @@ module nh_mdp
   localparam int unsigned BankEntries = MdpSsitEntries / Banks;
   localparam int unsigned BankIdxW = $clog2(BankEntries);
   localparam int unsigned BankW = $clog2(Banks);
-  localparam int unsigned BankLowW = 4;
+  localparam int unsigned BankLowW = 6;
   localparam int unsigned BankHighW = BankIdxW - BankLowW;
   localparam int unsigned BankLows = 1 << BankLowW;
   localparam int unsigned BankHighs = 1 << BankHighW;
@@ -64,6 +64,10 @@ module nh_mdp
   localparam int unsigned WriteHighW = MdpSsitIdxW - WriteLowW;
   localparam int unsigned WriteLows = 1 << WriteLowW;
   localparam int unsigned WriteHighs = 1 << WriteHighW;
+  localparam int unsigned ReadLowW = 7;
+  localparam int unsigned ReadHighW = MdpSsitIdxW - ReadLowW;
+  localparam int unsigned ReadLows = 1 << ReadLowW;
+  localparam int unsigned ReadHighs = 1 << ReadHighW;
 
   // Mode of the tables and the clears
 
@@ -124,30 +128,30 @@ module nh_mdp
   mdp_ssit_entry_t train_rd_entry;
   logic train_wr_valid;
   mdp_ssit_idx_t [1:0] train_wr_index;
-  mdp_set_t train_wr_set;
+  mdp_set_t [1:0][WriteHighs-1:0] train_wr_row_set;
   thread_t train_wr_thread;
   logic [Threads-1:0] train_drop;
 
   // Every read port is built as two AND-OR levels over the decoded halves of
   // its index, rows by the low half and then the row by the high half. Mapped
   // this way, a port takes about half the cells of a multiplexer tree.
-  logic [WriteHighs-1:0] train_rd_high;
-  logic [WriteLows-1:0] train_rd_low;
+  logic [ReadHighs-1:0] train_rd_high;
+  logic [ReadLows-1:0] train_rd_low;
 
   always_comb begin
-    for (int unsigned h = 0; h < WriteHighs; h++) begin
-      train_rd_high[h] = train_rd_index[MdpSsitIdxW-1:WriteLowW] == WriteHighW'(h);
+    for (int unsigned h = 0; h < ReadHighs; h++) begin
+      train_rd_high[h] = train_rd_index[MdpSsitIdxW-1:ReadLowW] == ReadHighW'(h);
     end
-    for (int unsigned l = 0; l < WriteLows; l++) begin
-      train_rd_low[l] = train_rd_index[WriteLowW-1:0] == WriteLowW'(l);
+    for (int unsigned l = 0; l < ReadLows; l++) begin
+      train_rd_low[l] = train_rd_index[ReadLowW-1:0] == ReadLowW'(l);
     end
     train_rd_entry = '0;
-    for (int unsigned h = 0; h < WriteHighs; h++) begin
+    for (int unsigned h = 0; h < ReadHighs; h++) begin
       automatic mdp_ssit_entry_t row = '0;
-      for (int unsigned l = 0; l < WriteLows; l++) begin
+      for (int unsigned l = 0; l < ReadLows; l++) begin
         if (train_rd_low[l]) begin
-          row.valid |= ssit_valid_q[h*WriteLows+l];
-          row.set |= ssit_set_q[h*WriteLows+l];
+          row.valid |= ssit_valid_q[h*ReadLows+l];
+          row.set |= ssit_set_q[h*ReadLows+l];
         end
       end
       if (train_rd_high[h]) train_rd_entry |= row;
@@ -191,14 +195,21 @@ module nh_mdp
     end
   end
 
+  // Hold term and one term per port, the row's id gated by the entry's column
   always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < MdpSsitEntries; i++) begin
-      if (ssit_write[i]) ssit_set_q[i] <= train_wr_set;
+    for (int unsigned h = 0; h < WriteHighs; h++) begin
+      for (int unsigned l = 0; l < WriteLows; l++) begin
+        ssit_set_q[h*WriteLows+l] <=
+            (ssit_set_q[h*WriteLows+l] & ~{MdpSetW{ssit_write[h*WriteLows+l]}}) |
+            (train_wr_row_set[0][h] & {MdpSetW{write_low[0][l]}}) |
+            (train_wr_row_set[1][h] & {MdpSetW{write_low[1][l]}});
+      end
     end
   end
 
   nh_mdp_train #(
-      .Threads(Threads)
+      .Threads    (Threads),
+      .RowEntriesW(WriteLowW)
   ) u_train (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -211,7 +222,7 @@ module nh_mdp
       .rd_entry_i      (train_rd_entry),
       .wr_valid_o      (train_wr_valid),
       .wr_index_o      (train_wr_index),
-      .wr_set_o        (train_wr_set),
+      .wr_row_set_o    (train_wr_row_set),
       .wr_thread_o     (train_wr_thread)
   );
 
@@ -397,19 +408,25 @@ module nh_mdp
   end
 
   // At most one lane writes a set, its youngest store, so the write needs
-  // no priority
+  // no priority. It uses the set decode of the LFST read.
+  logic [GroupWidth-1:0][MdpSets-1:0] lane_write;
   logic [MdpSets-1:0] lfst_written;
   sq_idx_t [MdpSets-1:0] lfst_new_pos;
 
   always_comb begin
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      for (int unsigned h = 0; h < SetHighs; h++) begin
+        for (int unsigned l = 0; l < SetLows; l++) begin
+          lane_write[j][h*SetLows+l] = lfst_write[j] && set_high[j][h] && set_low[j][l];
+        end
+      end
+    end
     for (int unsigned e = 0; e < MdpSets; e++) begin
       lfst_written[e] = 1'b0;
       lfst_new_pos[e] = '0;
       for (int unsigned j = 0; j < GroupWidth; j++) begin
-        if (lfst_write[j] && r2_entry_q[j].set == mdp_set_t'(e)) begin
-          lfst_written[e] = 1'b1;
-          lfst_new_pos[e] |= r2_sq_pos_i[j];
-        end
+        lfst_written[e] |= lane_write[j][e];
+        lfst_new_pos[e] |= r2_sq_pos_i[j] & {($bits(sq_idx_t)) {lane_write[j][e]}};
       end
     end
   end
@@ -437,7 +454,7 @@ module nh_mdp
 
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < MdpSets; e++) begin
-      if (lfst_written[e]) lfst_pos_q[e] <= lfst_new_pos[e];
+      lfst_pos_q[e] <= (lfst_pos_q[e] & ~{($bits(sq_idx_t)) {lfst_written[e]}}) | lfst_new_pos[e];
     end
   end
 
@@ -481,31 +498,27 @@ module nh_mdp
     end
   end
 
-  // One adder per counter kind, because D holds one thread's group and
-  // training drops at most one request per cycle
-  mdp_cnt_t load_wait_now;
-  mdp_cnt_t store_wait_now;
-  mdp_cnt_t train_drop_now;
-  mdp_cnt_t load_wait_next;
-  mdp_cnt_t store_wait_next;
-  mdp_cnt_t train_drop_next;
-
-  always_comb begin
-    load_wait_now  = '0;
-    store_wait_now = '0;
-    train_drop_now = '0;
-    for (int unsigned t = 0; t < Threads; t++) begin
-      if (d_thread_q == thread_t'(t)) begin
-        load_wait_now  = load_wait_q[t];
-        store_wait_now = store_wait_q[t];
-      end
-      if (train_i.thread == thread_t'(t)) train_drop_now = train_drop_q[t];
+  // Each counter adds its own thread's share, zero for the other threads, so
+  // no counter needs a hold multiplexer. The step arrives late from the ports,
+  // so above the step's width it meets a run of ones taken from the count
+  // alone instead of rippling through every bit. A prefix adder per counter
+  // would cost several times the cells.
+  function automatic mdp_cnt_t add_count(mdp_cnt_t count, logic [GroupAddW-1:0] step);
+    mdp_cnt_t sum;
+    logic carry;
+    logic ones;
+    carry = 1'b0;
+    for (int unsigned i = 0; i < GroupAddW; i++) begin
+      sum[i] = count[i] ^ step[i] ^ carry;
+      carry  = (count[i] & step[i]) | (carry & (count[i] ^ step[i]));
     end
-  end
-
-  assign load_wait_next  = load_wait_now + mdp_cnt_t'(d_load_kept);
-  assign store_wait_next = store_wait_now + mdp_cnt_t'(d_store_kept);
-  assign train_drop_next = train_drop_now + 1'b1;
+    ones = 1'b1;
+    for (int unsigned i = GroupAddW; i < MdpCntW; i++) begin
+      sum[i] = count[i] ^ (carry & ones);
+      ones   = ones & count[i];
+    end
+    return sum;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -514,11 +527,11 @@ module nh_mdp
       train_drop_q <= '0;
     end else begin
       for (int unsigned t = 0; t < Threads; t++) begin
-        if (d_thread_q == thread_t'(t)) begin
-          load_wait_q[t]  <= load_wait_next;
-          store_wait_q[t] <= store_wait_next;
-        end
-        if (train_drop[t]) train_drop_q[t] <= train_drop_next;
+        load_wait_q[t] <= add_count(load_wait_q[t], d_thread_q == thread_t'(t) ? d_load_kept : '0);
+        store_wait_q[t] <= add_count(
+            store_wait_q[t], d_thread_q == thread_t'(t) ? d_store_kept : '0
+        );
+        train_drop_q[t] <= add_count(train_drop_q[t], GroupAddW'(train_drop[t]));
       end
     end
   end

@@ -10,7 +10,9 @@
 module nh_mdp_train
   import nh_pkg::*;
 #(
-    parameter int unsigned Threads = MaxThreads
+    parameter int unsigned Threads = MaxThreads,
+    parameter int unsigned RowEntriesW = 5,
+    localparam int unsigned RowW = MdpSsitIdxW - RowEntriesW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,16 +28,17 @@ module nh_mdp_train
     output mdp_ssit_idx_t   rd_index_o,
     input  mdp_ssit_entry_t rd_entry_i,
 
-    // T2 writes, both entries take the same id
-    output logic                wr_valid_o,
-    output mdp_ssit_idx_t [1:0] wr_index_o,
-    output mdp_set_t            wr_set_o,
-    output thread_t             wr_thread_o
+    // T2 writes, both entries take the same id, given per SSIT row
+    output logic                                 wr_valid_o,
+    output mdp_ssit_idx_t [1:0]                  wr_index_o,
+    output mdp_set_t      [1:0][(1 << RowW)-1:0] wr_row_set_o,
+    output thread_t                              wr_thread_o
 );
 
   localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
   localparam int unsigned PortLoad = 0;
   localparam int unsigned PortStore = 1;
+  localparam int unsigned Rows = 1 << RowW;
 
   typedef logic [ThreadIdxW-1:0] tidx_t;
 
@@ -212,8 +215,19 @@ module nh_mdp_train
 
   assign wr_valid_o  = t2_live;
   assign wr_index_o  = t2_index_q;
-  assign wr_set_o    = t2_set;
   assign wr_thread_o = t2_thread_q;
+
+  // The id is gated by the row of each entry here, so that nh_mdp can take
+  // every SSIT bit through one AND-OR cell. Synthesis keeps this module apart,
+  // and with the gate in nh_mdp it folds the terms back into a two-cell mux.
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      for (int unsigned r = 0; r < Rows; r++) begin
+        wr_row_set_o[p][r] = t2_live && t2_index_q[p][MdpSsitIdxW-1:RowEntriesW] == RowW'(r) ?
+            t2_set : '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
