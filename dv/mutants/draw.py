@@ -19,6 +19,7 @@ TESTS = {
     "nh_lsq_tb": ["nh_lq*.sv", "nh_sq.sv"],
     "tb_sb": ["nh_sb.sv"],
     "tb_reconfig": ["nh_regs.sv", "nh_reconfig.sv"],
+    "tb_mdp": ["nh_mdp*.sv"],
     "top": ["nh_smt.sv"],
 }
 
@@ -187,6 +188,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed")
     parser.add_argument("--root", default=".")
+    parser.add_argument("--test", help="draw only lines that this testbench catches")
     args = parser.parse_args()
     root = Path(args.root).resolve()
     table = Path(args.table)
@@ -196,7 +198,10 @@ def main():
         rows = [raw.split("\t") for raw in table.read_text().splitlines()
                 if raw and not raw.startswith("#")]
     taken = {(row[1], row[6]) for row in rows}
-    pool = [entry for entry in candidates(root) if (entry["file"], entry["text"]) not in taken]
+    pool = [entry for entry in candidates(root) if (entry["file"], entry["text"]) not in taken
+            and args.test in (None, entry["test"])]
+    if not pool:
+        sys.exit(f"draw: no candidate lines for {args.test}")
     tests = sorted({entry["test"] for entry in pool})
 
     # Half of the draw from control lines, and at most an even share per unit

@@ -49,6 +49,9 @@ TESTS = {
         "runs": [[f"+seed={seed}"] for seed in SEEDS]},
     "tb_reconfig": {
         "source": "dv/unit/sb/tb_reconfig.sv", "pass": r"^PASS", "runs": [[]]},
+    "tb_mdp": {
+        "source": "dv/unit/mdp/tb_mdp.sv", "pass": r"^PASS$",
+        "runs": [[f"+SEED={seed}"] for seed in SEEDS]},
 }
 
 
