@@ -306,7 +306,10 @@ and that NH_CNT_SB_STALL never goes back.
        mode_change_down_mdp
      - The test without the suffix, on the same three seeds, after every
        thread's predictor has been enabled. The test prints the predictor
-       counters at the end
+       counters at the end. Few loads wait in them: 1 to 5 in
+       random_smt1_mdp, 0 to 2 in random_smt2_mdp and none in the SMT4 and
+       mode change variants. So they show mainly that an enabled predictor
+       changes no result, and exercise its waits little
      -
    * - snoop_windows
      - SMT2 readers run ``ld flag; ld data`` while another core writes data
@@ -580,8 +583,14 @@ and that NH_CNT_SB_STALL never goes back.
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
        compared with Spike's. ``make rv64-run-mdp`` runs the same 16 sets with
        every thread's predictor enabled (``+MDP_ENABLE=1``) and then prints
-       each thread's NH_CNT_MDP counters per set. It is not part of
-       ``make test`` or ``make refcheck``
+       each thread's NH_CNT_MDP counters per set. It took 177 s and 289 s on
+       the shared machine and is not part of ``make test`` or
+       ``make refcheck``. All 16 sets match Spike with the predictor on, but
+       only four of them wait at all: sort alone (3408 load and 3325 store
+       waits), region alone (258 store waits), ldst alone (1 load wait) and
+       ldst on thread 1 of muldiv+ldst+trap+branch_loop (1 load and 1 store
+       wait). sort takes one order flush alone and none in sort+fp (counted
+       with ``+TRACE``), so in that set nothing trains
      -
    * - model_crosscheck
      - Generated programs run on the testbench's execution helpers and on the
