@@ -339,35 +339,114 @@ endmodule
 
 // Binds
 
-// Store-set predictor: waits, clears and modes
+// Store-set predictor: waits, group bypass, clears and modes
 module nh_cover_mdp
   import nh_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input smt_mode_e                        mode_q,
-    input logic                             mode_change,
-    input logic                             interval_clear_q,
-    input logic            [MaxThreads-1:0] thread_flush,
-    input logic            [   MdpSets-1:0] lfst_valid_q,
-    input mdp_ssit_entry_t [GroupWidth-1:0] r2_entry_q,
-    input logic            [GroupWidth-1:0] member,
-    input logic            [GroupWidth-1:0] group_hit,
-    input logic            [GroupWidth-1:0] lfst_hit,
-    input logic            [GroupWidth-1:0] wait_valid,
-    input nh_issue_t                        st_issue_i
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input smt_mode_e                           mode_q,
+    input logic                                mode_change,
+    input logic                                interval_clear_q,
+    input logic            [   MaxThreads-1:0] thread_flush,
+    input logic            [   MaxThreads-1:0] enable,
+    input thread_t         [              3:0] bank_owner,
+    input logic            [              3:0] quarter_keep,
+    input logic            [              3:0] quarter_issue,
+    input logic            [              3:0] bank_select,
+    input logic            [   GroupWidth-1:0][3:0] bank_match,
+    input mdp_ssit_idx_t   [   GroupWidth-1:0][3:0] bank_index,
+    input logic                                train_wr_valid,
+    input mdp_ssit_idx_t   [              1:0] train_wr_index,
+    input logic            [MdpSsitEntries-1:0] ssit_valid_q,
+    input logic            [      MdpSets-1:0] lfst_valid_q,
+    input sq_idx_t         [      MdpSets-1:0] lfst_pos_q,
+    input logic            [      MdpSets-1:0] lfst_written,
+    input mdp_ssit_entry_t [   GroupWidth-1:0] r2_entry_q,
+    input nh_alloc_t                           alloc_i,
+    input logic            [   GroupWidth-1:0] member,
+    input logic            [   GroupWidth-1:0] store_member,
+    input logic            [   GroupWidth-1:0] group_hit,
+    input logic            [   GroupWidth-1:0] lfst_hit,
+    input logic            [   GroupWidth-1:0] wait_valid,
+    input nh_issue_t                           st_issue_i
 );
 
+  localparam int unsigned BankEntries = MdpSsitEntries / 4;
+  localparam int unsigned QuarterShift = $clog2(MdpSets / 4);
+
   logic [GroupWidth-1:0] stale;
+  logic two_older_stores;
+  logic load_before_store;
+  logic disable_clear;
+  logic flush_clear;
+  logic issue_clear;
+  logic issue_under_write;
+  logic read_under_write;
 
   always_comb begin
     for (int unsigned j = 0; j < GroupWidth; j++) begin
       stale[j] = member[j] && !group_hit[j] && lfst_valid_q[r2_entry_q[j].set] && !lfst_hit[j];
     end
+
+    // Group bypass over two older stores of the set, and a load ahead of a
+    // store of its set
+    two_older_stores  = 1'b0;
+    load_before_store = 1'b0;
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      for (int unsigned k = 0; k < j; k++) begin
+        for (int unsigned m = k + 1; m < j; m++) begin
+          if (member[j] && store_member[k] && store_member[m] &&
+              r2_entry_q[k].set == r2_entry_q[j].set && r2_entry_q[m].set == r2_entry_q[j].set)
+            two_older_stores = 1'b1;
+        end
+      end
+      for (int unsigned k = j + 1; k < GroupWidth; k++) begin
+        if (member[j] && alloc_i.is_load[j] && store_member[k] &&
+            r2_entry_q[k].set == r2_entry_q[j].set)
+          load_before_store = 1'b1;
+      end
+    end
+
+    // R1 read of an entry that training writes in the same cycle
+    read_under_write = 1'b0;
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      for (int unsigned b = 0; b < 4; b++) begin
+        if (bank_select[b] && bank_match[j][b] && train_wr_valid &&
+            (bank_index[j][b] == train_wr_index[0] || bank_index[j][b] == train_wr_index[1]))
+          read_under_write = 1'b1;
+      end
+    end
+
+    // A clear that removes a valid entry
+    disable_clear = 1'b0;
+    for (int unsigned b = 0; b < 4; b++) begin
+      if (!mode_change && !enable[bank_owner[b]] &&
+          |ssit_valid_q[b*BankEntries+:BankEntries])
+        disable_clear = 1'b1;
+    end
+    flush_clear = 1'b0;
+    issue_clear = 1'b0;
+    issue_under_write = 1'b0;
+    for (int unsigned e = 0; e < MdpSets; e++) begin
+      automatic int unsigned b = e >> QuarterShift;
+      automatic thread_t owner = nh_mdp_set_owner(mode_q, mdp_set_t'(e));
+      automatic logic issue_match = quarter_issue[b] &&
+          st_issue_i.sq_idx[SqIdxW-1:0] == lfst_pos_q[e][SqIdxW-1:0];
+      if (lfst_valid_q[e] && thread_flush[owner] && enable[owner]) flush_clear = 1'b1;
+      if (lfst_valid_q[e] && quarter_keep[b] && !lfst_written[e] && issue_match)
+        issue_clear = 1'b1;
+      if (lfst_valid_q[e] && quarter_keep[b] && lfst_written[e] && issue_match)
+        issue_under_write = 1'b1;
+    end
   end
 
   c_mdp_group_wait : cover property (@(posedge clk_i) disable iff (!rst_ni)
     |(wait_valid & group_hit));
+  c_mdp_group_two_stores : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    two_older_stores);
+  c_mdp_load_before_store : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    load_before_store);
   c_mdp_lfst_wait : cover property (@(posedge clk_i) disable iff (!rst_ni)
     |(wait_valid & ~group_hit & lfst_hit));
   c_mdp_stale_rejected : cover property (@(posedge clk_i) disable iff (!rst_ni) |stale);
@@ -377,34 +456,65 @@ module nh_cover_mdp
     mode_q == SMT2 && |wait_valid);
   c_mdp_wait_smt4 : cover property (@(posedge clk_i) disable iff (!rst_ni)
     mode_q == SMT4 && |wait_valid);
-  c_mdp_issue_clear : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    st_issue_i.valid && |lfst_valid_q);
-  c_mdp_flush_clear : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    |thread_flush && |lfst_valid_q);
-  c_mdp_interval_clear : cover property (@(posedge clk_i) disable iff (!rst_ni) interval_clear_q);
-  c_mdp_mode_change : cover property (@(posedge clk_i) disable iff (!rst_ni) mode_change);
+  c_mdp_issue_clear : cover property (@(posedge clk_i) disable iff (!rst_ni) issue_clear);
+  c_mdp_issue_under_write : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_under_write);
+  c_mdp_flush_clear : cover property (@(posedge clk_i) disable iff (!rst_ni) flush_clear);
+  c_mdp_disable_clear : cover property (@(posedge clk_i) disable iff (!rst_ni) disable_clear);
+  c_mdp_interval_clear : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    interval_clear_q && |ssit_valid_q);
+  c_mdp_mode_change : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_change && |ssit_valid_q);
+  c_mdp_read_under_write : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    read_under_write);
+  c_mdp_reset_clear : cover property (@(posedge clk_i)
+    rst_ni && (|ssit_valid_q || |lfst_valid_q) ##1 !rst_ni);
 
 endmodule
 
-// Store-set training rules and dropped requests
+// Store-set training rules, read bypasses and dropped requests
 module nh_cover_mdp_train
   import nh_pkg::*;
 #(
     parameter int unsigned Threads = 4
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        t1_live,
-    input logic                        t1_new,
-    input mdp_ssit_entry_t [      1:0] t1_entry_q,
-    input logic            [Threads-1:0] drop_o
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                interval_clear_i,
+    input logic                                t1_valid_q,
+    input logic                                t2_live,
+    input logic                                t2_new,
+    input mdp_ssit_entry_t [              1:0] t2_entry_q,
+    input mdp_ssit_idx_t   [              1:0] t2_index_q,
+    input logic                                take_valid,
+    input mdp_ssit_idx_t   [              1:0] t0_index,
+    input logic            [      Threads-1:0] drop_o
 );
 
-  c_mdp_train_new : cover property (@(posedge clk_i) disable iff (!rst_ni) t1_live && t1_new);
-  c_mdp_train_join : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    t1_live && t1_entry_q[0].valid != t1_entry_q[1].valid);
-  c_mdp_train_merge : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    t1_live && t1_entry_q[0].valid && t1_entry_q[1].valid && t1_entry_q[0].set != t1_entry_q[1].set);
+  logic t0_after_write;
+  logic both_valid;
+
+  assign t0_after_write = take_valid && t2_live &&
+      (t0_index[0] == t2_index_q[0] || t0_index[0] == t2_index_q[1]);
+  assign both_valid = t2_live && t2_entry_q[0].valid && t2_entry_q[1].valid;
+
+  c_mdp_train_new : cover property (@(posedge clk_i) disable iff (!rst_ni) t2_live && t2_new);
+  c_mdp_train_join_load : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    t2_live && t2_entry_q[0].valid && !t2_entry_q[1].valid);
+  c_mdp_train_join_store : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    t2_live && !t2_entry_q[0].valid && t2_entry_q[1].valid);
+  c_mdp_train_merge_load : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    both_valid && t2_entry_q[0].set < t2_entry_q[1].set);
+  c_mdp_train_merge_store : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    both_valid && t2_entry_q[0].set > t2_entry_q[1].set);
+  c_mdp_train_one_entry : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    t2_live && t2_index_q[0] == t2_index_q[1]);
+  c_mdp_train_over_interval : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    t2_live && interval_clear_i);
+  c_mdp_train_read_after_write : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    t0_after_write);
+  c_mdp_train_read_in_clear : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (take_valid || t1_valid_q) && interval_clear_i);
   c_mdp_train_drop : cover property (@(posedge clk_i) disable iff (!rst_ni) |drop_o);
 
 endmodule
@@ -516,9 +626,23 @@ bind nh_mdp nh_cover_mdp u_cover (
     .mode_change     (mode_change),
     .interval_clear_q(interval_clear_q),
     .thread_flush    (thread_flush),
+    .enable          (enable),
+    .bank_owner      (bank_owner),
+    .quarter_keep    (quarter_keep),
+    .quarter_issue   (quarter_issue),
+    .bank_select     (bank_select),
+    .bank_match      (bank_match),
+    .bank_index      (bank_index),
+    .train_wr_valid  (train_wr_valid),
+    .train_wr_index  (train_wr_index),
+    .ssit_valid_q    (ssit_valid_q),
     .lfst_valid_q    (lfst_valid_q),
+    .lfst_pos_q      (lfst_pos_q),
+    .lfst_written    (lfst_written),
     .r2_entry_q      (r2_entry_q),
+    .alloc_i         (alloc_i),
     .member          (member),
+    .store_member    (store_member),
     .group_hit       (group_hit),
     .lfst_hit        (lfst_hit),
     .wait_valid      (wait_valid),
@@ -528,10 +652,15 @@ bind nh_mdp nh_cover_mdp u_cover (
 bind nh_mdp_train nh_cover_mdp_train #(
     .Threads(Threads)
 ) u_cover (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .t1_live   (t1_live),
-    .t1_new    (t1_new),
-    .t1_entry_q(t1_entry_q),
-    .drop_o    (drop_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .interval_clear_i(interval_clear_i),
+    .t1_valid_q      (t1_valid_q),
+    .t2_live         (t2_live),
+    .t2_new          (t2_new),
+    .t2_entry_q      (t2_entry_q),
+    .t2_index_q      (t2_index_q),
+    .take_valid      (take_valid),
+    .t0_index        (t0_index),
+    .drop_o          (drop_o)
 );
