@@ -850,6 +850,18 @@ top bits of the fold, in SMT2 and SMT1. For example, in SMT2 lane 0 of thread 1
 with a fold of 0xb5 reads bank 3 at entry 0x35 of the bank, and that result is
 kept when rename selects thread 1.
 
+Every SSIT read port is an AND-OR over the decoded halves of its index. An R1
+port reads a bank as two rows of 64 entries, and the training port reads the
+whole table as four rows of 128. Each id flop of the SSIT takes one AND-OR cell, with a
+hold term and one term for each of the two entries a training writes. For
+this, nh_mdp_train hands over the new id already gated by each of the 16 SSIT
+rows of 32 entries, and nh_mdp gates it by the entry's column. Note that the
+gate must stay in nh_mdp_train, because synthesis keeps that module apart.
+With both gates in nh_mdp it folds them back into a two-cell multiplexer per
+bit. Each wait and drop counter adds its own thread's count, which is zero in
+a cycle that belongs to another thread, so no counter needs a hold
+multiplexer.
+
 A load or store whose SSIT entry is valid is in a set. In R2 it takes as its
 wait the youngest store of its set in the lower lanes of its own group, or,
 when there is none, the store named by the set's LFST entry if that entry is

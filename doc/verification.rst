@@ -708,10 +708,13 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        Random groups, trainings, store issues, branch and thread flushes and
        enable changes run through SMT1, SMT4, SMT2 and back, with a clear
        interval in some phases and a reset in mid-traffic. New sets, joins,
-       merges, the round-robin wrap, group bypass over two stores, a load
-       ahead of a store of its set, stale LFST entries rejected by age, a
-       store issuing in its waiter's R2 cycle, every clear and dropped
-       trainings are each required to occur
+       merges, the round-robin wrap, a training whose PCs fold to one entry,
+       a training write in an interval clear cycle, a T0 read of the entry
+       written in that cycle, group bypass over two stores, a load ahead of
+       a store of its set, stale LFST entries rejected by age, a store
+       issuing in its waiter's R2 cycle, every clear (reset, mode change,
+       disable, interval, thread flush, store issue) and dropped trainings
+       are each required to occur
 
 Formal
 ------
@@ -1349,28 +1352,55 @@ data, and a point with no data or no hit fails the target.
    * - ``c_mdp_group_wait``, ``c_mdp_lfst_wait``
      - a uop takes its wait from an older store of its group, or from the
        LFST
+   * - ``c_mdp_group_two_stores``, ``c_mdp_load_before_store``
+     - a uop has two older stores of its set in its group, or a load comes
+       ahead of a store of its set in the group
    * - ``c_mdp_stale_rejected``
      - a valid LFST entry names a store that is not older than the uop
    * - ``c_mdp_wait_smt1``, ``c_mdp_wait_smt2``, ``c_mdp_wait_smt4``
      - a wait is predicted in each mode
-   * - ``c_mdp_issue_clear``, ``c_mdp_flush_clear``
-     - a store issues, or a thread is flushed, while the LFST holds entries
+   * - ``c_mdp_issue_clear``, ``c_mdp_issue_under_write``
+     - a store issue clears the LFST entry that names it, or meets an R2
+       write of that entry, which wins
+   * - ``c_mdp_flush_clear``, ``c_mdp_disable_clear``
+     - a thread flush clears a valid LFST entry, or a disabled thread's SSIT
+       bank holds valid entries
    * - ``c_mdp_interval_clear``, ``c_mdp_mode_change``
-     - the clear interval expires, or the mode changes
-   * - ``c_mdp_train_new``, ``c_mdp_train_join``, ``c_mdp_train_merge``
-     - a training makes a new set, joins one entry to the other's set, or
-       merges two different sets
+     - the clear interval expires, or the mode changes, while the SSIT holds
+       valid entries
+   * - ``c_mdp_reset_clear``
+     - a reset comes in the cycle after the tables held valid entries
+   * - ``c_mdp_read_under_write``
+     - an R1 read of an entry that training writes in the same cycle
+   * - ``c_mdp_train_new``
+     - a training with both entries invalid makes a new set
+   * - ``c_mdp_train_join_load``, ``c_mdp_train_join_store``
+     - only the load's entry is valid, or only the store's
+   * - ``c_mdp_train_merge_load``, ``c_mdp_train_merge_store``
+     - both entries are valid and the load's id is the smaller, or the
+       store's
+   * - ``c_mdp_train_one_entry``, ``c_mdp_train_over_interval``
+     - a training whose two PCs fold to one entry, and a training write in
+       an interval clear cycle
+   * - ``c_mdp_train_read_after_write``, ``c_mdp_train_read_in_clear``
+     - T0 reads an entry that the training before writes in the same cycle,
+       or T0 or T1 reads in an interval clear cycle
    * - ``c_mdp_train_drop``
      - a training request is dropped
 
-``make coverage`` hit all 69 cover points of the release. The 14 ``c_mdp``
-points were added later and ``make coverage`` has not been run with them. The
-coverage build of the nh_mdp unit testbench alone, on seed 1, hits all 14
-and every line and branch of nh_mdp and nh_mdp_train. Snoop flushes came on all four
-threads in the top-level tests (25 on thread 2 and 34 on thread 3, the most
-on threads 0 and 1 from ``snoop_windows``), and also in the ROB unit
-testbench. Two points are hit only by the unit testbenches: the held and the
-deferred drain-policy changes.
+``make coverage`` hit all 69 cover points of the release. The 26 ``c_mdp``
+points were added later and ``make coverage`` has not been run with them. We
+built only the ``tb_mdp`` binary of the coverage build, with
+``make build/coverage/unit/mdp/tb``, and ran it on seeds 1 to 3 by hand. Each seed
+hit all 26 points, and ``dv/coverage/report.py`` on the three runs merged,
+with a file list of the package, nh_mdp_train and nh_mdp, gave 197 of 197
+lines and 88 of 88 branches of the two units. The other 69 points have no data
+in that run, so the report fails on them, as it must.
+
+Snoop flushes came on all four threads in the top-level tests (25 on thread 2
+and 34 on thread 3, the most on threads 0 and 1 from ``snoop_windows``), and
+also in the ROB unit testbench. Two points are hit only by the unit
+testbenches: the held and the deferred drain-policy changes.
 
 To check that the target fails on a real miss, we set every count of
 ``c_snoop_t2`` in the merged data to 0 and ran the report on it. It printed
@@ -1450,7 +1480,8 @@ of the lines are drawn with ``shuf`` from the control lines and half from the
 data lines, with at most an even share per catching testbench, and ``shuf``
 then picks the operator among those that apply to the line. No line of
 ``nh_smt.sv`` qualifies, because it holds only instances and plain
-assignments.
+assignments. With ``--test``, the draw keeps to the lines that one testbench
+catches.
 
 .. list-table::
    :header-rows: 1
@@ -1541,14 +1572,20 @@ its first run. Its line went as well when the room came to keep its entry
 counts in registers, and a third one-row draw from the 41 candidate lines of
 the new ``nh_sched_room`` replaced it with the present m37 (data, the count of
 entering uops added with the wrong sign), killed by the chain test of
-``tb_sched`` on its first run. The table holds 30 rows, 15 control and 15
-data.
+``tb_sched`` on its first run. nh_mdp and nh_mdp_train are caught by
+``tb_mdp``, and their share was drawn after their RTL was final with
+``draw.py --test tb_mdp --count 4 --seed mdp``, which gave m38 and m39
+(control) and m40 and m41 (data) from 115 candidate lines. Four rows match
+the even share of a 30-row draw over the eight testbenches. The table holds
+34 rows, 17 control and 17 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone,
 killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 24.9
 minutes of CPU time and 15.4 minutes of wall-clock time with two jobs, beside
 the other CI targets on an 8-core machine shared with synthesis and layout.
-nh_mdp has no rows yet, because it is not part of the block.
+The four nh_mdp rows were drawn later and run on their own with
+``make mutants MUTANT=m38,m39,m40,m41``, which killed all four on seed 1 in
+23.6 minutes of wall-clock time on a heavily loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -1579,6 +1616,10 @@ nh_mdp has no rows yet, because it is not part of the block.
      - 5
      - 0
    * - tb_reconfig
+     - 4
+     - 4
+     - 0
+   * - tb_mdp
      - 4
      - 4
      - 0
