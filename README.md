@@ -224,9 +224,11 @@ minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size from
 the final RTL, whose files for these two units did not change in the last
 round, in 2 hours and 2 hours 25 minutes on 2 cores each of a machine shared
 with synthesis and simulation (`make pnr UNIT=nh_sq_proof`, `make pnr
-UNIT=nh_freelist_proof`). nh_sb failed setup by 125.5 ps after global route
-on its unregistered store request. With the request now leaving a flop, `make
-pnr UNIT=nh_sb` on the final RTL has no setup violation after clock-tree
+UNIT=nh_freelist_proof`). nh_sq has since gained the store's `pc` and an
+issued bit in every entry for the predictor and was not laid out again, so its
+row is from the RTL before them. nh_sb failed setup by 125.5 ps after global
+route on its unregistered store request. With the request now leaving a
+flop, `make pnr UNIT=nh_sb` on the final RTL has no setup violation after clock-tree
 synthesis and a worst setup slack of +276.5 ps at the slow corner after global
 route. Its detailed route was taken up again from the global route, finished
 its first pass with 10,649 violations, and was stopped by the kernel for lack
@@ -320,8 +322,15 @@ from the same files. After synthesis these are 11,070 cells (nh_sq), 16,920
 an hour or more of layout each. `make pnr UNIT=nh_rob_proof` and `make pnr
 UNIT=nh_rename_proof` were started on the final RTL and were still in detailed
 route when these figures were written (nh_rob_proof with 9,378 violations
-after its first pass), so they have no rows. nh_lq_proof was not run. The proof-size whole block
-was 170,112 cells before the scheduler changes above.
+after its first pass), so they have no rows. `make pnr UNIT=nh_lq_proof` was
+started on the RTL with the predictor training, where nh_lq synthesizes to
+18,667 cells, and was in its first detailed-route pass when these figures were
+written, so it has no row either. After global route it had 27,434 cells
+without taps and end caps, at 52.7% utilization, a worst setup slack of +15.3
+ps at the slow corner (port to port, `alloc_i` to `alloc_lq_idx_o`, and +964
+ps register to register) and a worst hold slack of +20.6 ps at the fast
+corner, with 3,073 hold buffers. The proof-size whole block was 170,112 cells
+before the scheduler changes above.
 
 ## Known issues
 
@@ -332,7 +341,7 @@ was 170,112 cells before the scheduler changes above.
 | Coverage exclusions | The coverage figures leave out the lines and branches that `dv/coverage/exclusions.txt` lists, each with its reason there and in the Coverage part of the Verification document. Five branches of the last release cannot be reached by design. The row functions of nh_rob_ptr, rewritten without a modulo, have case arms that return a row at every mode change, which Verilator does not count (six lines), and a clamp of a mode shift above the largest built one, which cannot happen (two branches). The new exclusions were checked on one seed of the ROB unit testbench with the coverage report of that file alone. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state` holds to depth 16 only, about 7 cycles after the reset build, in SMT2. Two laps of every proof-size partition need a depth of about 28, which does not fit the CPU budget of `make formal`. This was the second attempt at an unbounded proof. The harness now carries strengthening invariants over the free lists, maps, checkpoints and program order, which hold in the Verilator runs of the harness, but one-step induction with them gave no answer in 16.5 CPU-minutes (yices) and abc pdr none in 10, so `make formal` does not assert them. The attempt found a fault in the harness's own ROB model (a reused entry kept its resolved flag, so branch flushes almost stopped), which is fixed, and every earlier result of this harness was taken with it. |
-| Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished. nh_lq, nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched, 63,279 cells even at the proof size, is laid out by its parts (see Layout at 360 MHz). Those runs have not been made, and they leave out nh_sched's own logic (12,451 cells at full size) and nh_sched_room. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
+| Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished, and neither had that of nh_lq at the proof size (+15.3 ps after global route). The nh_sq row predates the predictor state in its entries. nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched, 63,279 cells even at the proof size, is laid out by its parts (see Layout at 360 MHz). Those runs have not been made, and they leave out nh_sched's own logic (12,451 cells at full size) and nh_sched_room. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
 | Gate-level reset run not on the final netlist | `make netlist-regress` on the joined netlist of the final RTL's `make synth` passes all 22 runs of `dv/netlist/tests.txt` (20 tests, random_smt4 on three seeds), each in 2.6 s to 287 s and at most 94 MB, with every unit behind a Verilator library wrapper, nh_lq included. Its old stale-load failure came from the execution model's atomic write report, which was driven from state that the same clock edge updates and is now registered on the falling edge. The `make netlist-reset` step from X in Icarus was started on that netlist but had not finished when these results were written, and it last passed on the netlist of an earlier release. Only the listed tests run on the netlist, not the whole test list. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | Store-set predictor not connected | nh_mdp and its training unit are built, specified and pass their unit testbench (`make unit-mdp`), but nothing in nh_smt instantiates them yet: rename's R1 and R2 ports, the D-stage merge with an SQ issued bit, the scheduler's wait bit, the PCs in the LQ and SQ, the training port and NH_MDP_CTRL in nh_regs are still to be built. `make synth UNIT=nh_mdp` gives 68,459 cells (4,770 flops), WNS +316 ps and +1131 ps register to register. The four 512-entry SSIT read ports in flops are most of those cells, which is too large to lay out here at full size, and the SSIT read needs rename's thread select about 1975 ps into R1, close to where the take settles today. Rows MDP-1 and MDP-2 of the design review name top-level tests that do not exist yet. |
