@@ -64,7 +64,7 @@ coverage: coverage-build
 	COV_TOP_BIN=$(COV_DIR)/top/Vnh_tb_top COV_DATA=$(COV_DIR)/data JOBS=$(SIM_JOBS) \
 		dv/tests/run_tests.sh dv/coverage/sim.sh dv/tests/test_list.txt dv/tests/known_issues.txt \
 		$(COV_DIR)/logs +HDR_DUMP=$(abspath $(HDR_DUMP)) +WORKDIR=$(COV_DIR)/logs || status=1; \
-	JOBS=$(SIM_JOBS) SEEDS="$(UNIT_SEEDS)" dv/coverage/run.sh $(COV_DIR) || status=1; \
+	JOBS=$(SIM_JOBS) SEEDS="$(UNIT_SEEDS)" SCHED_TESTS="$(UNIT_SCHED_TESTS)" dv/coverage/run.sh $(COV_DIR) || status=1; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
 	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat >/dev/null || exit 1; \
 	python3 dv/coverage/report.py $(COV_DIR)/merged.dat --rtl-list $(RTL_F) \

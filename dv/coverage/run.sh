@@ -4,6 +4,7 @@ set -uo pipefail
 
 dir=$1
 seeds=${SEEDS:-"1 2 3"}
+sched_tests=${SCHED_TESTS:?the scheduler tests of make unit}
 data=$dir/data
 runs=$dir/runs
 mkdir -p "$data" "$runs"
@@ -25,7 +26,7 @@ proof_configs=$(lsq_configs PROOF_CONFIGS) || exit 1
     for size in full proof; do
       echo "rob_$size.$seed ^PASS $dir/unit/rob_$size/tb +SEED=$seed"
     done
-    for test in chain stream random muldiv flush; do
+    for test in $sched_tests; do
       echo "sched_$test.$seed ^PASS $dir/unit/sched/tb +TEST=$test +SEED=$seed"
     done
     for size in full proof; do

@@ -10,6 +10,7 @@ UNIT_SCHED_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_age_matrix.sv rtl/nh_
 	rtl/nh_replay.sv dv/unit/sched/tb_sched.sv
 UNIT_MDP_SRCS := rtl/nh_pkg.sv rtl/nh_mdp_train.sv rtl/nh_mdp.sv dv/unit/mdp/tb_mdp.sv
 UNIT_SEEDS ?= 1 2 3
+UNIT_SCHED_TESTS := chain stream random muldiv flush room wait wait_thread
 
 .PHONY: unit unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp
 
@@ -41,7 +42,7 @@ $(UNIT_DIR)/sched/tb: $(UNIT_SCHED_SRCS)
 		|| { tail -30 $(@D)/build.log; exit 1; }
 
 unit-sched: $(UNIT_DIR)/sched/tb
-	@for test in chain stream random muldiv flush room wait wait_thread; do for seed in $(UNIT_SEEDS); do \
+	@for test in $(UNIT_SCHED_TESTS); do for seed in $(UNIT_SEEDS); do \
 	  $(UNIT_DIR)/sched/tb +TEST=$$test +SEED=$$seed >$(UNIT_DIR)/sched/$$test.$$seed.log 2>&1; \
 	  grep -q "^PASS" $(UNIT_DIR)/sched/$$test.$$seed.log || { echo "FAIL unit sched $$test seed $$seed"; exit 1; }; \
 	  echo "PASS unit sched $$test seed $$seed"; \
