@@ -20,12 +20,23 @@ VERILATE = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wn
 MAKE_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 SEEDS = ["1", "2", "3"]
 
+
+def make_value(args, name):
+    """A variable of a makefile, split into words."""
+    command = ["make", "-s", "--no-print-directory"] + args + [
+        "--eval", f"print-value: ; @echo $({name})", "print-value"]
+    words = subprocess.run(command, capture_output=True, text=True, check=True).stdout.split()
+    if not words:
+        sys.exit(f"mutants: {name} is empty")
+    return words
+
+
 # The full-size build of each unit testbench and the runs of its make target,
-# on seeds 1 to 3. Submodules are found in the rtl copy by module name.
-LSQ_CONFIGS = ["1:32:20:random", "2:32:20:random", "4:32:20:random", "1:4:20:random",
-               "4:4:20:random", "1:16:250:random", "1:4:0:fill", "2:4:0:fill", "4:4:0:fill",
-               "1:4:0:full_late", "2:4:0:full_late", "4:4:0:full_late", "4:4:0:wrap_load",
-               "4:4:0:wrap_branch"]
+# on seeds 1 to 3. Submodules are found in the rtl copy by module name. The
+# scheduler tests and LSQ configurations are read from the unit makefiles, so
+# the two cannot drift.
+LSQ_CONFIGS = make_value(["-C", "dv/unit/lsq"], "CONFIGS")
+SCHED_TESTS = make_value(["-f", "dv/unit/unit.mk"], "UNIT_SCHED_TESTS")
 TESTS = {
     "tb_rename": {
         "source": "dv/unit/rename/tb_rename.sv", "pass": r"^PASS$", "make": ["OPT_FAST=-O0"],
@@ -36,7 +47,7 @@ TESTS = {
     "tb_sched": {
         "source": "dv/unit/sched/tb_sched.sv", "pass": r"^PASS",
         "runs": [[f"+TEST={test}", f"+SEED={seed}"] for seed in SEEDS
-                 for test in ("chain", "stream", "random", "muldiv", "flush", "room")]},
+                 for test in SCHED_TESTS]},
     "nh_lsq_tb": {
         "source": "dv/unit/lsq/nh_lsq_tb.sv", "pass": r"^PASS nh_lsq_tb",
         "runs": [[f"+SEED={seed}", f"+THREADS={threads}", f"+DWORDS={dwords}",
