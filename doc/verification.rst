@@ -153,8 +153,8 @@ and that NH_CNT_SB_STALL never goes back.
        ready base register (200 iterations in SMT1, 100 per thread in SMT4).
        The test prints the flushes with ``REASON_ORDER`` per thread and the
        committed uops per cycle up to the last commit, and fails if a thread
-       had no order flush. ``+MDP_ENABLE=1`` asks for the store-set
-       predictor, which the block does not have yet, so such a run fails
+       had no order flush. ``+MDP_ENABLE=1`` runs it with the store-set
+       predictor enabled on every thread
      - violation check
    * - mdp_isolation
      - SMT2. Threads 0 and 1 run the same loop at the same addresses, each
@@ -168,7 +168,9 @@ and that NH_CNT_SB_STALL never goes back.
      - The alias kernel three times at the same PCs: with the predictor off
        as after reset (200 iterations in SMT1, 100 per thread in SMT4), then
        with NH_MDP_CTRL enabling every used thread for a training run of 20
-       iterations, then the measured run of the first length. Order flushes
+       iterations, then the measured run of the first length. Each thread's
+       prologue is drawn from the same seed in every run, so the loop keeps
+       its PCs, and the test fails if a load PC moves. Order flushes
        are counted at ``flush_o``. Fails unless the measured run takes at most
        10% of the order flushes of the run with the predictor off, commits
        more uops per cycle than it, every thread had an order flush in the
@@ -187,7 +189,8 @@ and that NH_CNT_SB_STALL never goes back.
      - throughput_smt1 and throughput_smt4 with the predictor enabled on every
        thread, against the same targets. The stream has no store, so it also
        fails on any order flush and on a non-zero NH_CNT_MDP_LOAD_WAIT or
-       NH_CNT_MDP_STORE_WAIT
+       NH_CNT_MDP_STORE_WAIT. They also print the renames and commits per
+       cycle over the same window in both modes, as figures without a target
      - DR-12
    * - mdp_isolation_wait
      - mdp_isolation with the predictor enabled on both threads. Fails as
@@ -206,10 +209,11 @@ and that NH_CNT_SB_STALL never goes back.
        store issue on ``issue_o`` with the take of the load behind it. Fails
        unless the store issued 1 cycle before the load's take and 0 to 3
        cycles after it (R1 is the take cycle, D two cycles later) in at least
-       3 iterations each, unless NH_CNT_MDP_LOAD_WAIT rose in the sweep by at
-       least the number of iterations whose store issued 4 or more cycles
-       after the take (a cycle of slack past D), and unless the load issued at
-       least once and committed exactly once per iteration. A load left
+       3 iterations each, and unless the load issued at least once and
+       committed exactly once per iteration. NH_CNT_MDP_LOAD_WAIT must rise in
+       the sweep by at least the number of iterations whose store issued 3 or
+       more cycles after the take, which are the loads that must wait, and by
+       at most that number plus the loads taken outside a record. A load left
        waiting on a store that has issued hangs the thread and fails the
        commit watchdog
      - MDP-1
@@ -223,7 +227,16 @@ and that NH_CNT_SB_STALL never goes back.
        store commits exactly as often as the program takes that side, every
        taken branch gave a branch flush, the committed store entries wrapped
        the partition at least 3 times, every thread had an order flush and
-       its NH_CNT_MDP_LOAD_WAIT rose. A hang fails the commit watchdog
+       its NH_CNT_MDP_LOAD_WAIT rose. A hang fails the commit watchdog.
+       A run takes 9 to 23 order flushes over the four threads (22 seeds),
+       more than the one or two per thread that train the stores. In seed 190 each of the 15 that came
+       after the first 400 cycles followed a branch flush onto the else side
+       by 25 to 50 cycles. The wrong-path store had replaced
+       the older store in the LFST and was then killed, and the correct-path
+       store takes the same SQ position, so the age check rejects the entry
+       and the store waits on nothing. The load then passes the older store.
+       The specification leaves the LFST as it is on a branch flush, so this
+       is expected and the test sets no limit on these flushes
      - MDP-2
    * - mdp_ctl_regs
      - NH_MDP_CTRL and the twelve predictor counters read 0 after reset.
@@ -243,13 +256,16 @@ and that NH_CNT_SB_STALL never goes back.
        read in the background throughout. From each thread's reconfiguration
        flush until a store of its pair issues after a load of the pair, no
        load may wait, because the tables were cleared and nothing has trained
-       them again. Fails otherwise, or without a new order flush on each
-       thread, or if the counters do not rise again after that
+       them again. A thread whose ROB is already empty at its flush point is
+       not flushed, and its stretch starts when NH_STATUS first shows SMT4.
+       Fails otherwise, or without a new order flush on each thread, or if
+       the counters do not rise again after that
      -
    * - mdp_ctl_cap_change
      - As above, but NH_CAP_ROB(1) and NH_CAP_SCHED(1) change instead of the
        mode. The tables are kept, so thread 1 must wait again after its
-       restart, and neither thread may take another order flush
+       restart, and neither thread may take another order flush. Thread 0
+       must not be flushed, and whether thread 1 was is only printed
      -
    * - mdp_ctl_flush_waits
      - SMT2 with a 256-cycle clear interval. Thread 0 runs the alias loop with
@@ -268,19 +284,23 @@ and that NH_CNT_SB_STALL never goes back.
        and take no order flush
      -
    * - mdp_ctl_interval_8, mdp_ctl_interval_9_smt2, mdp_ctl_interval_0
-     - The alias kernel (600 iterations) with clear interval 8 in SMT1, 9 in
-       SMT2 and 0 in SMT1. For N of 8 or 9, every whole interval of 2^N cycles
-       (counted from the first cycle after reset) between the first order
-       flush and the last commit must hold one or two order flushes, and at
-       least four intervals must be checked. For N = 0, no order flush may
-       come more than 2000 cycles after the first
+     - The alias kernel with clear interval 8 in SMT1 and 9 in SMT2 (600
+       iterations), and 0 in SMT1 (2000 iterations). For N of 8 or 9, every
+       whole interval of 2^N cycles (counted from the first cycle after
+       reset) between the first order flush and the last commit must hold one
+       or two order flushes, and at least four intervals must be checked. For
+       N = 0, the run must last at least 6000 cycles past the first order
+       flush, and no order flush may come more than 2000 cycles after it
      -
    * - mdp_ctl_reset
      - The SMT1 alias kernel trains with every thread enabled and clear
-       interval 24, then the block is reset in mid-run. NH_MDP_CTRL must read
-       0 in the first cycle after the reset and every counter 0 after the
-       build. The kernel then runs 200 iterations at the reset state and must
-       take 200 order flushes with no load wait
+       interval 24, then the block is reset in mid-run. A new kernel of 200
+       iterations is offered from inside the reset. NH_MDP_CTRL must read 0
+       in the first cycle after the reset, no output may be active during
+       the build, the offered group must be taken by the time NH_STATUS reads
+       idle and every counter must read 0 after the build. The kernel
+       then runs at the reset state and must take 200 order flushes with no
+       load wait
      -
    * - random_smt1_mdp, random_smt2_mdp, random_smt4_mdp, mode_change_mdp,
        mode_change_down_mdp
@@ -558,7 +578,10 @@ and that NH_CNT_SB_STALL never goes back.
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
-       compared with Spike's
+       compared with Spike's. ``make rv64-run-mdp`` runs the same 16 sets with
+       every thread's predictor enabled (``+MDP_ENABLE=1``) and then prints
+       each thread's NH_CNT_MDP counters per set. It is not part of
+       ``make test`` or ``make refcheck``
      -
    * - model_crosscheck
      - Generated programs run on the testbench's execution helpers and on the
@@ -1882,11 +1905,12 @@ rate rather than with a backlog in the SB. The head load wakeup of
 ``head_load_wait_smt1`` and ``head_load_wait_smt4`` is checked at the issue of
 the dependent, because the ports do not show the completion.
 
-nh_mdp is not connected in ``nh_smt`` yet, so no top-level test runs the
-predictor. The D-stage merge with the SQ's issued bits and the training from
-nh_lq are outside the unit and untested with it, and the unit testbench stands
-in for them with its own stimulus. Its reference model was written by the
-unit's designer, not by a second engineer. The scheduler's side of the D-stage
-merge and its wait bit are tested in unit-sched, against a model of the wait
-that the scheduler's designer wrote, with the SQ's issued bits modelled by the
-testbench and not by nh_sq.
+The predictor's unit testbench stands in for rename, the SQ and the LQ with
+its own stimulus, and its reference model was written by the unit's designer,
+not by a second engineer. The scheduler's side of the D-stage merge and its
+wait bit are tested in unit-sched against a model of the wait that the
+scheduler's designer wrote, with the SQ's issued bits modelled by the
+testbench. The whole path, with the D-stage merge, the SQ's issued bits and
+the training from nh_lq, runs only in the top-level predictor tests, which
+check waits through the counters and the ports and do not model which uop
+waits on which store.
