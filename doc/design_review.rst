@@ -496,8 +496,9 @@ counterexamples`` shows that each model check fails with its fix turned off.
        count and two adders behind that loop's endpoint, about 1000 ps from
        the drop bits in a unit run of nh_sched_room.
      - major
-     - Before the edge the drops are only counted in two parts of 16 entries
-       per half and thread, and the parts are registered. After the edge they
+     - Before the edge the drops are only counted in parts of four entries
+       per half and thread, and the parts are registered. (Parts of 16, the
+       first fix, still failed the whole block by 233 ps.) After the edge they
        are taken off the registered counts, and added back to registered
        margins for the room, from flops only. The counts and the room stay
        exact. Taking only the grants of the cycle off a cycle late was also
@@ -505,7 +506,8 @@ counterexamples`` shows that each model check fails with its fix turned off.
        again, which nothing shows yet.
      - ``a_held_exact`` of nh_sched_room (each count against the valid entries
        of the cycle) and ``a_room_exact`` of nh_sched, in unit-sched and the
-       top-level tests listed for this change. The timing was run only in
-       ``make synth UNIT=nh_sched_room``, where the drop bits reach the part
-       registers in 581 ps. The nh_sched and whole-block runs of this RTL
-       were not made.
+       top-level tests listed for this change. In ``make synth
+       UNIT=nh_sched_room`` the drop bits reach the part registers in 210 ps
+       (581 ps with parts of 16), and in ``make synth UNIT=nh_sched`` the
+       worst register path into them has +790 ps. The whole-block figure is
+       in the README.
