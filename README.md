@@ -12,7 +12,9 @@ order. Modes, caps and policies are set at run time over APB3.
 This is version 1.0. Every feature of the requirements is built and tested at
 the top level. The release misses its timing and layout sign-off (the whole
 block fails 360 MHz on a few paths, and most units have not been laid out),
-and the Known issues table gives the best figures reached.
+and the Known issues table gives the best figures reached. Since then the
+per-thread store-set predictor of the later work has been added. It is off
+after reset, and with every thread disabled the block behaves as version 1.0.
 
 ```
                  front end (groups of 4, per thread)
@@ -353,6 +355,6 @@ before the scheduler changes above.
 | Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished, and neither had that of nh_lq at the proof size (+15.3 ps after global route). The nh_sq row predates the predictor state in its entries. nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched, 63,279 cells even at the proof size, is laid out by its parts (see Layout at 360 MHz). Those runs have not been made, and they leave out nh_sched's own logic (12,451 cells at full size) and nh_sched_room. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
 | Gate-level reset run not on the final netlist | `make netlist-regress` on the joined netlist of the final RTL's `make synth` passes all 22 runs of `dv/netlist/tests.txt` (20 tests, random_smt4 on three seeds), each in 2.6 s to 287 s and at most 94 MB, with every unit behind a Verilator library wrapper, nh_lq included. Its old stale-load failure came from the execution model's atomic write report, which was driven from state that the same clock edge updates and is now registered on the falling edge. The `make netlist-reset` step from X in Icarus was started on that netlist but had not finished when these results were written, and it last passed on the netlist of an earlier release. Only the listed tests run on the netlist, not the whole test list. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
-| Store-set predictor not connected | nh_mdp and its training unit are built, specified and pass their unit testbench (`make unit-mdp`), but nothing in nh_smt instantiates them yet: rename's R1 and R2 ports, the D-stage merge with an SQ issued bit, the scheduler's wait bit, the PCs in the LQ and SQ, the training port and NH_MDP_CTRL in nh_regs are still to be built. `make synth UNIT=nh_mdp` gives 37,403 cells (4,798 flops), WNS +158 ps and +764 ps register to register. The worst path runs from `live_i` through a dropped training into its counter. The logic of the four R1 read ports of the SSIT is still about 40 percent of the cells. The time at which the SSIT read needs rename's thread select (about 1975 ps into R1 on the earlier RTL, close to where the take settles today) has not been measured again. Rows MDP-1 and MDP-2 of the design review name top-level tests that do not exist yet. |
+| Store-set predictor open points | The predictor is connected and its tests pass, with these limits. The full-size layout of nh_mdp (`make pnr UNIT=nh_mdp`, 37,403 cells, 4,798 flops, WNS +158 ps and +764 ps register to register in `make synth UNIT=nh_mdp`) had not finished when these results were written, and after clock-tree synthesis it could not repair hold on every endpoint (worst -275 ps, at `mode_q` fed straight from `live_i`), so it has no row. The `_mdp` variants of the random and mode-change tests see few waits (1 to 5 loads in `random_smt1_mdp`, 0 to 2 in `random_smt2_mdp`, none in the SMT4 and mode-change variants), so they mainly show that enabling the predictor changes no result. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI), but only 4 of the 16 sets have any wait. A branch flush leaves the LFST as it is, as the specification says, so a killed wrong-path store can leave an entry that the age check then rejects for the correct-path store in the same SQ entry, which then waits on nothing and may take an order flush (9 to 23 per run of `mdp_lap_wrap` over 22 seeds, without a hang). The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
 | Back-to-back stores need an SB cap of 4 | With the registered store request a store is sent two cycles after it enters the SB, so a thread needs an SB cap of at least 4 to send hitting stores one per cycle (review row SR-5, stated in the specification). The default caps (16, 8 and 4) meet it. `store_stream` measures the rate in SMT1 only, and no test measures it in SMT4 at the default cap of 4. |
 | CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 31.6 minutes of wall time and 153 CPU-minutes (8803 s user and 364 s system, from `/usr/bin/time`) on 8 cores shared with the whole-block synthesis, two layouts and the gate-level build. Spread evenly over 2 cores that would be about 77 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The CPU time rose from 97 minutes in the last release with the new unit and top-level tests, the larger register-state harness, and a machine that was far more heavily shared. The heaviest parts are the mutants (24.9 CPU-minutes), formal (13), and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
