@@ -9,12 +9,14 @@ reorder buffer. Committed stores drain to the L1 data cache through a 16-entry
 store buffer that lets stores inside data-race-free regions perform out of
 order. Modes, caps and policies are set at run time over APB3.
 
-This is version 1.0. Every feature of the requirements is built and tested at
-the top level. The release misses its timing and layout sign-off (the whole
-block fails 360 MHz on a few paths, and most units have not been laid out),
-and the Known issues table gives the best figures reached. Since then the
-per-thread store-set predictor of the later work has been added. It is off
-after reset, and with every thread disabled the block behaves as version 1.0.
+This is version 1.0 with the per-thread store-set predictor, the first item of
+the later work, added. Every feature of version 1.0 and the predictor are
+built and tested at the top level. The predictor is off after reset, and with
+every thread disabled the block behaves as version 1.0. The whole block now
+meets 360 MHz in synthesis, but the release misses its layout sign-off (most
+units have not been laid out to the end) and three unit synthesis runs fail
+on paths between their own ports. The Known issues table gives the best
+figures reached.
 
 ```
                  front end (groups of 4, per thread)
@@ -163,51 +165,47 @@ leaves out.
 Figures from one `make synth` run on the final RTL, as it prints them. The
 nh_smt row is the joined netlist of the whole block and the other rows are the
 unit runs it joined. Slack is in picoseconds against the 2778 ps period. The
-run took 56 minutes on a machine shared with the CI run, two layouts and the
-gate-level build. nh_mdp is not in the block yet, and its own run is in Known
-issues.
+run took 2 hours 11 minutes with `SYN_JOBS=3` on a machine shared with five
+layouts, the CI run and several simulations.
 
 | Run | Cells | Area (um2) | Flops | RAM macros | WNS | TNS | Reg-to-reg WNS | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| nh_smt | 891000 | 108889 | 74473 | 0 | -233 | -7107 | -233 | `u_lq/state_q` to `u_sched/u_room/dropped_q` |
-| nh_rename | 148891 | 18777 | 15637 | 0 | +114 | 0 | +1123 | offer to the take ports, port to port |
+| nh_smt | 955996 | 117680 | 81943 | 0 | +42 | 0 | +42 | `u_rob/u_window/window_valid_q` to `u_lq/u_ring/tail_q` |
+| nh_rename | 149452 | 18790 | 15765 | 0 | +139 | 0 | +1044 | |
 | nh_freelist | 110677 | 12339 | 6734 | 0 | +119 | 0 | +1073 | |
 | nh_rob | 175994 | 21629 | 18995 | 0 | -500 | -157420 | +836 | `lq_redo_i` to `commit_o`, port to port |
 | nh_recover | 6467 | 826 | 812 | 0 | +958 | 0 | +1858 | |
-| nh_sched | 229798 | 29238 | 15735 | 0 | -602 | -278825 | +334 | ports to the drop counts of the room |
+| nh_sched | 236765 | 30021 | 16295 | 0 | -361 | -489805 | +774 | `rob_head_i` to `ld_select_o`, port to port |
 | nh_replay | 773 | 126 | 191 | 0 | +464 | 0 | +2290 | |
-| nh_lq | 109496 | 12704 | 6568 | 0 | +73 | 0 | +1001 | `flush_i` to `redo_snoop_o` |
-| nh_sq | 81633 | 9356 | 5901 | 0 | +36 | 0 | +1509 | `live_i` to `sq_avail_o` |
-| nh_sb | 21778 | 3032 | 2735 | 0 | +481 | 0 | +1545 | `live_i` to `can_accept_o` |
-| nh_reconfig | 2825 | 387 | 407 | 0 | +1013 | 0 | +1988 | |
-| nh_regs | 2335 | 354 | 430 | 0 | +246 | 0 | +2021 | `paddr_i` to `prdata_o` |
+| nh_lq | 120585 | 14122 | 7693 | 0 | -17 | -17 | +916 | `flush_i` to `redo_snoop_o` |
+| nh_sq | 89707 | 10398 | 6733 | 0 | +24 | 0 | +1544 | |
+| nh_sb | 21778 | 3032 | 2735 | 0 | +481 | 0 | +1545 | |
+| nh_reconfig | 3012 | 405 | 425 | 0 | +1019 | 0 | +1981 | |
+| nh_regs | 3050 | 427 | 439 | 0 | +195 | 0 | +2048 | |
+| nh_mdp | 37403 | 5444 | 4798 | 0 | +158 | 0 | +764 | `live_i` to the dropped-training counters |
 
-The take path now closes. The scheduler keeps each thread's count of valid
-entries in registers, so the room that rename reads comes from flops, and the
-take ports have +166 ps (`fe_take_thread_o`), +114 ps (`fe_take_count_o`) and
-+231 ps (`fe_take_valid_o`), with +433 ps into rename's checkpoint count.
-A `make synth` of the RTL before this change failed those ports by up to 150 ps, over 20 endpoints.
+The whole block closes 360 MHz at the slow corner before layout, with every
+endpoint met and +42 ps at worst. The run's RTL is that of this release except
+for the checker of one scheduler assertion, which synthesis does not see. The room's drop counts, which failed the
+last release's block by 233 ps, are now counted in parts of four entries
+before the edge and summed after it, and their worst path (from the LQ's
+`state_q` through the select-to-wakeup loop into `u_sched/u_room/dropped_q`)
+has +105 ps. The take ports have +213 ps (`fe_take_valid_o`), +164 ps
+(`fe_take_thread_o`) and +156 ps (`fe_take_count_o`), and every path into
+nh_mdp, its R1 read of the SSIT behind rename's thread select included, has at
+least +583 ps. These path figures come from an extra report on the joined
+netlist of the same run (`find_timing_paths` to each group of endpoints), which
+`make synth` does not print.
 
-The 64 failing endpoints are all the registered drop counts of the room
-(`u_sched/u_room/dropped_q`), by 233 ps at worst and 7107 ps in total. An
-entry's valid bit falls at the end of the select-to-wakeup loop, which in the
-block starts at the LQ's load wakeup, and the drop bits settle about 2380 ps
-into the cycle. Counting them in parts of 16 entries before the edge then
-takes about 550 ps, where 320 ps are left (review row RT-3 foresaw this from
-the unit run). The fix we would try next is parts of 8 entries, about three
-adder levels before the edge, with one more level in the room's sum after it,
-where the take ports leave about 114 ps. Neither that nor any other variant
-was built or timed.
-
-The unit rows charge 1000 ps at each unit port, so a unit's worst path from a
-port is pessimistic where its source in the block is a flop. nh_rob (-500 ps,
-from `lq_redo_i` to `commit_o`) and nh_sched (-602 ps, from its ports to the
-drop counts) fail alone partly for that reason. In the block no ROB endpoint
-fails, and the scheduler's only failures are the drop counts above. The
-scheduler's register-to-register figure fell from +757 to +334 ps, on the same
-drop-count path. The shared ready table and the pair bits of the age matrices
-took 18,806 cells out of the scheduler (248,604 to 229,798 with the room's
-registered counts added).
+`make synth` still exits with an error, because three unit runs fail on their
+own. A unit run charges 1000 ps at each unit port, so a path from one unit
+port to another is pessimistic where its source in the block is a flop.
+nh_rob (-500 ps, `lq_redo_i` to `commit_o`), nh_sched (-361 ps, `rob_head_i`
+to `ld_select_o`) and nh_lq (-17 ps, `flush_i` to `redo_snoop_o`) fail alone
+for that reason, and in the block none of their endpoints fails. nh_lq grew
+with the predictor's pcs and training from 109,496 to 120,585 cells, which
+took its unit slack from +73 to -17 ps. The scheduler's register-to-register
+figure rose from +334 to +774 ps with the room's parts of four.
 
 ### Layout at 360 MHz
 
@@ -228,25 +226,48 @@ negative slack, a DRC or an unrouted net fails it. Slack is in picoseconds.
 | nh_freelist_proof (proof size) | 20795 | 0 | 2350 | 43.4 | +41.9 | +89.3 | +415.1 | +16.1 | 0 | 0 |
 | nh_sched_exec | 1571 | 0 | 160 | 62.5 | +323.8 | +51.3 | +539.5 | +17.8 | 0 | 0 |
 | nh_sched_bind (fails) | 2299 | 0 | 230 | 55.7 | -317.7 | +156.1 | +243.5 | +98.7 | 0 | 0 |
-| nh_sb | detailed route stopped, see below | | | | +276.5 after global route | | | | | |
+
+Five more runs were made on the final RTL and none reached the final report,
+so they have no row in the table above. Their figures at the last stage each
+reached are below, from the flow's own metrics (worst setup slack at the slow
+corner and worst hold slack at the fast corner, before extraction).
+
+| Run | Last stage reached | Utilization (%) | Setup | Hold | Detailed-route violations | How it ended |
+|---|---|---|---|---|---|---|
+| nh_sb | first detailed-route pass | 46.5 | +289.3 | +20.6 | 10,785 | stopped in the second pass |
+| nh_rob_proof | first detailed-route pass | 53.1 | -19.0 | +20.1 | 9,798 | stopped in the second pass |
+| nh_lq_proof | first detailed-route pass | 52.7 | +15.3 | +20.6 | 6,590 | stopped in the second pass |
+| nh_rename_proof | global route | 43.9 after clock-tree synthesis | +21.7 after clock-tree synthesis | -101.0 after clock-tree synthesis | | failed, routing congestion |
+| nh_mdp | clock-tree synthesis | 46.8 | +24.9 | -275.2, not repaired | | stopped in global route |
+
+The five ran side by side on 8 cores with the whole-block synthesis, the CI
+run and six engineers' simulations, with a load of about 25. The three in
+detailed route had taken 1 hour 50 minutes to 2 hours 20 minutes from the
+start of the flow, and each of their first passes took over an hour, so none
+could finish before these results were written. They were stopped to leave
+the machine to the CI run. nh_sb has now stopped twice in its second pass
+(the first time for lack of memory), both times after a first pass of more
+than 10,000 violations, which suggests that it needs a lower placement
+density than the shared `syn/config.mk` gives. nh_rob_proof also misses
+setup after global route. nh_rename_proof failed global route for the second
+time. At 40% utilization and a placement density of 0.55 it overflowed the
+first global route, and at 30% and 0.45 (the block for it in
+`syn/config.mk`) the first global route had no overflow, but the hold repair
+then added 4,737 buffers and the incremental route overflowed. nh_mdp (37,403
+cells, under the 40,000 that are laid out at full size) could not repair hold
+on all 4,789 endpoints that needed it after clock-tree synthesis, and its
+worst, -275 ps, is at `mode_q`, fed straight from `live_i`.
+
 
 nh_recover was laid out from its RTL with the per-thread flush copy, in 35
-minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size from
-the final RTL, whose files for these two units did not change in the last
-round, in 2 hours and 2 hours 25 minutes on 2 cores each of a machine shared
-with synthesis and simulation (`make pnr UNIT=nh_sq_proof`, `make pnr
-UNIT=nh_freelist_proof`). nh_sq has since gained the store's `pc` and an
-issued bit in every entry for the predictor and was not laid out again, so its
-row is from the RTL before them. nh_sb failed setup by 125.5 ps after global
-route on its unregistered store request. With the request now leaving a
-flop, `make pnr UNIT=nh_sb` on the final RTL has no setup violation after clock-tree
-synthesis and a worst setup slack of +276.5 ps at the slow corner after global
-route. Its detailed route was taken up again from the global route, finished
-its first pass with 10,649 violations, and was stopped by the kernel for lack
-of memory in its second pass after 2 hours 15 minutes (8.5 GB peak), while the
-machine also ran synthesis, the CI run and another layout. So the row has no
-final figures. The violation count suggests that nh_sb needs a lower
-placement density than the shared `syn/config.mk` gives.
+minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size, in
+2 hours and 2 hours 25 minutes on 2 cores each of a machine shared with
+synthesis and simulation (`make pnr UNIT=nh_sq_proof`, `make pnr
+UNIT=nh_freelist_proof`). nh_sq has since gained the store's `pc` and an issued
+bit in every entry for the predictor and was not laid out again, so its row is
+from the RTL before them. nh_sb failed setup by 125.5 ps after global route on
+its unregistered store request in an earlier release, and with the request
+now leaving a flop it meets setup by a wide margin (above).
 
 nh_sched_exec and nh_sched_bind, two parts of the scheduler (see below), were
 laid out at full size (`make pnr UNIT=nh_sched_exec`, `make pnr
@@ -328,32 +349,26 @@ which is not set up. At full size a half is about 92,000 cells, beyond this
 machine.
 
 A run named `<unit>_proof` lays out that unit at the proof-size configuration
-from the same files. After synthesis these are 11,070 cells (nh_sq), 16,920
-(nh_lq), 16,923 (nh_rob), 18,571 (nh_rename) and 19,208 (nh_freelist), about
-an hour or more of layout each. `make pnr UNIT=nh_rob_proof` and `make pnr
-UNIT=nh_rename_proof` were started on the final RTL and were still in detailed
-route when these figures were written (nh_rob_proof with 9,378 violations
-after its first pass), so they have no rows. `make pnr UNIT=nh_lq_proof` was
-started on the RTL with the predictor training, where nh_lq synthesizes to
-18,667 cells, and was in its first detailed-route pass when these figures were
-written, so it has no row either. After global route it had 27,434 cells
-without taps and end caps, at 52.7% utilization, a worst setup slack of +15.3
-ps at the slow corner (port to port, `alloc_i` to `alloc_lq_idx_o`, and +964
-ps register to register) and a worst hold slack of +20.6 ps at the fast
-corner, with 3,073 hold buffers. The proof-size whole block was 170,112 cells
-before the scheduler changes above.
+from the same files. After synthesis these are 11,070 cells (nh_sq, before
+the predictor state), 18,667 (nh_lq), 16,923 (nh_rob), 18,571 (nh_rename) and
+19,208 (nh_freelist), and their layouts took one to two and a half hours
+each on a shared machine. The runs of this round for nh_rob, nh_lq and
+nh_rename are in the second table above. nh_lq_proof had 27,434 cells without
+taps and end caps after global route, 3,073 of them hold buffers, and its
+worst setup path was port to port (`alloc_i` to `alloc_lq_idx_o`, with +964 ps
+register to register). The proof-size whole block was 170,112 cells before the
+scheduler changes above.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Whole block misses 360 MHz | `make synth` gives the whole block a WNS of -233 ps and a TNS of -7107 ps over 64 endpoints, all the registered drop counts of the scheduler room (`u_sched/u_room/dropped_q`), on the path from the LQ's load wakeup through the select-to-wakeup loop to the entries' drop bits and their count in parts of 16. The take path that failed before now closes (+114 ps at worst). This is the fourth attempt at closing the block. The best figure reached is -52 ps, in an earlier release with a room that was not exact after a flush. The next step, parts of 8 entries, is described in Synthesis at 360 MHz and was not built. |
-| Unit-level setup misses | `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`) and `nh_sched` (-602 ps, its ports to the room's drop counts) fail on paths from unit ports, where the unit run charges 1000 ps at each end. In the block no ROB endpoint fails and the scheduler's only failures are the drop counts. |
+| Unit-level setup misses | `make synth` exits with an error because three unit runs fail on their own: `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`), `nh_sched` (-361 ps, `rob_head_i` to `ld_select_o`) and `nh_lq` (-17 ps, `flush_i` to `redo_snoop_o`), all from unit ports, where the unit run charges 1000 ps at each end. In the joined block every endpoint meets 360 MHz (+42 ps at worst), so these paths do not fail there, but the unit rows fail as the target measures them. |
 | Coverage exclusions | The coverage figures leave out the lines and branches that `dv/coverage/exclusions.txt` lists, each with its reason there and in the Coverage part of the Verification document. Five branches of the last release cannot be reached by design. The row functions of nh_rob_ptr, rewritten without a modulo, have case arms that return a row at every mode change, which Verilator does not count (six lines), and a clamp of a mode shift above the largest built one, which cannot happen (two branches). The new exclusions were checked on one seed of the ROB unit testbench with the coverage report of that file alone. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state` holds to depth 16 only, about 7 cycles after the reset build, in SMT2. Two laps of every proof-size partition need a depth of about 28, which does not fit the CPU budget of `make formal`. This was the second attempt at an unbounded proof. The harness now carries strengthening invariants over the free lists, maps, checkpoints and program order, which hold in the Verilator runs of the harness, but one-step induction with them gave no answer in 16.5 CPU-minutes (yices) and abc pdr none in 10, so `make formal` does not assert them. The attempt found a fault in the harness's own ROB model (a reused entry kept its resolved flag, so branch flushes almost stopped), which is fixed, and every earlier result of this harness was taken with it. |
-| Layout of most units not run | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_sq and nh_freelist at the proof size, clean at 360 MHz. nh_sb on the final RTL meets setup after global route (+276.5 ps) but its detailed route had not finished, and neither had that of nh_lq at the proof size (+15.3 ps after global route). The nh_sq row predates the predictor state in its entries. nh_rob and nh_rename at the proof size (about an hour or more each) were not run, and nh_sched, 63,279 cells even at the proof size, is laid out by its parts (see Layout at 360 MHz). Those runs have not been made, and they leave out nh_sched's own logic (12,451 cells at full size) and nh_sched_room. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. |
-| Gate-level reset run not on the final netlist | `make netlist-regress` on the joined netlist of the final RTL's `make synth` passes all 22 runs of `dv/netlist/tests.txt` (20 tests, random_smt4 on three seeds), each in 2.6 s to 287 s and at most 94 MB, with every unit behind a Verilator library wrapper, nh_lq included. Its old stale-load failure came from the execution model's atomic write report, which was driven from state that the same clock edge updates and is now registered on the falling edge. The `make netlist-reset` step from X in Icarus was started on that netlist but had not finished when these results were written, and it last passed on the netlist of an earlier release. Only the listed tests run on the netlist, not the whole test list. |
+| Layout of most units not finished | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_freelist at the proof size, clean at 360 MHz. nh_sq was laid out clean at the proof size before the predictor added a pc and an issued bit to its entries, and has not been laid out since. nh_sb (twice), nh_rob_proof and nh_lq_proof have not finished detailed route, and nh_rob_proof misses setup by 19 ps after global route. nh_rename_proof failed global route twice, at 40% and at 30% utilization, the second time after hold repair. nh_mdp, under 40,000 cells and so laid out at full size, stopped in global route with hold unrepaired (-275 ps). nh_sched, 63,279 cells even at the proof size, is laid out by its parts, of which only nh_sched_exec (clean) and nh_sched_bind (-317.7 ps, port to port) have been run. The parts leave out nh_sched's own logic (12,451 cells at full size) and nh_sched_room. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. See Layout at 360 MHz for the figures. |
+| Gate-level runs not on this release's netlist | No gate-level run was made on the netlist of this release's `make synth`, which is the first with nh_mdp, nh_lq_train and the room's parts of four. The gate-level build needs up to 6 GB a step and `make netlist-reset` about 11 GB in Icarus, and the synthesis finished too late in the round. On the netlist of the previous release `make netlist-regress` passed all 22 runs of `dv/netlist/tests.txt` (20 tests, random_smt4 on three seeds), with every unit behind a Verilator library wrapper, nh_lq included. nh_lq's old stale-load failure there came from the execution model's atomic write report, which was driven from state that the same clock edge updates and is now registered on the falling edge. The `make netlist-reset` step from X in Icarus last passed on the netlist of an earlier release. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | Store-set predictor open points | The predictor is connected and its tests pass, with these limits. The full-size layout of nh_mdp (`make pnr UNIT=nh_mdp`, 37,403 cells, 4,798 flops, WNS +158 ps and +764 ps register to register in `make synth UNIT=nh_mdp`) had not finished when these results were written, and after clock-tree synthesis it could not repair hold on every endpoint (worst -275 ps, at `mode_q` fed straight from `live_i`), so it has no row. The `_mdp` variants of the random and mode-change tests see few waits (1 to 5 loads in `random_smt1_mdp`, 0 to 2 in `random_smt2_mdp`, none in the SMT4 and mode-change variants), so they mainly show that enabling the predictor changes no result. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI), but only 4 of the 16 sets have any wait. A branch flush leaves the LFST as it is, as the specification says, so a killed wrong-path store can leave an entry that the age check then rejects for the correct-path store in the same SQ entry, which then waits on nothing and may take an order flush (9 to 23 per run of `mdp_lap_wrap` over 22 seeds, without a hang). The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
 | Back-to-back stores need an SB cap of 4 | With the registered store request a store is sent two cycles after it enters the SB, so a thread needs an SB cap of at least 4 to send hitting stores one per cycle (review row SR-5, stated in the specification). The default caps (16, 8 and 4) meet it. `store_stream` measures the rate in SMT1 only, and no test measures it in SMT4 at the default cap of 4. |
