@@ -1868,7 +1868,12 @@ commit in both. ``make netlist-regress`` runs the tests of
 ``make netlist-reset``, and writes each verdict with its time and peak memory
 to ``build/netlist/summary.txt``.
 
-The final RTL (the RTL of commit a65d3ab, unchanged since) was synthesized by
+No gate-level run has been made on the RTL with the store-set predictor.
+Its ``make synth`` run finished too late in the round for the gate-level
+build, which needs up to 6 GB a step (and about 11 GB for ``make
+netlist-reset`` in Icarus), so every result below is from earlier RTL.
+
+The RTL of the previous release (commit a65d3ab) was synthesized by
 one ``make synth`` run, and ``make netlist-regress`` ran on its joined netlist
 with the testbench of commit 9f90c3e. Only nh_lq, nh_rename, nh_sched and the
 top differed from the netlist of the runs further below, so only those were
