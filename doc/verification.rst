@@ -1568,14 +1568,11 @@ data, and a point with no data or no hit fails the target.
    * - ``c_mdp_train_drop``
      - a training request is dropped
 
-``make coverage`` hit all 69 cover points of the release. The 26 ``c_mdp``
-points were added later and ``make coverage`` has not been run with them. We
-built only the ``tb_mdp`` binary of the coverage build, with
-``make build/coverage/unit/mdp/tb``, and ran it on seeds 1 to 3 by hand. Each seed
-hit all 26 points, and ``dv/coverage/report.py`` on the three runs merged,
-with a file list of the package, nh_mdp_train and nh_mdp, gave 197 of 197
-lines and 88 of 88 branches of the two units. The other 69 points have no data
-in that run, so the report fails on them, as it must.
+``make coverage`` on the RTL with the predictor hit all 95 cover points, the 26
+``c_mdp`` points among them, with 2618 of 2618 lines and 946 of 946 branches
+(the CI run of that RTL). Before that run we built only the ``tb_mdp`` binary
+of the coverage build (``make build/coverage/unit/mdp/tb``) and ran it on seeds
+1 to 3 by hand, and each seed alone hit all 26 ``c_mdp`` points.
 
 Snoop flushes came on all four threads in the top-level tests (25 on thread 2
 and 34 on thread 3, the most on threads 0 and 1 from ``snoop_windows``), and

@@ -137,9 +137,9 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Memory-order flushes of the trained alias kernel, against the predictor off | at most 10% | 0 of 200 in SMT1, 0 of 400 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
 | Committed uops per cycle of the alias kernel, predictor on against off | higher | 1.678 against 0.154 in SMT1, 1.881 against 0.560 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
 | Renames and commits per cycle with the predictor enabled | 4 and 4 on one thread, at least 3.6 in SMT4 | 4.000 and 4.000, 4.000 in SMT4 | `make test TEST=mdp_throughput_smt1`, `mdp_throughput_smt4` |
-| RTL line and branch coverage | at least 90% each | 100.0% of lines (2477 of 2477), 100.0% of branches (900 of 900), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
-| Cover points | every point hit | 83 of 83 | `make coverage` |
-| Planted faults killed | every one, at most two waived | 29 of 30 killed, m15 waived | `make mutants` |
+| RTL line and branch coverage | at least 90% each | 100.0% of lines (2618 of 2618), 100.0% of branches (946 of 946), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
+| Cover points | every point hit | 95 of 95 | `make coverage` |
+| Planted faults killed | every one, at most two waived | 33 of 34 killed, m15 waived | `make mutants` |
 
 The alias kernel of the store-set predictor is a loop in which a store's
 address comes from a long divide and a later load reads the same address.
@@ -372,4 +372,4 @@ scheduler changes above.
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | Store-set predictor open points | The predictor is connected and its tests pass, with these limits. The full-size layout of nh_mdp (`make pnr UNIT=nh_mdp`, 37,403 cells, 4,798 flops, WNS +158 ps and +764 ps register to register in `make synth UNIT=nh_mdp`) had not finished when these results were written, and after clock-tree synthesis it could not repair hold on every endpoint (worst -275 ps, at `mode_q` fed straight from `live_i`), so it has no row. The `_mdp` variants of the random and mode-change tests see few waits (1 to 5 loads in `random_smt1_mdp`, 0 to 2 in `random_smt2_mdp`, none in the SMT4 and mode-change variants), so they mainly show that enabling the predictor changes no result. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI), but only 4 of the 16 sets have any wait. A branch flush leaves the LFST as it is, as the specification says, so a killed wrong-path store can leave an entry that the age check then rejects for the correct-path store in the same SQ entry, which then waits on nothing and may take an order flush (9 to 23 per run of `mdp_lap_wrap` over 22 seeds, without a hang). The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
 | Back-to-back stores need an SB cap of 4 | With the registered store request a store is sent two cycles after it enters the SB, so a thread needs an SB cap of at least 4 to send hitting stores one per cycle (review row SR-5, stated in the specification). The default caps (16, 8 and 4) meet it. `store_stream` measures the rate in SMT1 only, and no test measures it in SMT4 at the default cap of 4. |
-| CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 31.6 minutes of wall time and 153 CPU-minutes (8803 s user and 364 s system, from `/usr/bin/time`) on 8 cores shared with the whole-block synthesis, two layouts and the gate-level build. Spread evenly over 2 cores that would be about 77 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The CPU time rose from 97 minutes in the last release with the new unit and top-level tests, the larger register-state harness, and a machine that was far more heavily shared. The heaviest parts are the mutants (24.9 CPU-minutes), formal (13), and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
+| CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 51.4 minutes of wall time and 170 CPU-minutes (9782 s user and 445 s system, from `/usr/bin/time`) on 8 cores, shared for its first half with the whole-block synthesis, five layouts and other simulations. Spread evenly over 2 cores that would be about 85 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The CPU time rose from 153 minutes in the last release with the predictor's unit and top-level tests, its mutants and the scheduler and LSQ runs that the coverage and mutant builds now read from the unit makefiles. The heaviest parts are the mutants (35.6 CPU-minutes) and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
