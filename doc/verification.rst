@@ -1756,13 +1756,13 @@ entering uops added with the wrong sign), killed by the chain test of
 the even share of a 30-row draw over the eight testbenches. The table holds
 34 rows, 17 control and 17 data.
 
-The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone,
-killed 29 of the 30 rows, and the one survivor (m15) is waived. It took 24.9
-minutes of CPU time and 15.4 minutes of wall-clock time with two jobs, beside
-the other CI targets on an 8-core machine shared with synthesis and layout.
-The four nh_mdp rows were drawn later and run on their own with
-``make mutants MUTANT=m38,m39,m40,m41``, which killed all four on seed 1 in
-23.6 minutes of wall-clock time on a heavily loaded machine.
+The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
+the RTL with the predictor, killed 33 of the 34 rows, the four nh_mdp rows
+among them, and the one survivor (m15) is waived. It took 35.6 minutes of CPU
+time and 13.4 minutes of wall-clock time beside the other CI targets on an
+8-core machine. Before that the four nh_mdp rows had been run on their own
+with ``make mutants MUTANT=m38,m39,m40,m41``, which also killed all four on
+seed 1.
 
 .. list-table::
    :header-rows: 1
