@@ -386,33 +386,23 @@ module nh_sq
       commit_thread
   )]);
 
+  // A port position on lap 0 inside its thread's partition
+  function automatic logic port_in_partition(thread_t thread, sq_idx_t position);
+    return !lap_of(position) && entry_of(position) >= base[tsel(thread)] &&
+        count_t'(entry_of(position)) < count_t'(base[tsel(thread)]) + part;
+  endfunction
+
   a_store_in_partition :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) st_addr_i.valid |-> !lap_of(
-      st_addr_i.sq_idx
-  ) && entry_of(
-      st_addr_i.sq_idx
-  ) >= base[tsel(
-      st_addr_i.thread
-  )] && count_t'(entry_of(
-      st_addr_i.sq_idx
-  )) < count_t'(base[tsel(
-      st_addr_i.thread
-  )]) + part);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_addr_i.valid |-> port_in_partition(
+      st_addr_i.thread, st_addr_i.sq_idx
+  ));
 
   // Issued bits and the store port
   a_issue_is_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_issue_i.valid |->
-    st_issue_i.op == OP_STORE && !lap_of(
-      st_issue_i.sq_idx
-  ) && entry_of(
-      st_issue_i.sq_idx
-  ) >= base[tsel(
-      st_issue_i.thread
-  )] && count_t'(entry_of(
-      st_issue_i.sq_idx
-  )) < count_t'(base[tsel(
-      st_issue_i.thread
-  )]) + part);
+      st_issue_i.op == OP_STORE && port_in_partition(
+      st_issue_i.thread, st_issue_i.sq_idx
+  ));
 
   a_issue_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_set & disp_set) == '0);
