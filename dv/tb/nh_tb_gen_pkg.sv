@@ -90,6 +90,10 @@ package nh_tb_gen_pkg;
     int addr_window = 256;
     int shared_pct = 0;
     bit use_fp = 0;
+    int pair_loop_pct = 0;
+    int pair_iters_min = 4;
+    int pair_iters_max = 12;
+    int pair_count;
 
     int thread;
     longint unsigned code_base;
@@ -391,6 +395,49 @@ package nh_tb_gen_pkg;
       emit(enc_b((body_start - code.size()) * 4, 0, RegLoop, 1));
     endfunction
 
+    // Store-load pair through a late address. The store's address is base + offset, with
+    // the offset out of a divide, and the younger load reads base + offset at once. Loads
+    // of a word read either half of the stored doubleword.
+    function void gen_alias_pair();
+      int offset;
+      int divisor;
+      int divisor_reg;
+      int part;
+      offset = mem_offset(3);
+      divisor = offset * 3 < 2048 ? rand_range(1, 3) : 1;
+      divisor_reg = operand_dst();
+      emit(enc_i(offset * divisor, 0, 0, RegAddr, 'h13));
+      emit(enc_i(divisor, 0, 0, divisor_reg, 'h13));
+      emit(enc_r(1, divisor_reg, RegAddr, 4, RegAddr, 'h33));
+      emit(enc_r(0, RegAddr, RegBase, 0, RegAddr, 'h33));
+      emit(enc_s(0, operand_src(), RegAddr, 3, 'h23));
+      repeat (rand_range(0, 2)) gen_alu();
+      part = 4 * rand_range(0, 1);
+      choice = rand_range(0, 3);
+      unique case (choice)
+        0: emit(enc_i(offset + part, RegBase, 2, operand_dst(), 'h03));
+        1: emit(enc_i(offset + part, RegBase, 6, operand_dst(), 'h03));
+        default: emit(enc_i(offset, RegBase, 3, operand_dst(), 'h03));
+      endcase
+      pair_count++;
+    endfunction
+
+    // Loop of random items around one or two pairs, so each pair trains and comes back. The
+    // items ahead of a pair are closed as a segment of their own, because a forward transfer
+    // over the pair would skip it on every pass, its registers being the same each time.
+    function void gen_pair_loop();
+      int body_start;
+      emit(enc_i(rand_range(pair_iters_min, pair_iters_max), 0, 0, RegLoop, 'h13));
+      body_start = code.size();
+      repeat (rand_range(1, 2)) begin
+        gen_segment(rand_range(1, 6));
+        gen_alias_pair();
+      end
+      gen_segment(rand_range(0, 4));
+      emit(enc_i(-1, RegLoop, 0, RegLoop, 'h13));
+      emit(enc_b((body_start - code.size()) * 4, 0, RegLoop, 1));
+    endfunction
+
     function void prologue();
       emit(enc_u(int'(data_base >> 12), RegBase, 'h37));
       emit(enc_u(int'(SharedBase >> 12), RegShared, 'h37));
@@ -427,11 +474,17 @@ package nh_tb_gen_pkg;
       prologue();
     endfunction
 
-    // Random program with loops and forward transfers
+    // Random program with loops and forward transfers. With pair_loop_pct set, a pair loop
+    // comes first, so that a thread trains within its first few hundred cycles, and pair
+    // loops then take that share of the picks. The share is drawn only when it is set, so
+    // programs without pair loops do not change.
     function void gen_random(int thread_id);
       start(thread_id);
+      pair_count = 0;
+      if (pair_loop_pct > 0) gen_pair_loop();
       while (code.size() < length) begin
-        if (rand_range(0, 99) < loop_pct) gen_loop();
+        if (pair_loop_pct > 0 && rand_range(0, 99) < pair_loop_pct) gen_pair_loop();
+        else if (rand_range(0, 99) < loop_pct) gen_loop();
         else gen_segment(rand_range(4, 24));
       end
       finish();

@@ -753,8 +753,8 @@ task automatic run_mdp_ctl_reset();
     nh_tb_log::error($sformatf("thread 0: %0d load waits after the reset", mdp_ctl_latest(0)));
 endtask
 
-// A name <test>_mdp runs that test with every thread's predictor enabled first, so its
-// traffic trains and waits. The checks are the test's own, against the reference model.
+// A name <test>_mdp runs that test with every thread's predictor enabled first, so the
+// store-load pairs of its programs train and wait. The test's own checks stay as they are.
 function automatic string mdp_ctl_base_name(string name);
   string base;
   if (name.len() <= 4 || name.substr(name.len() - 4, name.len() - 1) != "_mdp") return name;
@@ -765,10 +765,58 @@ function automatic string mdp_ctl_base_name(string name);
   endcase
 endfunction
 
+// Wait counters at the start of a variant
+longint unsigned mdp_variant_loads[Threads];
+longint unsigned mdp_variant_stores[Threads];
+
 task automatic mdp_ctl_variant_start(output bit ok);
   longint unsigned setup_done;
   mdp_ctl_set(4'hF, 0, '0, ok, setup_done);
-  if (ok) $display("mdp: predictor enabled on every thread");
+  if (!ok) return;
+  $display("mdp: predictor enabled on every thread");
+  mdp_read_waits(mdp_variant_loads, mdp_variant_stores);
+  mdp_count_clear();
+  mdp_count_on = 1;
+endtask
+
+// Threads that run in the test a variant is made from
+function automatic logic [Threads-1:0] mdp_variant_threads(string base);
+  unique case (base)
+    "random_smt1": return 4'b0001;
+    "random_smt2", "mode_change": return 4'b0011;
+    default: return '1;
+  endcase
+endfunction
+
+// Every running thread has store-load pairs in loops, so each must have had loads wait,
+// and a thread that never ran must have none
+task automatic mdp_ctl_variant_check(string base);
+  logic [Threads-1:0] running;
+  longint unsigned load_waits[Threads];
+  longint unsigned store_waits[Threads];
+  mdp_count_on = 0;
+  mdp_ctl_variant_report();
+  mdp_waits_since(mdp_variant_loads, mdp_variant_stores, load_waits, store_waits);
+  running = mdp_variant_threads(base);
+  for (int t = 0; t < Threads; t++) begin
+    measure($sformatf("store_load_pairs_t%0d", t), real'(running[t] ? gen[t].pair_count : 0));
+    measure($sformatf("order_flushes_t%0d", t), real'(mdp_order_flushes[t]));
+    mdp_wait_bound(t, load_waits[t], store_waits[t]);
+    if (running[t] && load_waits[t] == 0)
+      nh_tb_log::error($sformatf(
+                       "thread %0d: no load waited, with %0d store-load pairs and %0d order flushes",
+                       t,
+                       gen[t].pair_count,
+                       mdp_order_flushes[t]
+                       ));
+    if (!running[t] && (load_waits[t] != 0 || store_waits[t] != 0))
+      nh_tb_log::error($sformatf(
+                       "thread %0d: %0d load and %0d store waits without a program",
+                       t,
+                       load_waits[t],
+                       store_waits[t]
+                       ));
+  end
 endtask
 
 task automatic mdp_ctl_variant_report();

@@ -40,6 +40,13 @@ function automatic void window(int bytes);
   for (int t = 0; t < Threads; t++) gen[t].addr_window = bytes;
 endfunction
 
+// Share of the random and mode-change programs' picks that are loops of store-load pairs
+localparam int PairLoopPct = 5;
+
+function automatic void pair_loops(int pct);
+  for (int t = 0; t < Threads; t++) gen[t].pair_loop_pct = pct;
+endfunction
+
 // Renames and commits per cycle over the middle of an independent stream
 task automatic run_throughput(smt_mode_e mode, real min_commits, real min_renames);
   bit used[Threads];
@@ -1003,6 +1010,7 @@ task automatic run_test(string name);
       nh_tb_knobs::st_miss_pct = 10;
       nh_tb_knobs::pred_random_pct = 20;
       mix(40, 5, 2, 15, 12, 8, 2, 5, 1, 1, 1, 2, 1);
+      pair_loops(PairLoopPct);
       run_random_pressure(SMT1, 3000);
     end
     "random_smt2": begin
@@ -1011,6 +1019,7 @@ task automatic run_test(string name);
       nh_tb_knobs::pred_random_pct = 20;
       nh_tb_knobs::inval_rate = 10;
       mix(40, 5, 2, 15, 12, 8, 2, 5, 1, 1, 1, 2, 1);
+      pair_loops(PairLoopPct);
       run_random_pressure(SMT2, 2000);
     end
     "random_smt4": begin
@@ -1019,11 +1028,18 @@ task automatic run_test(string name);
       nh_tb_knobs::pred_random_pct = 20;
       nh_tb_knobs::inval_rate = 10;
       mix(40, 5, 2, 15, 12, 8, 2, 5, 1, 1, 1, 2, 1);
+      pair_loops(PairLoopPct);
       run_random_pressure(SMT4, 1500);
     end
     "sb_stall_region": run_sb_stall_region();
-    "mode_change": run_mode_change(SMT2, SMT4);
-    "mode_change_down": run_mode_change(SMT4, SMT2);
+    "mode_change": begin
+      pair_loops(PairLoopPct);
+      run_mode_change(SMT2, SMT4);
+    end
+    "mode_change_down": begin
+      pair_loops(PairLoopPct);
+      run_mode_change(SMT4, SMT2);
+    end
     "commit_gap": begin
       bit used[Threads];
       set_mode(SMT2);
@@ -1092,5 +1108,5 @@ task automatic run_test(string name);
       if (!found) nh_tb_log::error($sformatf("unknown test %s", name));
     end
   endcase
-  if (base != name) mdp_ctl_variant_report();
+  if (base != name) mdp_ctl_variant_check(base);
 endtask
