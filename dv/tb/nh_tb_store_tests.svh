@@ -13,73 +13,101 @@ typedef struct {
 } stream_store_t;
 
 bit stream_watch_on;
-stream_store_t stream_waiting[$];
+stream_store_t stream_waiting[Threads][$];
 longint unsigned stream_stores;
+longint unsigned stream_thread_stores[Threads];
 longint unsigned stream_hits;
+longint unsigned stream_thread_hits[Threads];
 longint unsigned stream_run;
 longint unsigned stream_longest;
 longint unsigned stream_due;
 longint unsigned stream_deep;
 longint unsigned stream_idle;
 longint unsigned stream_early;
+longint unsigned stream_first_request;
+longint unsigned stream_last_request;
+int stream_last_thread;
+longint unsigned stream_switches;
+
+// A store is due from the cycle after its commit report until its request, and the
+// port owes a request in every cycle in which a store of any thread is due
+function automatic bit stream_is_due(stream_store_t store);
+  return store.cycle + longint'(StoreRequestDelay) <= cycle;
+endfunction
 
 always @(posedge clk) begin
   if (rst_n && stream_watch_on) begin
-    bit due;
+    int due_count;
 
     // Commit reports of this cycle first, so a request in the report cycle is seen as early
     for (int s = 0; s < CommitWidth; s++) begin
       if (commit[s].valid && commit[s].is_store) begin
-        stream_waiting.push_back('{cycle: cycle, addr: mem_st_addr[commit[s].sq_idx] & ~64'd7});
+        stream_waiting[commit[s].thread].push_back('{
+            cycle: cycle,
+            addr: mem_st_addr[commit[s].sq_idx] & ~64'd7
+        });
         stream_stores++;
+        stream_thread_stores[commit[s].thread]++;
       end
     end
 
-    due = stream_waiting.size() > 0 &&
-        stream_waiting[0].cycle + longint'(StoreRequestDelay) <= cycle;
-    if (due) stream_due++;
-    if (due && stream_waiting.size() > 1 &&
-        stream_waiting[1].cycle + longint'(StoreRequestDelay) <= cycle)
-      stream_deep++;
+    due_count = 0;
+    for (int t = 0; t < Threads; t++)
+    foreach (stream_waiting[t][k]) if (stream_is_due(stream_waiting[t][k])) due_count++;
+    if (due_count > 0) stream_due++;
+    if (due_count > 1) stream_deep++;
 
     if (st_req.valid) begin
+      int t;
+      t = int'(st_req.thread);
       if (st_rsp.status != CACHE_HIT)
         nh_tb_log::error($sformatf("store stream: request answered %s", st_rsp.status.name()));
-      if (stream_waiting.size() == 0) begin
-        nh_tb_log::error("store stream: request with no committed store waiting");
+      if (stream_waiting[t].size() == 0) begin
+        nh_tb_log::error($sformatf(
+                         "store stream: request of thread %0d with no committed store waiting", t));
       end else begin
-        if (stream_waiting[0].cycle + longint'(StoreRequestDelay) > cycle) begin
+        if (!stream_is_due(stream_waiting[t][0])) begin
           stream_early++;
           if (stream_early <= 3)
             $display(
-                "store stream: store to %h requested in cycle %0d, its report came in %0d",
-                stream_waiting[0].addr,
+                "store stream: store of thread %0d to %h requested in cycle %0d, its report came in %0d",
+                t,
+                stream_waiting[t][0].addr,
                 cycle,
-                stream_waiting[0].cycle
+                stream_waiting[t][0].cycle
             );
         end
-        if ((64'(st_req.paddr) & ~64'd7) != stream_waiting[0].addr)
+        if ((64'(st_req.paddr) & ~64'd7) != stream_waiting[t][0].addr)
           nh_tb_log::error($sformatf(
-                           "store stream: request to %h, the oldest waiting store is %h",
+                           "store stream: request to %h, the oldest waiting store of thread %0d is %h",
                            st_req.paddr,
-                           stream_waiting[0].addr
+                           t,
+                           stream_waiting[t][0].addr
                            ));
-        void'(stream_waiting.pop_front());
+        void'(stream_waiting[t].pop_front());
       end
+      if (stream_hits == 0) stream_first_request = cycle;
+      else if (t != stream_last_thread) stream_switches++;
+      stream_last_thread = t;
+      stream_last_request = cycle;
       stream_hits++;
+      stream_thread_hits[t]++;
       stream_run++;
       if (stream_run > stream_longest) stream_longest = stream_run;
     end else begin
       stream_run = 0;
-      if (due) begin
+      if (due_count > 0) begin
         stream_idle++;
         if (stream_idle <= 3)
-          $display(
-              "store stream: no request in cycle %0d, the store to %h was reported in %0d",
-              cycle,
-              stream_waiting[0].addr,
-              stream_waiting[0].cycle
-          );
+          for (int t = 0; t < Threads; t++)
+          if (stream_waiting[t].size() > 0 && stream_is_due(stream_waiting[t][0]))
+            $display(
+                "store stream: no request in cycle %0d, the store of thread %0d to %h was reported in %0d",
+                cycle,
+                t,
+                stream_waiting[t][0].addr,
+                stream_waiting[t][0].cycle
+            );
       end
     end
   end
@@ -94,26 +122,37 @@ task automatic restart_block();
   clear_run();
 endtask
 
-// One long run of hitting stores to distinct lines, six pages of 32 lines
-task automatic store_stream_run(drain_e policy, int stores);
+// One long run of hitting stores to distinct lines per thread, six pages of 32 lines each,
+// under the default SB caps of the mode
+task automatic store_stream_run(smt_mode_e mode, drain_e policy, int stores);
   bit used[Threads];
-  if (policy != DRAIN_STRICT) begin
-    set_drain(0, policy);
-    config_commit();
+  int count;
+  string tag;
+  count = mode == SMT1 ? 1 : mode == SMT2 ? 2 : 4;
+  tag = mode == SMT1 ? policy.name() : $sformatf("%s_%s", mode.name(), policy.name());
+  if (mode != SMT1) nh_cfg_write(NH_SMT_MODE, 32'(mode));
+  if (policy != DRAIN_STRICT) for (int t = 0; t < count; t++) set_drain(t, policy);
+  if (mode != SMT1 || policy != DRAIN_STRICT) config_commit();
+  for (int t = 0; t < Threads; t++) begin
+    used[t] = t < count;
+    if (!used[t]) continue;
+    gen[t].start(t);
+    for (int page = 0; page < 6; page++)
+      gen[t].emit(enc_u(int'(StreamBase >> 12) + 8 * t + page, 18 + page, 'h37));
+    gen[t].emit(InsnMarkerBegin);
+    for (int s = 0; s < stores; s++) begin
+      emit_sd(t, 1 + s % 16, 64 * (s % 32), 18 + (s / 32) % 6);
+      emit_addi(t, 1 + s % 16, 1 + s % 16, 3);
+    end
+    gen[t].emit(InsnMarkerEnd);
+    gen[t].finish();
   end
-  gen[0].start(0);
-  for (int page = 0; page < 6; page++)
-    gen[0].emit(enc_u(int'(StreamBase >> 12) + page, 18 + page, 'h37));
-  gen[0].emit(InsnMarkerBegin);
-  for (int s = 0; s < stores; s++) begin
-    emit_sd(0, 1 + s % 16, 64 * (s % 32), 18 + (s / 32) % 6);
-    emit_addi(0, 1 + s % 16, 1 + s % 16, 3);
-  end
-  gen[0].emit(InsnMarkerEnd);
-  gen[0].finish();
-  for (int t = 0; t < Threads; t++) used[t] = t == 0;
 
-  stream_waiting.delete();
+  for (int t = 0; t < Threads; t++) begin
+    stream_waiting[t].delete();
+    stream_thread_stores[t] = 0;
+    stream_thread_hits[t] = 0;
+  end
   stream_stores = 0;
   stream_hits = 0;
   stream_run = 0;
@@ -122,20 +161,37 @@ task automatic store_stream_run(drain_e policy, int stores);
   stream_deep = 0;
   stream_idle = 0;
   stream_early = 0;
+  stream_switches = 0;
   stream_watch_on = 1;
   start_programs(used);
   wait_programs(100000);
   stream_watch_on = 0;
   finish_check();
 
-  $display("%s: %0d stores, %0d hit requests, longest run %0d, %0d cycles with a store due",
-           policy.name(), stream_stores, stream_hits, stream_longest, stream_due);
+  $display("%s: %0d stores, %0d hit requests, longest run %0d, %0d cycles with a store due", tag,
+           stream_stores, stream_hits, stream_longest, stream_due);
   $display("%s: %0d cycles with two stores due, %0d due cycles without a request, %0d early",
-           policy.name(), stream_deep, stream_idle, stream_early);
-  measure($sformatf("store_stream_longest_%s", policy.name()), real'(stream_longest));
-  if (stream_stores != longint'(stores))
+           tag, stream_deep, stream_idle, stream_early);
+  measure($sformatf("store_stream_longest_%s", tag), real'(stream_longest));
+  if (mode != SMT1) begin
+    measure($sformatf("store_stream_due_cycles_%s", tag), real'(stream_due));
+    measure($sformatf("store_stream_requests_%s", tag), real'(stream_hits));
+    measure($sformatf("store_stream_idle_due_cycles_%s", tag), real'(stream_idle));
+    measure($sformatf("store_stream_deep_cycles_%s", tag), real'(stream_deep));
+    measure($sformatf("store_stream_thread_switches_%s", tag), real'(stream_switches));
+    if (stream_hits > 0)
+      measure($sformatf("store_stream_requests_per_cycle_%s", tag),
+              real'(stream_hits) / real'(stream_last_request - stream_first_request + 1));
+  end
+  for (int t = 0; t < count; t++)
+  if (stream_thread_stores[t] != longint'(stores) || stream_thread_hits[t] != longint'(stores))
     nh_tb_log::error($sformatf(
-                     "store stream: %0d stores committed, %0d expected", stream_stores, stores));
+                     "store stream: thread %0d committed %0d stores with %0d hit requests, %0d expected",
+                     t,
+                     stream_thread_stores[t],
+                     stream_thread_hits[t],
+                     stores
+                     ));
   if (stream_hits != stream_stores)
     nh_tb_log::error($sformatf(
                      "store stream: %0d hit requests for %0d stores", stream_hits, stream_stores));
@@ -152,9 +208,9 @@ endtask
 task automatic run_store_stream();
   longint unsigned strict_stalls;
   longint unsigned region_stalls;
-  store_stream_run(DRAIN_STRICT, 192);
+  store_stream_run(SMT1, DRAIN_STRICT, 192);
   restart_block();
-  store_stream_run(DRAIN_REGION, 192);
+  store_stream_run(SMT1, DRAIN_REGION, 192);
 
   // SB-full stalls of the store kernel, for comparison
   restart_block();
@@ -163,6 +219,13 @@ task automatic run_store_stream();
   store_kernel_stalls(DRAIN_REGION, region_stalls);
   measure("sb_full_stalls_strict", real'(strict_stalls));
   measure("sb_full_stalls_region", real'(region_stalls));
+endtask
+
+// Four threads stream at once, each at the SMT4 default SB cap of 4
+task automatic run_store_stream_smt4();
+  store_stream_run(SMT4, DRAIN_STRICT, 192);
+  restart_block();
+  store_stream_run(SMT4, DRAIN_REGION, 192);
 endtask
 
 // Head load waits
