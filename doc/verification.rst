@@ -49,6 +49,20 @@ thread ends with ``ecall`` and ``a7 = 93``. A random program is a static
 program whose loops run its instructions again, so a load or store inside a
 loop comes back with the same ``pc`` on every pass.
 
+The random and mode-change tests also give every thread loops of store-load
+pairs, which the memory-dependence predictor can learn. In a pair the store
+writes the thread's base plus an offset that comes out of a divide, and the
+younger load reads the same doubleword (or one of its words) from the base
+register, which has long been ready. The load therefore reads memory before
+the store's address is known, and the violation check flushes the thread. A
+pair loop runs 4 to 12 times and holds one or two pairs among items of the
+test's mix. A program starts with a pair loop right after its prologue, so
+that every thread trains within its first few hundred cycles, and pair loops
+then take 5% of the generator's picks. Forward branches and jumps in a pair
+loop never pass over a pair, because with the same registers on every pass
+they would skip it each time. Other tests set no pair loops and draw no extra
+numbers, so their programs are unchanged.
+
 Every committed uop goes to the reference model (``dv/tb/nh_ref_pkg.sv``), an
 RV64IMA and FP-subset interpreter written from the ISA. It steps the thread
 one instruction, compares the PC and the destination value read from the PRF
@@ -118,8 +132,8 @@ and that NH_CNT_SB_STALL never goes back.
      -
    * - random_smt1, random_smt2, random_smt4
      - Random mixes of every instruction kind in SMT1, SMT2 and SMT4, with
-       misses, mispredicts, (SMT2, SMT4) invalidations and backpressure, on
-       three seeds each
+       loops of store-load pairs, misses, mispredicts, (SMT2, SMT4)
+       invalidations and backpressure, on three seeds each
      - DR-9 (random), R2-2
    * - dep_chain, load_to_use
      - Dependent ALU chains and load-use pairs
@@ -305,11 +319,20 @@ and that NH_CNT_SB_STALL never goes back.
    * - random_smt1_mdp, random_smt2_mdp, random_smt4_mdp, mode_change_mdp,
        mode_change_down_mdp
      - The test without the suffix, on the same three seeds, after every
-       thread's predictor has been enabled. The test prints the predictor
-       counters at the end. Few loads wait in them: 1 to 5 in
-       random_smt1_mdp, 0 to 2 in random_smt2_mdp and none in the SMT4 and
-       mode change variants. So they show mainly that an enabled predictor
-       changes no result, and exercise its waits little
+       thread's predictor has been enabled with no clear interval. The wait
+       counters are read over APB before the program starts and at the end,
+       and the checks of the test itself stay as they are. Fails unless
+       every thread that runs a program had a load wait, if a thread without
+       a program had a wait of either kind, and if a thread's waits exceed
+       the loads or stores it had taken. Threads 2 and 3 of
+       mode_change_down_mdp run only until the quiesce, and must also wait
+       in that time. The test prints each thread's counters, order flushes
+       and pairs. In the fifteen runs of ``make test TEST=name SEED=n`` a
+       running thread had 42 to 323 load waits, except threads 2 and 3 of
+       mode_change_down_mdp with 5 to 18, and 1 to 17 order flushes. Store
+       waits are printed but not checked, because a pair's store waits only
+       while the store of its previous pass has not issued, and some threads
+       had none
      -
    * - snoop_windows
      - SMT2 readers run ``ld flag; ld data`` while another core writes data
@@ -362,8 +385,9 @@ and that NH_CNT_SB_STALL never goes back.
        program and an SMT4 run from the reset state
      -
    * - mode_change, mode_change_down
-     - SMT2 to SMT4 and SMT4 to SMT2 under random traffic with misses and
-       backpressure, on three seeds each, with the completion bound
+     - SMT2 to SMT4 and SMT4 to SMT2 under random traffic with loops of
+       store-load pairs, misses and backpressure, on three seeds each, with
+       the completion bound
      - DR-11
    * - reconfig_smt4_to_smt2
      - SMT4 random traffic with backpressure on every thread (thread 2 in
