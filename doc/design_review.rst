@@ -23,7 +23,11 @@ before their RTL was written (SR-1 to SR-5). The scheduler room that rename now 
 from the entries of the cycle, registered bounds for the D group and the R2
 group, had the same review before its RTL was written (RT-1 and RT-2). So did
 the entry counts that now feed that room from registers (RT-3), and the
-store-set predictor (MDP-1 and MDP-2).
+store-set predictor (MDP-1 and MDP-2). The move-elimination plan had the same
+review before any of its RTL was written (ME-1 to ME-5). Its reviewer also
+worked through the argument that a register shared by a speculative move
+cannot be freed under it, and found that it holds. Move elimination is not
+yet built, so the tests named in its rows are marked as planned.
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -511,3 +515,70 @@ counterexamples`` shows that each model check fails with its fix turned off.
        (581 ps with parts of 16), and in ``make synth UNIT=nh_sched`` the
        worst register path into them has +790 ps. The whole-block figure is
        in the README.
+   * - ME-1
+     - SMT2 to SMT1. Thread 0's last uop ``add x7`` supersedes register R,
+       whose count is 0, and commits in cycle C with the ROB then empty, so
+       the rebuild starts in C+1 and clears the push register, which is still
+       empty. The count stage frees R in C+1, the push stage writes R into
+       the list that the walk has just reset, and the walk lists R as well,
+       so two uops get R. Clearing both stages instead drops the increment of
+       a move that commits in C.
+     - data corruption
+     - The walk starts only when the count and push stages of both classes
+       are empty (``idle_o`` of nh_refcount), and the rebuild clears no
+       pending push. nh_refcount asserts that the walk starts only while it
+       is idle (``a_walk_idle``).
+     - planned: a top-level mode-change test whose continuing thread commits
+       a move and a release of a shared register in its last cycle before
+       the change, with the register-state checks on. Planned: the
+       nh_refcount unit testbench (``a_walk_idle`` is written in the RTL and
+       has run in no test yet)
+   * - ME-2
+     - All 32 FP registers map to P (count 31) and ``fsgnj.d f3, f3, f3``
+       commits. In 5 bits 31 + 1 wraps to 0, the release takes it below
+       zero, and P is freed while 32 entries hold it. Four ``mv`` in one
+       group do the same to an integer count of 30. An assertion on the
+       stored 5-bit count cannot fire.
+     - data corruption
+     - Count plus increments less releases is formed once in a 7-bit signed
+       sum, and the free decision and the bound assertions (-1 to 31 for FP,
+       -1 to 30 for integer) use that sum before it is stored.
+     - planned: a top-level test that maps every FP register to one register
+       and commits copies of it. Planned: the nh_refcount unit testbench,
+       with ``a_sum_bound`` of nh_refcount on (written in the RTL, run in no
+       test yet)
+   * - ME-3
+     - ``add x1; add x1`` in one group pops P and Q and leaves P in flight,
+       neither free nor held by a committed map, so the proposed
+       ``reg_state`` property with three states fails on a correct design.
+       "Once commits have settled" is no state predicate either.
+     - missed target
+     - Four states: free, in flight, committed and awaiting push. The count
+       is zero for a free or in-flight register and, after the updates still
+       in the count stage, equals a committed register's map entries less
+       one. The specification gives the state table.
+     - planned: ``make formal PROP=reg_state`` with a four-state harness (the
+       current harness has three states and no counts)
+   * - ME-4
+     - SMT4 to SMT2 with thread 0 continuing and all 32 FP registers on P.
+       Counting mappings gives thread 0 a list of 111 - 32 = 79, so it owns
+       80 registers and 31 belong to no thread.
+     - lost registers
+     - The quota counts distinct registers. A continuing thread's list is
+       its quota less the distinct registers its RMT holds, which is its
+       non-zero entries less the sum of its counts (110 in this case).
+     - planned: a top-level mode-change test after heavy sharing, with the
+       end-of-test register accounting
+   * - ME-5
+     - The count stage delays every push whatever the enables are, and after
+       an enable is cleared the RMT can still hold shared registers. "With
+       every thread disabled the block behaves exactly as before" is
+       therefore false.
+     - minor
+     - The counts always run, and the enable only stops new eliminations.
+       The specification gives the timing change and the rules and tests
+       that move with it. The committed-head advance does not depend on the
+       counts and stays where it is, so only the push moves.
+     - planned: the existing ``make test`` suite run with the count stage in
+       and elimination disabled, and a test that disables elimination while
+       the RMT holds shared registers

@@ -764,6 +764,47 @@ issues two cycles after that store at the earliest.
        from its previous store
      - The wait is kept, and the SQ clears the bit at the same edge.
 
+Move elimination
+----------------
+
+The changes below come with move elimination, which is not yet in the RTL, so
+none of them is in the current ports or types. The feature is described in
+the Move elimination section of *Newhaven-SMT microarchitecture
+specification*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port or type
+     - Change
+   * - ``nh_uop_t``
+     - gains ``is_move`` (1), set by the front end on an RV64 register copy
+       (``addi rd, rs, 0``, ``add`` or ``or`` with ``x0`` as the other source,
+       ``fsgnj.d rd, rs, rs``). The uop keeps the op, latency and port of the
+       plain instruction and has its source in ``src1``. A copy to integer
+       ``x0`` must not be marked
+   * - ``nh_commit_t``, ``commit_o``
+     - gains ``move`` (1), set when the committed uop was eliminated. Its
+       ``dst`` is then the physical register it shares with its source, and
+       ``old_dst`` the previous mapping of its destination, as for any uop.
+       A marked move that was not eliminated has ``move`` clear and its own
+       ``dst``
+   * - ``issue_o``
+     - an eliminated move never issues and never writes a result
+   * - APB
+     - NH_MOVE_CTRL and NH_CNT_MOVE_ELIM(t), see *Newhaven-SMT registers*
+
+Because commit reports the shared register as a move's ``dst``, a testbench
+that reads each committed destination's value from its register file model
+finds the copied value there, and needs no change for moves. No execution
+model writes the register for the move. For example, after ``add x5, x6, x7`` commits with ``dst``
+P40, ``mv x8, x5`` commits with ``move`` set, ``dst`` P40 and the old mapping
+of ``x8`` as ``old_dst``.
+
+Each eliminated move that commits also raises NH_CNT_MOVE_ELIM of its thread
+at the commit edge, one cycle ahead of ``commit_o``, like NH_CNT_COMMIT.
+
 Reset
 -----
 

@@ -71,6 +71,10 @@ Units
      - store-set predictor: SSIT and LFST in per-thread partitions, training
        requests
      - nh_rename, nh_sched, nh_lq, nh_sq
+   * - nh_refcount
+     - reference counts of one register class for move elimination, built
+       as a unit and not yet connected
+     - nh_freelist
 
 The top is ``nh_smt``. Shared types, the configuration struct ``nh_cfg_t`` and
 the register map live in ``nh_pkg``. The front-end payload and tag, and the cache
@@ -163,6 +167,10 @@ starve another of registers. What is left over by the division (1
 integer and 1 FP register in SMT2, 3 of each in SMT4) stays in a reserve and
 counts as free.
 
+With move elimination (see Move elimination), a register held by several
+committed mappings of its thread counts once, and a superseded register is
+awaiting its release for the two cycles after the commit.
+
 Rename pipeline
 ---------------
 
@@ -240,6 +248,16 @@ that commit, and the pending advance moves both heads on in the next cycle, so
 a committed destination is never given back. A rebuild clears the pending
 push, which is safe because the walk frees every register that no continuing
 committed map keeps.
+
+With move elimination, commit hands each superseded mapping to nh_refcount
+instead of straight to the tail. The register is pushed only when no
+committed mapping of its thread still holds it, two cycles after the commit,
+while the committed head still advances one cycle after the commit. An
+eliminated move pops nothing, so the pop heads, the committed head and the
+heads saved in a checkpoint move only by the registers really popped. A
+rebuild then clears no pending push. It starts its walk once the count and
+push stages of both classes are empty, and the walk keeps the counts of the
+registers that continuing maps hold.
 
 A uop marked needs-checkpoint (a conditional branch or an indirect jump) takes a
 checkpoint in R2, at most one per cycle and within the thread's checkpoint
@@ -1128,6 +1146,436 @@ cycle count is 24 bits wide. Enable bits of threads above the configured
 thread count read as 0 and are ignored. The wait counters count at D, from
 the D stage's report of the waits it kept.
 
+Move elimination
+----------------
+
+This section describes move elimination, which is not yet in the RTL, and no
+part of it is the behaviour of the current block. Until it is built, the
+other sections describe the block as it is, and the paragraphs in them that
+begin "With move elimination" give what will change.
+
+A register copy is renamed rather than executed. Rename points the copy's
+destination at its source's physical register, so the copy takes no register,
+no scheduler entry and no issue port, and its dependents read the source
+register directly. Several architectural registers of one thread can then
+hold one physical register, and a count of references per register decides
+whether a release at commit really frees it. The counts live in a new unit,
+nh_refcount, with one instance per register class beside each
+nh_freelist_class. Elimination itself is in nh_rename.
+
+What is a move
+~~~~~~~~~~~~~~
+
+The front end marks a move with the decoded flag ``is_move``, as it marks
+region markers. It marks these RV64 copies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Instruction
+     - Class
+     - Note
+   * - ``addi rd, rs, 0``
+     - integer
+     - includes ``mv``
+   * - ``add rd, rs, x0``, ``add rd, x0, rs``
+     - integer
+     -
+   * - ``or rd, rs, x0``, ``or rd, x0, rs``
+     - integer
+     -
+   * - ``fsgnj.d rd, rs, rs``
+     - FP
+     - includes ``fmv.d``, a copy of all 64 bits
+
+``fsgnj.s`` is not a copy, because an input that is not NaN-boxed gives the
+canonical NaN, and ``addiw`` sign-extends, so neither is marked. A copy whose
+destination is integer ``x0`` is not marked, and copies between the classes
+(``fmv.x.d``, ``fmv.d.x``) are never eliminated. The front end gives a marked
+uop the same op, latency and port as it would give the unmarked instruction,
+with its one register source in ``src1``, because a move that is not
+eliminated executes as an ordinary uop.
+
+NH_MOVE_CTRL gives each thread an enable bit and selects the classes. It is
+applied at NH_COMMIT without a quiesce, like NH_MDP_CTRL, and reset clears
+every enable. The enable only decides whether new moves are eliminated. A
+committed map can still hold shared registers after the enable is cleared, so
+the counts always run, whatever the enables are.
+
+Rename
+~~~~~~
+
+R1 decides for each lane whether its uop is eliminated. It is when
+``is_move`` is set, the uop carries no front-end exception, its thread's enable
+is set for its class in the live NH_MOVE_CTRL, and its source is not the
+destination of an older eliminated move of the same group. R1 decides the
+lanes in order, which is a chain of three gates, and registers the result with
+the group. The enable is read in R1, so a group already in R2 when it changes
+is renamed as R1 decided.
+
+In R2 an eliminated move takes its source's mapping after the group bypass as
+its physical destination, and writes it into the map as its destination's
+mapping. It pops no register, and its ROB entry is written complete at D, as a
+marker's is, with no scheduler or LSQ entry. Because a move whose source comes
+from an earlier eliminated move of its group executes, the destination of an
+eliminated move is either the map entry or the free-list entry of an older uop
+of the group, and the bypass gains one multiplexer level only. A move whose
+source maps to register 0 points its destination at register 0, which is
+never counted or freed, so ``mv a0, zero`` is eliminated too.
+
+The scheduler's ready table is not touched by an eliminated move. Its
+destination is not marked not ready at D, and a younger uop of the same group
+that reads it takes the ready bit of the shared register from the table,
+rather than the rule that a source written by an older uop of the group is
+not ready.
+
+R1's room and resource checks may count a move as a scheduler uop and a pop,
+which is conservative. Everything that moves a pointer counts only what was
+allocated: the pop bits that move the free-list heads, the committed-head
+advance, the heads saved in a checkpoint, the allocation's ``to_sched`` bits
+and so the scheduler's room.
+
+For example, take the enabled group ``add x5, x6, x7; mv x8, x5; mv x9, x8;
+sub x10, x9, x1``. The ``add`` pops P1 for ``x5``. The first move's source
+comes from the ``add``, which is not a move, so ``x8`` maps to P1 and the move
+is eliminated. The second move's source is the destination of an eliminated
+move, so it pops P2 and executes on an integer port. The ``sub`` reads P2. The
+group pops two integer registers and writes three scheduler entries.
+
+With elimination on, a stream of groups of two independent integer uops and
+two moves renames and commits four uops per cycle on one thread, where the
+three integer ports cap it at three without elimination. In the chain
+``add; mv; add`` with latency-1 adds, the second ``add`` issues one cycle
+after the first.
+
+Commit of a move
+~~~~~~~~~~~~~~~~
+
+An eliminated move commits as soon as it reaches the head. Its commit slot
+has ``move`` set, the shared register as ``dst`` and the old mapping of its
+destination as ``old_dst``, and the RMT is written as for any uop. A marked
+move that was not eliminated commits with ``move`` clear, like any other uop.
+
+Reference counts
+~~~~~~~~~~~~~~~~
+
+Each physical register except register 0 has a count of its extra committed
+references. It is the number of committed map entries of its thread that hold
+the register, less one, and it is zero while the register is free or in
+flight. Only commit changes a count, so no flush ever repairs one. A register
+belongs to one thread at a time, so a register's entries are all in one RMT.
+
+Each commit lane of the class gives the unit at most one increment and one
+release:
+
+* an eliminated move adds one to the count of its ``dst``, unless that is
+  register 0;
+* every uop with a destination of the class, the move included, releases its
+  ``old_dst``, unless that is register 0.
+
+For every register, the group's increments are added to the count and its
+releases subtracted in one signed sum of 7 bits (at full size). The register is freed exactly
+when the sum falls below zero, and its count then becomes zero. Otherwise the
+sum is stored. No lane order is needed, because the sum is formed once for the
+whole group. When two lanes release the same register and it is freed, it is
+pushed once, by the lower of the lanes.
+
+The sum of a correct design lies between -1 and 31 for FP registers (32
+architectural registers on one) and between -1 and 30 for integer registers
+(``x1`` to ``x31``). Both bounds are asserted on the sum before it is stored,
+so an overflow cannot wrap unseen, and a stored count never exceeds 31.
+
+For example, ``x1``, ``x2`` and ``x3`` of thread 0 map to P with a count of 2,
+and ``x4`` maps to Q with a count of 0. One group commits ``add x1``, ``add
+x2``, ``mv x4, x3`` and ``add x3``. P gains one increment and three releases,
+so its sum is 2 + 1 - 3 = 0 and only ``x4`` holds it. Q is released once, its
+sum is -1, and Q is pushed.
+
+A register that a speculative move has just shared cannot be freed under it.
+The map entry that the move read was made by a uop older than the move, so
+the uop that supersedes that entry is younger than the move and commits after
+it, by which time the move's increment is in the count. A move that a flush
+kills has made no increment, and so has every uop younger than it.
+
+Count and push stages
+~~~~~~~~~~~~~~~~~~~~~
+
+The count decision takes a stage of its own after the free lists' commit
+register, so a release reaches the free list two cycles after its commit
+instead of one. For a commit at edge C:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - C
+     - the commit lanes leave the ROB late in the cycle and are registered in
+       nh_freelist_class, as today. The RMT is written at edge C
+   * - C+1
+     - count stage. The committed-head advance of the lanes' popped
+       destinations lands, as today. nh_refcount forms every register's sum
+       from the registered lanes, writes the counts at edge C+1, and registers
+       the pushes with their ranks
+   * - C+2
+     - push stage. nh_freelist_class writes the pushes at the tails from
+       nh_refcount's push register, and the free count rises at edge C+2
+   * - C+3
+     - a group in R1 sees the pushed registers in the free count
+
+We looked at the commit register stage of nh_freelist_class before choosing.
+Its cycle already holds the tail add of each lane's rank, the wrap against the
+partition end and the decode of four list write ports. Its
+register-to-register slack in the nh_freelist unit run of ``make synth`` (+1073
+ps, in the README's synthesis table) is about ten gate levels. The count
+decision, from the index decode to a lane's push bit and its rank, is about 20
+levels, and it would sit in front of the tail add. The stage's
+port-charged worst slack, +119 ps, is the capture of the late commit lanes
+themselves, so nothing can be moved into the commit cycle either.
+
+The committed-head advance does not depend on the counts, because it follows
+the lanes that popped, so it stays in the commit register stage. The free
+lists' handling of a thread flush in the cycle of a commit (see Rename, free
+lists and checkpoints) is therefore unchanged. Only the push moves, and it
+moves whatever the enables are.
+
+Reference-count unit
+~~~~~~~~~~~~~~~~~~~~
+
+nh_refcount has the parameters of nh_freelist_class (``Cfg``, ``Class``,
+``NumRegs``, ``NumAregs``). Its lanes come from nh_freelist_class's commit
+register, so it sees them in the count stage. Its push outputs come from its
+own register and are valid in the push stage, one cycle after the lanes that
+caused them. ``T`` is ``Cfg.threads``, and every array over ``[4]`` is indexed
+by commit lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 18 52
+
+   * - Port
+     - Dir
+     - Type, width
+     - Stage and meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1 each
+     - reset clears every count and the push register
+   * - ``lane_thread_i[4]``
+     - in
+     - ``thread_t``, 2
+     - count stage. The committing thread of the lane
+   * - ``lane_inc_i[4]``
+     - in
+     - 1 per lane
+     - count stage. The lane committed an eliminated move of this class
+       whose ``dst`` is not register 0
+   * - ``lane_inc_preg_i[4]``
+     - in
+     - ``preg_t``, 9
+     - count stage. That move's ``dst``
+   * - ``lane_rel_i[4]``
+     - in
+     - 1 per lane
+     - count stage. The lane committed a uop with a destination of this class
+       whose ``old_dst`` is not register 0
+   * - ``lane_rel_preg_i[4]``
+     - in
+     - ``preg_t``, 9
+     - count stage. That uop's ``old_dst``
+   * - ``push_o[4]``
+     - out
+     - 1 per lane
+     - push stage, from a register. The lane's release freed its register.
+       Of the lanes that release one freed register, only the lowest is set
+   * - ``push_preg_o[4]``
+     - out
+     - ``preg_t``, 9
+     - push stage. The freed register, ``lane_rel_preg_i`` of the lane
+   * - ``push_thread_o[4]``
+     - out
+     - ``thread_t``, 2
+     - push stage. ``lane_thread_i`` of the lane
+   * - ``push_rank_o[4]``
+     - out
+     - 3 bits
+     - push stage. The number of lower lanes of the same thread with
+       ``push_o`` set, which is the lane's place after the thread's tail
+   * - ``push_count_o[T]``
+     - out
+     - 3 bits per thread
+     - push stage. The number of the thread's lanes with ``push_o`` set
+   * - ``walk_start_i``
+     - in
+     - 1
+     - the first cycle of the rebuild walk. At its edge the count of every
+       register whose ``keep_i`` bit is clear is cleared. Must be set only
+       while ``idle_o`` is set
+   * - ``keep_i``
+     - in
+     - ``NumRegs`` bits
+     - with ``walk_start_i``, the registers that a continuing thread's RMT
+       holds. Bit 0 is not used
+   * - ``idle_o``
+     - out
+     - 1
+     - no lane in the count stage has ``lane_inc_i`` or ``lane_rel_i`` set
+       and no ``push_o`` is set
+   * - ``count_o[NumRegs]``
+     - out
+     - 5 bits per register at full size
+     - the stored counts, for the harnesses and the rebuild checks. Entry 0
+       is always 0
+
+The unit has no handshake besides ``idle_o``, because the free lists accept
+four pushes in every cycle. A count stored at edge N is the one that the
+lanes of cycle N+1 add to, and an increment and a release of one register in
+one cycle are summed, never applied one after the other. An assertion fails
+when ``lane_inc_i`` or ``lane_rel_i`` names register 0 or a register at or
+above ``NumRegs``.
+
+The unit decides each count twice, on two paths that share only the decoded
+lane indices, and asserts that they agree. The register path serves the
+stored count. Every register matches its index against the four increment and
+the four release indices, counts the matches with two small adders, and forms
+its 7-bit sum. The lane path serves the push. For each lane it reads the count
+of the lane's release register through a one-hot AND-OR over the registers,
+compares the lane's release index with the other lanes' indices to count the
+increments and releases of the same register, and forms the same sum for that
+register alone. The push bit needs no second read of the register path's
+result, which keeps it at about 16 gate levels before the rank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Step
+     - Levels
+     - Note
+   * - index decode
+     - 3
+     - three 3-bit predecodes per lane and an AND3 per register
+   * - count of matches
+     - 3
+     - four bits to a 3-bit sum, for increments and releases apiece
+   * - 7-bit sum
+     - 7
+     - count plus increments plus inverted releases, one carry-save row and
+       a 7-bit adder
+   * - register path, next count
+     - 2
+     - zero when freed, then the walk's clear, about 15 levels to the flop
+   * - lane path, count read
+     - 5
+     - AND-OR over 288 registers after the decode, in parallel with the
+       lane compares
+   * - lane path, push bit
+     - 1
+     - sign of the lane's sum, its release valid and no lower lane with the
+       same register, about 16 levels
+   * - rank and thread count
+     - 4
+     - at most three lower lanes per rank, about 20 levels to the push
+       register
+
+Flushes
+~~~~~~~
+
+A branch flush restores the checkpointed map, and a thread flush copies the
+RMT into the map, both as today, so a killed move leaves no trace. Neither
+touches a count. The committed head and the thread-flush rule of the free
+lists are unchanged, because a move pops nothing and advances nothing.
+
+Rebuild and quota
+~~~~~~~~~~~~~~~~~
+
+A rebuild clears no pending commit work. It starts its walk only when both
+classes' ``idle_o`` is set, so every count decision in flight has stored its
+count and made its push before the walk resets the lists. A push that lands
+after the rebuild has started only changes the old lists, which the walk then
+writes over. No thread commits during a mode change, so the wait is at most
+two cycles after the last commit. When a thread continues there is no wait at
+all, because the mark alone takes 16 cycles per continuing thread.
+
+The mark reads the continuing RMTs as today, and a register held by several
+entries of one thread is marked once. The walk frees a register only when no
+continuing RMT entry holds it, clears the count of every register it puts
+into a free list, and keeps the counts of the registers that a continuing RMT
+holds. A started thread's maps go back to register 0, so every register it
+held, shared or not, is freed and counted zero.
+
+The quota counts distinct registers. A thread owns exactly its quota of
+registers, each one free in its list, in flight, held by one or more of its
+committed map entries (register 0 aside), or awaiting its push. After a
+rebuild, a continuing thread's list therefore holds its quota less the
+distinct registers its RMT holds. That is its non-zero RMT entries less the
+sum of the counts of the registers it holds. For example, in SMT4 to SMT2
+with thread 0 continuing and all 32 FP registers on P, P's count is 31, the
+RMT holds one distinct register, and thread 0's new FP list holds 111 - 1 =
+110 registers.
+
+Register states
+~~~~~~~~~~~~~~~
+
+Every physical register other than register 0 is in exactly one of four
+states. Its count must agree with the state, and these conditions replace the
+three states of the ``reg_state`` property.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 36
+
+   * - State
+     - Register
+     - Count
+   * - free
+     - in its thread's free list or in the reserve
+     - 0
+   * - in flight
+     - popped by a uop that has not committed
+     - 0
+   * - committed
+     - held by one or more committed map entries of its thread
+     - the count, plus the increments and less the releases in the count
+       stage, equals the entries less one
+   * - awaiting push
+     - held by no committed map entry, with the release that freed it in the
+       count stage or in the push stage
+     - in the count stage, the count plus the pending increments less the
+       releases is -1. In the push stage it is 0
+
+For example, ``add x1; add x1`` in one group pops P and Q, and P is in flight
+until the first ``add`` commits. If both commit at edge C, the RMT holds Q
+from C on and P is never committed. P's release is in the count stage in C+1
+with a sum of -1, so P is awaiting push in C+1 and C+2 and free from C+3.
+
+What moves with the push
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The push lands a cycle later in every configuration, elimination enabled or
+not. These rules and checks move with it:
+
+* a superseded register is awaiting its push for the two cycles after its
+  commit, not one, in the quota (see Threads, partitions and caps) and in the
+  ``reg_state`` harness and its SVA twin;
+* the rebuild waits for the count and push stages instead of clearing the
+  pending push (design review rows TM-7 and ME-1);
+* nh_freelist_class's pool-conservation, pending-push and walk assertions
+  count the pushes from nh_refcount's push register;
+* a group can use a released register one cycle later, which lowers only the
+  throughput of a thread whose free list is nearly empty.
+
+The committed-head advance and the thread-flush rule do not move, and the
+top-level ports see no change in the timing of commits or flushes. The test
+mirror's rule that a take counts only in the next cycle still holds, because a
+register now reaches the list later. The test that fills a list to its quota
+(``commit_release_flush``) and the rename unit testbench's drain, which waits
+three cycles after the last commit, should still pass with the later push. We
+have read them for this, and neither has been run against a design with the
+count stage.
+
 Store buffer
 ------------
 
@@ -1290,6 +1738,12 @@ store and one region marker commit per cycle, and a marker is the last uop
 committed in its cycle. A commit releases the old mapping, writes the RMT, frees
 the ROB and LQ entries and moves a store from the SQ head into the SB. A store
 that finds no SB room stops its thread's commit for that cycle.
+
+With move elimination, a commit releases the old mapping to the reference
+counts, which free it only when no committed mapping of the thread holds it
+any more. An eliminated move's ROB entry is complete from D, so the move
+commits when it reaches the head, and its commit slot carries the shared
+register as its physical destination.
 
 AMO, LR and SC are executed by the execution model in the shared L1 as
 variable-latency uops on int2. They are serializing: they are selected only when
@@ -1467,6 +1921,13 @@ of started threads to register 0, clears their region flags and applies their
 pending drain policy, and restarts the threads. Continuing threads keep their
 region flag. Unaffected threads rename and commit
 throughout. NH_STATUS shows busy from NH_COMMIT until the restart, then done.
+
+With move elimination, the walk waits until the reference counts of both
+classes have no decision or push in flight, which is at most two cycles after
+the last commit and is over before the mark ends whenever a thread continues.
+A continuing thread's new list holds its quota less the distinct registers its
+RMT holds (see Move elimination). NH_MOVE_CTRL applies at NH_COMMIT like
+NH_MDP_CTRL and affects no thread.
 
 The whole change must end within 256 cycles of the later of NH_COMMIT and the
 last affected store performing.
