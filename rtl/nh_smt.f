@@ -8,6 +8,7 @@ rtl/nh_rename_group.sv
 rtl/nh_rename.sv
 rtl/nh_freelist_class.sv
 rtl/nh_freelist.sv
+rtl/nh_refcount.sv
 rtl/nh_rob_ptr.sv
 rtl/nh_rob_entry.sv
 rtl/nh_rob_window.sv
