@@ -1480,6 +1480,10 @@ result, which keeps it at about 16 gate levels before the rank.
      - at most three lower lanes per rank, about 20 levels to the push
        register
 
+These levels are counted from the structure. No synthesis run of nh_refcount
+has been made yet, and ``make synth UNIT=nh_refcount`` is the run that will
+give its slack.
+
 Flushes
 ~~~~~~~
 
