@@ -1206,8 +1206,8 @@ the counts always run, whatever the enables are.
 Rename
 ~~~~~~
 
-R1 decides for each lane whether its uop is eliminated. It is when
-``is_move`` is set, the uop carries no front-end exception, its thread's enable
+R1 decides for each lane whether its uop is eliminated. A uop is eliminated
+when ``is_move`` is set, the uop carries no front-end exception, its thread's enable
 is set for its class in the live NH_MOVE_CTRL, and its source is not the
 destination of an older eliminated move of the same group. R1 decides the
 lanes in order, which is a chain of three gates, and registers the result with
@@ -1221,8 +1221,9 @@ marker's is, with no scheduler or LSQ entry. Because a move whose source comes
 from an earlier eliminated move of its group executes, the destination of an
 eliminated move is either the map entry or the free-list entry of an older uop
 of the group, and the bypass gains one multiplexer level only. A move whose
-source maps to register 0 points its destination at register 0, which is
-never counted or freed, so ``mv a0, zero`` is eliminated too.
+source is integer ``x0``, or maps to register 0, points its destination at
+register 0, which is never counted or freed, so ``mv a0, zero`` is eliminated
+too.
 
 The scheduler's ready table is not touched by an eliminated move. Its
 destination is not marked not ready at D, and a younger uop of the same group
@@ -1275,11 +1276,11 @@ release:
   ``old_dst``, unless that is register 0.
 
 For every register, the group's increments are added to the count and its
-releases subtracted in one signed sum of 7 bits (at full size). The register is freed exactly
-when the sum falls below zero, and its count then becomes zero. Otherwise the
-sum is stored. No lane order is needed, because the sum is formed once for the
-whole group. When two lanes release the same register and it is freed, it is
-pushed once, by the lower of the lanes.
+releases subtracted in one signed sum of 7 bits (at full size). The register
+is freed exactly when the sum falls below zero, and its count then becomes
+zero. Otherwise the sum is stored. No lane order is needed, because the sum is
+formed once for the whole group. When several lanes release one register that
+is freed, it is pushed once, by the lowest of them.
 
 The sum of a correct design lies between -1 and 31 for FP registers (32
 architectural registers on one) and between -1 and 30 for integer registers
@@ -1329,11 +1330,11 @@ We looked at the commit register stage of nh_freelist_class before choosing.
 Its cycle already holds the tail add of each lane's rank, the wrap against the
 partition end and the decode of four list write ports. Its
 register-to-register slack in the nh_freelist unit run of ``make synth`` (+1073
-ps, in the README's synthesis table) is about ten gate levels. The count
+ps, in the README's synthesis table) is eight to ten gate levels. The count
 decision, from the index decode to a lane's push bit and its rank, is about 20
-levels, and it would sit in front of the tail add. The stage's
-port-charged worst slack, +119 ps, is the capture of the late commit lanes
-themselves, so nothing can be moved into the commit cycle either.
+levels, and it would sit in front of the tail add. The commit lanes arrive
+late in the commit cycle, which is why the free lists register them, so the
+decision cannot move into that cycle either.
 
 The committed-head advance does not depend on the counts, because it follows
 the lanes that popped, so it stays in the commit register stage. The free
