@@ -1504,8 +1504,10 @@ writes over. No thread commits during a mode change, so the wait is at most
 two cycles after the last commit. When a thread continues there is no wait at
 all, because the mark alone takes 16 cycles per continuing thread.
 
-The mark reads the continuing RMTs as today, and a register held by several
-entries of one thread is marked once. The walk frees a register only when no
+The mark reads the continuing RMTs as today. A register held by several
+entries of one thread is marked once and counted once among the registers
+that the thread keeps, so the thread's kept count is a count of distinct
+registers. The walk frees a register only when no
 continuing RMT entry holds it, clears the count of every register it puts
 into a free list, and keeps the counts of the registers that a continuing RMT
 holds. A started thread's maps go back to register 0, so every register it
