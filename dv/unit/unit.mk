@@ -9,10 +9,12 @@ UNIT_SCHED_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_age_matrix.sv rtl/nh_
 	rtl/nh_sched_half.sv rtl/nh_sched_exec.sv rtl/nh_sched_bind.sv rtl/nh_sched_room.sv rtl/nh_sched.sv \
 	rtl/nh_replay.sv dv/unit/sched/tb_sched.sv
 UNIT_MDP_SRCS := rtl/nh_pkg.sv rtl/nh_mdp_train.sv rtl/nh_mdp.sv dv/unit/mdp/tb_mdp.sv
+UNIT_REFCOUNT_SRCS := rtl/nh_pkg.sv rtl/nh_refcount.sv dv/unit/refcount/tb_refcount_pkg.sv \
+	dv/unit/refcount/tb_refcount.sv
 UNIT_SEEDS ?= 1 2 3
 UNIT_SCHED_TESTS := chain stream random muldiv flush room wait wait_thread
 
-.PHONY: unit unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp
+.PHONY: unit unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp unit-refcount
 
 unit: unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp
 
@@ -64,4 +66,16 @@ unit-mdp: $(UNIT_DIR)/mdp/tb
 	  $(UNIT_DIR)/mdp/tb +SEED=$$seed >$(UNIT_DIR)/mdp/$$seed.log 2>&1; \
 	  grep -q "^PASS" $(UNIT_DIR)/mdp/$$seed.log || { echo "FAIL unit mdp seed $$seed"; exit 1; }; \
 	  echo "PASS unit mdp seed $$seed"; \
+	done
+
+$(UNIT_DIR)/refcount/tb: $(UNIT_REFCOUNT_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_refcount -Mdir $(@D) $^ -o tb >$(@D)/build.log 2>&1 \
+		|| { tail -30 $(@D)/build.log; exit 1; }
+
+unit-refcount: $(UNIT_DIR)/refcount/tb
+	@for seed in $(UNIT_SEEDS); do \
+	  $(UNIT_DIR)/refcount/tb +SEED=$$seed >$(UNIT_DIR)/refcount/$$seed.log 2>&1; \
+	  grep -q "^PASS" $(UNIT_DIR)/refcount/$$seed.log || { echo "FAIL unit refcount seed $$seed"; exit 1; }; \
+	  echo "PASS unit refcount seed $$seed"; \
 	done

@@ -10,59 +10,74 @@ module tb_refcount;
   localparam nh_cfg_t Cfg = NhCfgFull;
   localparam int Threads = Cfg.threads;
   localparam int NumRegs[Classes] = '{Cfg.int_pregs, Cfg.fp_pregs};
-  localparam int PushLatency = 2;
-  localparam int IdleWait = 4;
-  localparam int WalkWidth = GroupWidth;
+  localparam int NumAregs[Classes] = '{Cfg.int_aregs, Cfg.fp_aregs};
+  localparam int MaxRegs = Cfg.int_pregs > Cfg.fp_pregs ? Cfg.int_pregs : Cfg.fp_pregs;
+  localparam int CountW = 5;
+  localparam int PushLatency = 1;
+  localparam int IdleWait = 3;
+  localparam int WalkCycles = (MaxRegs + GroupWidth - 1) / GroupWidth;
   localparam int MaxCycles = 400000;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
   always #5 clk = !clk;
 
-  // Unit ports
-  nh_commit_t [CommitWidth-1:0] commit;
-  logic [CommitWidth-1:0] commit_move;
+  // Count-stage lanes in, push stage and counts out, per class
+  thread_t [Classes-1:0][CommitWidth-1:0] lane_thread;
+  logic [Classes-1:0][CommitWidth-1:0] lane_inc;
+  preg_t [Classes-1:0][CommitWidth-1:0] lane_inc_preg;
+  logic [Classes-1:0][CommitWidth-1:0] lane_rel;
+  preg_t [Classes-1:0][CommitWidth-1:0] lane_rel_preg;
   logic [Classes-1:0][CommitWidth-1:0] push;
   preg_t [Classes-1:0][CommitWidth-1:0] push_preg;
   thread_t [Classes-1:0][CommitWidth-1:0] push_thread;
+  logic [Classes-1:0][CommitWidth-1:0][GroupCntW-1:0] push_rank;
+  logic [Classes-1:0][Threads-1:0][GroupCntW-1:0] push_count;
+  logic [Classes-1:0] walk_start;
+  logic [Classes-1:0][MaxRegs-1:0] keep;
   logic [Classes-1:0] idle;
-  logic [Classes-1:0][WalkWidth-1:0] clear_valid;
-  preg_t [Classes-1:0][WalkWidth-1:0] clear_preg;
+  logic [Classes-1:0][MaxRegs-1:0][CountW-1:0] count;
 
   for (genvar c = 0; c < Classes; c++) begin : g_class
     nh_refcount #(
-        .Cfg    (Cfg),
-        .Class  (rclass_e'(c)),
-        .NumRegs(NumRegs[c])
+        .Cfg     (Cfg),
+        .Class   (rclass_e'(c)),
+        .NumRegs (NumRegs[c]),
+        .NumAregs(NumAregs[c])
     ) u_dut (
-        .clk_i        (clk),
-        .rst_ni       (rst_ni),
-        .commit_i     (commit),
-        .commit_move_i(commit_move),
-        .push_o       (push[c]),
-        .push_preg_o  (push_preg[c]),
-        .push_thread_o(push_thread[c]),
-        .idle_o       (idle[c]),
-        .clear_valid_i(clear_valid[c]),
-        .clear_preg_i (clear_preg[c])
+        .clk_i          (clk),
+        .rst_ni         (rst_ni),
+        .lane_thread_i  (lane_thread[c]),
+        .lane_inc_i     (lane_inc[c]),
+        .lane_inc_preg_i(lane_inc_preg[c]),
+        .lane_rel_i     (lane_rel[c]),
+        .lane_rel_preg_i(lane_rel_preg[c]),
+        .push_o         (push[c]),
+        .push_preg_o    (push_preg[c]),
+        .push_thread_o  (push_thread[c]),
+        .push_rank_o    (push_rank[c]),
+        .push_count_o   (push_count[c]),
+        .walk_start_i   (walk_start[c]),
+        .keep_i         (keep[c][NumRegs[c]-1:0]),
+        .idle_o         (idle[c]),
+        .count_o        (count[c][NumRegs[c]-1:0])
     );
   end
 
   refcount_model model[Classes];
   refcount_driver driver;
 
-  // Pushes the model expects, by the cycle they must be seen in
-  typedef struct {
-    int cycle;
-    int rclass;
-    int preg;
-    int thread;
-  } expect_t;
+  // What the push register must hold in the next cycle, per class and lane,
+  // and the counts the model holds after the last edge
+  bit want_push[Classes][CommitWidth];
+  int want_preg[Classes][CommitWidth];
+  int want_thread[Classes][CommitWidth];
+  int want_count[Classes][];
 
-  expect_t expected[$];
   int unsigned cycle;
   int errors;
   int checked_pushes;
+  int checked_counts;
   int walk_clears;
   int idle_waits[$];
 
@@ -81,98 +96,123 @@ module tb_refcount;
     end
   endtask
 
-  // Last cycle a group with a destination of the class was driven
-  int last_commit[Classes];
-
-  function automatic bit stages_busy(int rclass);
-    return last_commit[rclass] >= 0 && cycle <= last_commit[rclass] + PushLatency;
+  function automatic bit want_any_push(int rclass);
+    for (int s = 0; s < CommitWidth; s++) if (want_push[rclass][s]) return 1'b1;
+    return 1'b0;
   endfunction
 
-  // Pushes seen in this cycle against the model's, as sets per class
-  task automatic check_pushes();
+  // The push register and the stored counts, against the model
+  task automatic check_outputs();
     for (int c = 0; c < Classes; c++) begin
-      for (int s = 0; s < CommitWidth; s++) begin
-        int found;
-        if (push[c][s] !== 1'b1) continue;
-        found = -1;
-        foreach (expected[e]) begin
-          if (found < 0 && expected[e].cycle == cycle && expected[e].rclass == c &&
-              expected[e].preg == push_preg[c][s])
-            found = e;
-        end
-        if (found < 0) begin
+      int ranks[MaxThreads];
+      string name;
+      name = c == RC_INT ? "integer" : "FP";
+      if ($isunknown(push[c]) || $isunknown(idle[c])) begin
+        errors++;
+        $display("ERROR cycle %0d %s: unknown push or idle bits", cycle, name);
+      end
+      for (int p = 0; p < NumRegs[c]; p++) begin
+        if ($isunknown(count[c][p])) begin
           errors++;
-          if (errors <= 30)
-            $display("ERROR cycle %0d class %0d lane %0d: push of register %0d not expected", cycle,
-                     c, s, push_preg[c][s]);
-        end else begin
-          check($sformatf("class %0d push of register %0d thread", c, push_preg[c][s]),
-                push_thread[c][s], expected[found].thread);
-          expected.delete(found);
+          $display("ERROR cycle %0d %s: unknown count of register %0d", cycle, name, p);
+          break;
+        end
+      end
+      ranks = '{default: 0};
+      for (int s = 0; s < CommitWidth; s++) begin
+        check($sformatf("%s push lane %0d", name, s), push[c][s], want_push[c][s]);
+        if (push[c][s] && want_push[c][s]) begin
+          check($sformatf("%s push lane %0d register", name, s), push_preg[c][s], want_preg[c][s]);
+          check($sformatf("%s push lane %0d thread", name, s), push_thread[c][s],
+                want_thread[c][s]);
+          check($sformatf("%s push lane %0d rank", name, s), push_rank[c][s],
+                ranks[want_thread[c][s]]);
+          ranks[want_thread[c][s]]++;
           checked_pushes++;
         end
       end
-    end
-    for (int e = expected.size() - 1; e >= 0; e--) begin
-      if (expected[e].cycle <= cycle) begin
-        errors++;
-        if (errors <= 30)
-          $display("ERROR cycle %0d class %0d: register %0d of thread %0d not pushed", cycle,
-                   expected[e].rclass, expected[e].preg, expected[e].thread);
-        expected.delete(e);
+      for (int t = 0; t < Threads; t++)
+        check($sformatf("%s push count of thread %0d", name, t), push_count[c][t], ranks[t]);
+      for (int p = 0; p < NumRegs[c]; p++) begin
+        check($sformatf("%s count of register %0d", name, p), count[c][p], want_count[c][p]);
       end
+      checked_counts++;
     end
   endtask
 
-  // Drive a group for the next edge and give it to the models
+  // idle_o follows this cycle's lanes, so it is checked once they settle
+  task automatic check_idle(bit pushing[Classes]);
+    #1;
+    for (int c = 0; c < Classes; c++) begin
+      check($sformatf("class %0d idle", c), idle[c],
+            !(|lane_inc[c]) && !(|lane_rel[c]) && !pushing[c]);
+    end
+  endtask
+
+  task automatic drive_quiet();
+    lane_thread = '0;
+    lane_inc = '0;
+    lane_inc_preg = '0;
+    lane_rel = '0;
+    lane_rel_preg = '0;
+    walk_start = '0;
+    keep = '0;
+  endtask
+
+  // Decode a group into each class's lanes as the free list's commit
+  // register would, give it to the models, and work out the pushes due in
+  // the next cycle
   task automatic drive(group_t group);
-    commit = '0;
-    commit_move = '0;
-    for (int s = 0; s < CommitWidth; s++) begin
-      lane_t lane;
-      lane = group[s];
-      if (!lane.valid) continue;
-      commit[s].valid = 1'b1;
-      commit[s].thread = thread_t'(lane.thread);
-      commit[s].op = lane.has_dst && lane.rclass == RC_FP ? OP_FP : OP_ALU;
-      if (lane.has_dst) begin
-        commit[s].dst_areg = '{valid: 1'b1, rclass: rclass_e'(lane.rclass), idx: areg_t'(lane.areg)};
-        commit[s].dst = '{valid: 1'b1, rclass: rclass_e'(lane.rclass), idx: preg_t'(lane.dst)};
-        commit[s].old_dst = preg_t'(lane.old_dst);
-        commit_move[s] = lane.move;
-      end else begin
-        commit[s].op = OP_STORE;
-        commit[s].is_store = 1'b1;
-      end
-    end
-    for (int s = 0; s < CommitWidth; s++) begin
-      if (group[s].valid && group[s].has_dst) last_commit[group[s].rclass] = cycle;
-    end
     for (int c = 0; c < Classes; c++) begin
       release_t freed[$];
-      model[c].commit(group, freed);
-      foreach (freed[f]) begin
-        expected.push_back('{cycle: cycle + PushLatency, rclass: c, preg: freed[f].preg,
-                             thread: freed[f].thread});
-        driver.give_back(c, freed[f].preg, PushLatency + $urandom_range(6));
+      for (int s = 0; s < CommitWidth; s++) begin
+        lane_t lane;
+        lane = group[s];
+        want_push[c][s] = 1'b0;
+        lane_thread[c][s] = thread_t'(lane.thread);
+        if (!lane.valid || !lane.has_dst || lane.rclass != c) continue;
+        lane_inc[c][s] = lane.move && lane.dst != 0;
+        lane_inc_preg[c][s] = preg_t'(lane.move ? lane.dst : 0);
+        lane_rel[c][s] = lane.old_dst != 0;
+        lane_rel_preg[c][s] = preg_t'(lane.old_dst);
       end
+      model[c].commit(group, freed);
+      // A freed register is pushed by the lowest lane that releases it
+      foreach (freed[f]) begin
+        int lane_found;
+        lane_found = -1;
+        for (int s = CommitWidth - 1; s >= 0; s--) begin
+          if (lane_rel[c][s] && lane_rel_preg[c][s] == freed[f].preg) lane_found = s;
+        end
+        if (lane_found < 0) begin
+          errors++;
+          $display("ERROR cycle %0d: model freed register %0d that no lane released", cycle,
+                   freed[f].preg);
+          continue;
+        end
+        want_push[c][lane_found] = 1'b1;
+        want_preg[c][lane_found] = freed[f].preg;
+        want_thread[c][lane_found] = freed[f].thread;
+        driver.give_back(c, freed[f].preg, 1 + $urandom_range(6));
+      end
+      model[c].counts(want_count[c]);
     end
   endtask
 
-  task automatic drive_idle();
-    commit = '0;
-    commit_move = '0;
-    clear_valid = '0;
-    clear_preg = '0;
+  task automatic no_pushes_due();
+    for (int c = 0; c < Classes; c++) for (int s = 0; s < CommitWidth; s++) want_push[c][s] = 1'b0;
   endtask
 
-  // One cycle: check what the unit shows, then drive the next inputs
+  // One cycle: check what the last edge gave, then drive the next lanes
   task automatic step(group_t group);
+    bit pushing[Classes];
     @(negedge clk);
-    check_pushes();
-    drive_idle();
+    check_outputs();
+    for (int c = 0; c < Classes; c++) pushing[c] = want_any_push(c);
+    drive_quiet();
     drive(group);
     driver.tick();
+    check_idle(pushing);
   endtask
 
   task automatic step_idle();
@@ -181,10 +221,10 @@ module tb_refcount;
     step(group);
   endtask
 
-  // Rebuild. The walk starts only when both instances show idle, which must
-  // be exactly when the model has no push left in flight. It then clears
-  // the count of every register that goes into a list.
-  task automatic rebuild(bit keep[MaxThreads], int new_threads);
+  // Rebuild. The walk may start only in a cycle that shows idle_o, which
+  // must come exactly when no lane or push is left. Its start clears the
+  // count of every register that no continuing map holds.
+  task automatic rebuild(bit keep_thread[MaxThreads], int new_threads);
     bit walked[Classes][];
     int waited;
     group_t group;
@@ -192,11 +232,7 @@ module tb_refcount;
     driver.idle(group);
     waited = 0;
     forever begin
-      @(negedge clk);
-      check_pushes();
-      drive_idle();
-      driver.tick();
-      for (int c = 0; c < Classes; c++) check($sformatf("class %0d idle", c), idle[c], !stages_busy(c));
+      step(group);
       if (&idle) break;
       waited++;
       if (waited > IdleWait) begin
@@ -207,28 +243,23 @@ module tb_refcount;
     end
     idle_waits.push_back(waited);
 
-    for (int c = 0; c < Classes; c++) model[c].rebuild(keep, walked[c]);
-    driver.rebuild(keep, new_threads);
-
-    for (int base = 1; base < NumRegs[RC_INT] || base < NumRegs[RC_FP]; base += WalkWidth) begin
-      @(negedge clk);
-      check_pushes();
-      drive_idle();
-      driver.tick();
-      for (int c = 0; c < Classes; c++) begin
-        for (int k = 0; k < WalkWidth; k++) begin
-          int preg;
-          preg = base + k;
-          clear_preg[c][k] = preg_t'(preg);
-          clear_valid[c][k] = preg < NumRegs[c] && walked[c][preg];
-          if (clear_valid[c][k]) walk_clears++;
-        end
+    // Start in this same cycle, the first that is idle
+    for (int c = 0; c < Classes; c++) begin
+      model[c].rebuild(keep_thread, walked[c]);
+      model[c].counts(want_count[c]);
+      walk_start[c] = 1'b1;
+      for (int p = 0; p < NumRegs[c]; p++) begin
+        keep[c][p] = p != 0 && !walked[c][p];
+        if (p != 0 && walked[c][p]) walk_clears++;
       end
+      // Bit 0 is not used, so it is driven at random
+      keep[c][0] = 1'($urandom_range(1));
     end
-    @(negedge clk);
-    check_pushes();
-    drive_idle();
-    driver.tick();
+    driver.rebuild(keep_thread, new_threads);
+    no_pushes_due();
+
+    // The rest of the walk, or sometimes none of it before the next commits
+    repeat ($urandom_range(3) == 0 ? $urandom_range(2) : WalkCycles) step_idle();
   endtask
 
   // Directed cases
@@ -424,7 +455,6 @@ module tb_refcount;
       driver.random_group(group);
       step(group);
     end
-    repeat (PushLatency) step_idle();
   endtask
 
   function automatic bit [MaxThreads-1:0] keep_mask(int from_threads, int to_threads);
@@ -444,13 +474,20 @@ module tb_refcount;
   // Reset in mid-traffic: every map goes back to register 0
   task automatic reset_all();
     @(negedge clk);
+    check_outputs();
     rst_ni = 1'b0;
-    drive_idle();
-    expected.delete();
-    for (int c = 0; c < Classes; c++) model[c].reset();
+    drive_quiet();
+    no_pushes_due();
+    for (int c = 0; c < Classes; c++) begin
+      model[c].reset();
+      model[c].counts(want_count[c]);
+    end
     driver.reset();
     driver.threads = 1;
-    repeat (2) @(negedge clk);
+    repeat (2) begin
+      @(negedge clk);
+      check_outputs();
+    end
     rst_ni = 1'b1;
   endtask
 
@@ -473,12 +510,14 @@ module tb_refcount;
     cycle = 0;
     checked_pushes = 0;
     walk_clears = 0;
+    checked_counts = 0;
     for (int c = 0; c < Classes; c++) begin
-      model[c] = new(c, NumRegs[c], MaxAregs);
-      last_commit[c] = -1;
+      model[c] = new(c, NumRegs[c], NumAregs[c]);
+      model[c].counts(want_count[c]);
     end
     driver = new(NumRegs[RC_INT], NumRegs[RC_FP]);
-    drive_idle();
+    drive_quiet();
+    no_pushes_due();
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
 
@@ -520,7 +559,6 @@ module tb_refcount;
     drain_maps();
 
     repeat (PushLatency + 2) step_idle();
-    require(expected.size() == 0, "push left over");
 
     stimulus_errors = 0;
     for (int c = 0; c < Classes; c++) begin
@@ -551,8 +589,8 @@ module tb_refcount;
     require(model[RC_INT].ev.four_moves_one_reg, "integer four moves of one register in a group");
     require(model[RC_FP].ev.four_moves_one_reg, "FP four moves of one register in a group");
     check("stimulus errors", stimulus_errors, 0);
-    $display("pushes checked %0d, walk clears %0d, idle waits %p, cycles %0d", checked_pushes,
-             walk_clears, idle_waits, cycle);
+    $display("pushes checked %0d, count checks %0d, walk clears %0d, idle waits %p, cycles %0d",
+             checked_pushes, checked_counts, walk_clears, idle_waits, cycle);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;

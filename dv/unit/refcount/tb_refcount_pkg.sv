@@ -118,7 +118,12 @@ package tb_refcount_pkg;
 
       freed.delete();
       tally(refs_before, holder);
-      ev.groups++;
+      foreach (group[s]) begin
+        if (group[s].valid && group[s].has_dst && group[s].rclass == rclass) begin
+          ev.groups++;
+          break;
+        end
+      end
 
       for (int s = 0; s < CommitWidth; s++) begin
         lane_t lane;
