@@ -895,6 +895,67 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        issuing in its waiter's R2 cycle, every clear (reset, mode change,
        disable, interval, thread flush, store issue) and dropped trainings
        are each required to occur
+   * - unit-refcount
+     - nh_refcount, one instance per class, against a map-level model, full
+       size only: every push lane with its register, thread and rank, every
+       thread's push count, every stored count and ``idle_o``, in every
+       cycle. Random commit groups from four, two and one threads run with mode
+       changes and a reset, and directed cases cover the rows ME-1 and ME-2
+       of the design review
+
+The reference-count testbench works from the committed maps alone. Its
+model keeps every thread's RMT for each class and applies a commit group in
+lane order. A register is freed when the group released it and no map entry
+holds it afterwards, and its count is the number of entries that hold it less
+one. The model therefore never forms the signed sum of the unit, and a
+mistake in that arithmetic shows up as a push or a count that the maps do not
+give. The driver keeps its own maps and a pool of free registers, so every
+group is legal: a release names the map entry it supersedes, and a move
+shares a register that its thread holds. The model flags any group that
+breaks these rules as a stimulus error.
+
+The testbench plays the free list's commit register and rebuild. It drives
+the count-stage lanes as nh_freelist_class would decode them, so a move of
+register 0 gives no increment and an ``old_dst`` of register 0 no release.
+At a mode change it waits for ``idle_o`` of both classes and raises
+``walk_start_i`` in the first idle cycle, with ``keep_i`` set for the
+registers that the continuing threads hold. In every cycle it checks that
+``idle_o`` is set exactly when no lane has an increment or a release and no
+push is out. After a rebuild the registers of the stopped threads
+are taken first, so a count that the walk failed to clear is found at their
+next release. The directed cases are these:
+
+* two moves share a register, whose three holders are then released one at a
+  time;
+* two and three releases of one register in one group, which must push once
+  from the lowest lane;
+* a register made, shared and freed inside one group, and moves of a
+  register mapped to register 0;
+* every FP register mapped to one register (count 31) and every integer
+  register ``x1`` to ``x31`` (count 30), then copies onto themselves, four
+  in one group, a release and a copy together, and finally every holder
+  released;
+* SMT2 to SMT1 where thread 0's last commit group holds a move onto a shared
+  register, a release of another shared register and a release that frees a
+  third, and the walk is asked for in the next cycle, while thread 1 holds
+  shared registers whose counts the walk must clear.
+
+Each run must show, for each class, moves, moves of register 0, two releases
+of one register in a group, four moves of one register in a group, a count
+at its bound, a copy committed at the bound, a free after a shared release, a
+shared release that frees nothing, a register made and freed in one group, a
+rebuild that keeps counts and one that clears them.
+
+``make unit-refcount`` was run on seeds 1 to 3 against the first nh_refcount
+RTL and passed all three. Seed 1 checked 14409 pushes, and every count of
+both classes in every cycle after reset (22811 cycles), with 8 rebuilds, and the waits for ``idle_o``
+before the walk were 0 or 1 cycle. The testbench does not try the unit's
+assertion on a lane that names register 0 or a register past ``NumRegs``,
+because the failure would end the run. It also has no mutant table of its
+own yet, so its power to find faults in this RTL has not been measured. Its
+sensitivity was only tried on a behavioural model of the counting rules
+outside the repository, with faults in the sum width, the walk clear, the
+single push, ``idle_o`` and the rank.
 
 Formal
 ------
@@ -1567,6 +1628,17 @@ data, and a point with no data or no hit fails the target.
        or T0 or T1 reads in an interval clear cycle
    * - ``c_mdp_train_drop``
      - a training request is dropped
+   * - ``c_refcount_two_releases``, ``c_refcount_four_moves``
+     - two lanes release one register, or all four lanes add to one register,
+       in one cycle
+   * - ``c_refcount_at_bound``, ``c_refcount_move_at_bound``
+     - a stored count is at its bound (30 for integer, 31 for FP), or a move
+       adds to a register at its bound
+   * - ``c_refcount_free_after_shared``
+     - a register is pushed after a release that found its count above zero
+   * - ``c_refcount_walk_keeps_count``, ``c_refcount_walk_clears_count``
+     - the walk starts while a kept register has a count, or while a
+       register that is not kept has one
 
 ``make coverage`` on the RTL with the predictor hit all 95 cover points, the 26
 ``c_mdp`` points among them, with 2618 of 2618 lines and 946 of 946 branches

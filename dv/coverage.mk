@@ -17,7 +17,7 @@ COV_SB_SRCS := rtl/nh_pkg.sv rtl/nh_sb.sv dv/unit/sb/tb_sb.sv
 COV_RECONFIG_SRCS := rtl/nh_pkg.sv rtl/nh_regs.sv rtl/nh_reconfig.sv dv/unit/sb/tb_reconfig.sv
 
 COV_UNIT_BINS := $(addprefix $(COV_DIR)/unit/,rename0/tb rename1/tb rob_full/tb rob_proof/tb \
-	sched/tb lsq_full/tb lsq_proof/tb sb_full/tb sb_proof/tb reconfig/tb mdp/tb)
+	sched/tb lsq_full/tb lsq_proof/tb sb_full/tb sb_proof/tb reconfig/tb mdp/tb refcount/tb)
 
 .PHONY: coverage coverage-build
 
@@ -52,6 +52,7 @@ $(eval $(call cov_unit,sb_full,$(COV_SB_SRCS),tb_sb,))
 $(eval $(call cov_unit,sb_proof,$(COV_SB_SRCS),tb_sb,-GProof=1))
 $(eval $(call cov_unit,reconfig,$(COV_RECONFIG_SRCS),tb_reconfig,))
 $(eval $(call cov_unit,mdp,$(UNIT_MDP_SRCS),tb_mdp,))
+$(eval $(call cov_unit,refcount,$(UNIT_REFCOUNT_SRCS),tb_refcount,))
 
 # The test list runs through the same runner and known-issues list as make
 # test, and the unit runs are those of make unit, so this target also gives

@@ -337,6 +337,81 @@ module nh_cover_regs
 
 endmodule
 
+// Reference counts: shared releases, the count bound and the rebuild walk
+module nh_cover_refcount
+  import nh_pkg::*;
+#(
+    parameter int unsigned NumRegs = 288,
+    parameter int unsigned CountW  = 5,
+    parameter int unsigned Bound   = 30
+) (
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic  [CommitWidth-1:0]              lane_inc_i,
+    input preg_t [CommitWidth-1:0]              lane_inc_preg_i,
+    input logic  [CommitWidth-1:0]              lane_rel_i,
+    input preg_t [CommitWidth-1:0]              lane_rel_preg_i,
+    input logic  [CommitWidth-1:0]              push_o,
+    input logic                                 walk_start_i,
+    input logic  [    NumRegs-1:0]              keep_i,
+    input logic  [    NumRegs-1:0][CountW-1:0] count_o
+);
+
+  logic two_releases;
+  logic four_moves;
+  logic at_bound;
+  logic move_at_bound;
+  logic walk_keeps;
+  logic walk_clears;
+  logic [CommitWidth-1:0] shared_release;
+  logic [CommitWidth-1:0] shared_release_q;
+
+  always_comb begin
+    two_releases = 1'b0;
+    four_moves = &lane_inc_i;
+    move_at_bound = 1'b0;
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      for (int unsigned k = s + 1; k < CommitWidth; k++) begin
+        if (lane_rel_i[s] && lane_rel_i[k] && lane_rel_preg_i[s] == lane_rel_preg_i[k])
+          two_releases = 1'b1;
+      end
+      if (lane_inc_preg_i[s] != lane_inc_preg_i[0]) four_moves = 1'b0;
+      if (lane_inc_i[s] && 32'(lane_inc_preg_i[s]) < NumRegs &&
+          32'(count_o[lane_inc_preg_i[s]]) == Bound)
+        move_at_bound = 1'b1;
+      shared_release[s] = lane_rel_i[s] && 32'(lane_rel_preg_i[s]) < NumRegs &&
+          count_o[lane_rel_preg_i[s]] != '0;
+    end
+
+    at_bound = 1'b0;
+    walk_keeps = 1'b0;
+    walk_clears = 1'b0;
+    for (int unsigned p = 1; p < NumRegs; p++) begin
+      if (32'(count_o[p]) == Bound) at_bound = 1'b1;
+      if (count_o[p] != '0 && keep_i[p]) walk_keeps = 1'b1;
+      if (count_o[p] != '0 && !keep_i[p]) walk_clears = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) shared_release_q <= '0;
+    else shared_release_q <= shared_release;
+  end
+
+  c_refcount_two_releases : cover property (@(posedge clk_i) disable iff (!rst_ni) two_releases);
+  c_refcount_four_moves : cover property (@(posedge clk_i) disable iff (!rst_ni) four_moves);
+  c_refcount_at_bound : cover property (@(posedge clk_i) disable iff (!rst_ni) at_bound);
+  c_refcount_move_at_bound : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    move_at_bound);
+  c_refcount_free_after_shared : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |(push_o & shared_release_q));
+  c_refcount_walk_keeps_count : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_start_i && walk_keeps);
+  c_refcount_walk_clears_count : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_start_i && walk_clears);
+
+endmodule
+
 // Binds
 
 // Store-set predictor: waits, group bypass, clears and modes
@@ -663,4 +738,21 @@ bind nh_mdp_train nh_cover_mdp_train #(
     .take_valid      (take_valid),
     .t0_index        (t0_index),
     .drop_o          (drop_o)
+);
+
+bind nh_refcount nh_cover_refcount #(
+    .NumRegs(NumRegs),
+    .CountW ($bits(count_o) / NumRegs),
+    .Bound  (Class == RC_INT ? NumAregs - 2 : NumAregs - 1)
+) u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lane_inc_i     (lane_inc_i),
+    .lane_inc_preg_i(lane_inc_preg_i),
+    .lane_rel_i     (lane_rel_i),
+    .lane_rel_preg_i(lane_rel_preg_i),
+    .push_o         (push_o),
+    .walk_start_i   (walk_start_i),
+    .keep_i         (keep_i),
+    .count_o        (count_o)
 );

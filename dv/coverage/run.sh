@@ -43,6 +43,7 @@ proof_configs=$(lsq_configs PROOF_CONFIGS) || exit 1
       echo "sb_$size.$seed ^PASS $dir/unit/sb_$size/tb +seed=$seed"
     done
     echo "mdp.$seed ^PASS $dir/unit/mdp/tb +SEED=$seed"
+    echo "refcount.$seed ^PASS $dir/unit/refcount/tb +SEED=$seed"
   done
   echo "reconfig ^PASS $dir/unit/reconfig/tb"
 } >"$dir/runs.txt"

@@ -16,7 +16,7 @@ UNIT_SCHED_TESTS := chain stream random muldiv flush room wait wait_thread
 
 .PHONY: unit unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp unit-refcount
 
-unit: unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp
+unit: unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp unit-refcount
 
 unit-rename:
 	SEEDS="$(UNIT_SEEDS)" dv/unit/rename/run.sh $(UNIT_DIR)/rename

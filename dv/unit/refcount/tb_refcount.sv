@@ -14,7 +14,7 @@ module tb_refcount;
   localparam int MaxRegs = Cfg.int_pregs > Cfg.fp_pregs ? Cfg.int_pregs : Cfg.fp_pregs;
   localparam int CountW = 5;
   localparam int PushLatency = 1;
-  localparam int IdleWait = 3;
+  localparam int IdleWait = 2;
   localparam int WalkCycles = (MaxRegs + GroupWidth - 1) / GroupWidth;
   localparam int MaxCycles = 400000;
 
@@ -132,7 +132,7 @@ module tb_refcount;
         end
       end
       for (int t = 0; t < Threads; t++)
-        check($sformatf("%s push count of thread %0d", name, t), push_count[c][t], ranks[t]);
+      check($sformatf("%s push count of thread %0d", name, t), push_count[c][t], ranks[t]);
       for (int p = 0; p < NumRegs[c]; p++) begin
         check($sformatf("%s count of register %0d", name, p), count[c][p], want_count[c][p]);
       end
@@ -190,8 +190,8 @@ module tb_refcount;
                    freed[f].preg);
           continue;
         end
-        want_push[c][lane_found] = 1'b1;
-        want_preg[c][lane_found] = freed[f].preg;
+        want_push[c][lane_found]   = 1'b1;
+        want_preg[c][lane_found]   = freed[f].preg;
         want_thread[c][lane_found] = freed[f].thread;
         driver.give_back(c, freed[f].preg, 1 + $urandom_range(6));
       end
@@ -336,7 +336,7 @@ module tb_refcount;
     int first;
     int top;
     first = driver.first_areg(rclass);
-    top = MaxAregs - 1;
+    top   = MaxAregs - 1;
     driver.idle(group);
     group[0] = driver.op(thread, rclass, first);
     step(group);
@@ -536,19 +536,19 @@ module tb_refcount;
 
     // Random, through every mode change and a reset
     phases.push_back('{threads: 4, cycles: 3000, move: 30, fp: 40, hot: 8, converge: 0,
-                       one_thread: 50});
+                     one_thread: 50});
     phases.push_back('{threads: 4, cycles: 3000, move: 60, fp: 50, hot: 4, converge: 30,
-                       one_thread: 80});
+                     one_thread: 80});
     phases.push_back('{threads: 2, cycles: 3000, move: 50, fp: 40, hot: 32, converge: 50,
-                       one_thread: 50});
+                     one_thread: 50});
     phases.push_back('{threads: 1, cycles: 4000, move: 85, fp: 60, hot: 32, converge: 90,
-                       one_thread: 100});
+                     one_thread: 100});
     phases.push_back('{threads: 4, cycles: 3000, move: 70, fp: 50, hot: 3, converge: 20,
-                       one_thread: 30});
+                     one_thread: 30});
     phases.push_back('{threads: 1, cycles: 3000, move: 40, fp: 30, hot: 6, converge: 10,
-                       one_thread: 100});
+                     one_thread: 100});
     phases.push_back('{threads: 2, cycles: 3000, move: 90, fp: 50, hot: 32, converge: 95,
-                       one_thread: 90});
+                     one_thread: 90});
     foreach (phases[p]) begin
       if (p == 5) reset_all();
       if (driver.threads != phases[p].threads) change_mode(phases[p].threads);
@@ -563,8 +563,8 @@ module tb_refcount;
     stimulus_errors = 0;
     for (int c = 0; c < Classes; c++) begin
       events_t ev;
-      string name;
-      ev = model[c].ev;
+      string   name;
+      ev   = model[c].ev;
       name = c == RC_INT ? "integer" : "FP";
       stimulus_errors += model[c].stimulus_errors;
       require(ev.moves, {name, " move"});

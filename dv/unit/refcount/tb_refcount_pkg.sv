@@ -73,7 +73,7 @@ package tb_refcount_pkg;
 
     // Committed map entries that hold each register
     function void tally(ref int refs[], ref int holder[]);
-      refs = new[num_regs];
+      refs   = new[num_regs];
       holder = new[num_regs];
       foreach (holder[p]) holder[p] = -1;
       for (int t = 0; t < MaxThreads; t++) begin
@@ -83,7 +83,8 @@ package tb_refcount_pkg;
           if (preg == 0) continue;
           if (holder[preg] >= 0 && holder[preg] != t) begin
             stimulus_errors++;
-            $display("ERROR stimulus: register %0d held by threads %0d and %0d", preg, holder[preg], t);
+            $display("ERROR stimulus: register %0d held by threads %0d and %0d", preg,
+                     holder[preg], t);
           end
           refs[preg]++;
           holder[preg] = t;
@@ -92,14 +93,14 @@ package tb_refcount_pkg;
     endfunction
 
     function int count(int preg);
-      int refs[];
+      int refs  [];
       int holder[];
       tally(refs, holder);
       return preg == 0 || refs[preg] == 0 ? 0 : refs[preg] - 1;
     endfunction
 
     function void counts(ref int result[]);
-      int refs[];
+      int refs  [];
       int holder[];
       tally(refs, holder);
       result = new[num_regs];
@@ -263,8 +264,9 @@ package tb_refcount_pkg;
       int first;
       first = first_areg(rclass);
       if ($urandom_range(99) < 80)
-        return first + $urandom_range(hot_aregs - 1 < num_aregs - 1 - first ? hot_aregs - 1 :
-                                      num_aregs - 1 - first);
+        return first + $urandom_range(
+            hot_aregs - 1 < num_aregs - 1 - first ? hot_aregs - 1 : num_aregs - 1 - first
+        );
       return $urandom_range(num_aregs - 1, first);
     endfunction
 
@@ -307,8 +309,16 @@ package tb_refcount_pkg;
     // Lane builders, which update the driver's maps in lane order
     function lane_t op(int thread, int rclass, int areg);
       lane_t lane;
-      lane = '{valid: 1'b1, thread: thread, has_dst: 1'b1, rclass: rclass, areg: areg,
-               dst: 0, old_dst: map[rclass][thread][areg], move: 1'b0};
+      lane = '{
+          valid: 1'b1,
+          thread: thread,
+          has_dst: 1'b1,
+          rclass: rclass,
+          areg: areg,
+          dst: 0,
+          old_dst: map[rclass][thread][areg],
+          move: 1'b0
+      };
       if (pool[rclass].size() == 0) begin
         lane.has_dst = 1'b0;
         return lane;
@@ -320,20 +330,48 @@ package tb_refcount_pkg;
 
     function lane_t move(int thread, int rclass, int areg, int source);
       lane_t lane;
-      lane = '{valid: 1'b1, thread: thread, has_dst: 1'b1, rclass: rclass, areg: areg,
-               dst: map[rclass][thread][source], old_dst: map[rclass][thread][areg], move: 1'b1};
+      lane = '{
+          valid: 1'b1,
+          thread: thread,
+          has_dst: 1'b1,
+          rclass: rclass,
+          areg: areg,
+          dst: map[rclass][thread][source],
+          old_dst: map[rclass][thread][areg],
+          move: 1'b1
+      };
       map[rclass][thread][areg] = lane.dst;
       return lane;
     endfunction
 
     function lane_t no_dst(int thread);
-      return '{valid: 1'b1, thread: thread, has_dst: 1'b0, rclass: RC_INT, areg: 0, dst: 0,
-               old_dst: 0, move: 1'b0};
+      return
+      '{
+          valid: 1'b1,
+          thread: thread,
+          has_dst: 1'b0,
+          rclass: RC_INT,
+          areg: 0,
+          dst: 0,
+          old_dst: 0,
+          move: 1'b0
+      }
+      ;
     endfunction
 
     function lane_t idle_lane();
-      return '{valid: 1'b0, thread: 0, has_dst: 1'b0, rclass: RC_INT, areg: 0, dst: 0,
-               old_dst: 0, move: 1'b0};
+      return
+      '{
+          valid: 1'b0,
+          thread: 0,
+          has_dst: 1'b0,
+          rclass: RC_INT,
+          areg: 0,
+          dst: 0,
+          old_dst: 0,
+          move: 1'b0
+      }
+      ;
     endfunction
 
     function void idle(ref group_t group);
@@ -359,7 +397,7 @@ package tb_refcount_pkg;
           continue;
         end
         rclass = $urandom_range(99) < fp_percent ? RC_FP : RC_INT;
-        areg = pick_areg(rclass);
+        areg   = pick_areg(rclass);
         if ($urandom_range(99) < move_percent) begin
           int source;
           source = $urandom_range(99) < converge_percent ? busiest_areg(rclass, thread) :
