@@ -1646,6 +1646,13 @@ data, and a point with no data or no hit fails the target.
 of the coverage build (``make build/coverage/unit/mdp/tb``) and ran it on seeds
 1 to 3 by hand, and each seed alone hit all 26 ``c_mdp`` points.
 
+The seven ``c_refcount`` points have not yet been through a whole ``make
+coverage`` run. We built only the ``tb_refcount`` binary of the coverage build
+(``make build/coverage/unit/refcount/tb``) against the first nh_refcount RTL and
+ran it on seed 1 by hand, and it hit all seven in both the integer and the FP
+instance. The fewest hits were the rebuilds, 5 that kept counts and 3 that
+cleared them in each class.
+
 Snoop flushes came on all four threads in the top-level tests (25 on thread 2
 and 34 on thread 3, the most on threads 0 and 1 from ``snoop_windows``), and
 also in the ROB unit testbench. Two points are hit only by the unit
