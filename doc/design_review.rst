@@ -27,7 +27,8 @@ store-set predictor (MDP-1 and MDP-2). The move-elimination plan had the same
 review before any of its RTL was written (ME-1 to ME-5). Its reviewer also
 worked through the argument that a register shared by a speculative move
 cannot be freed under it, and found that it holds. Move elimination is not
-yet built, so the tests named in its rows are marked as planned.
+yet built into the block, so its top-level tests are marked as planned. Only
+the reference-count unit is built, with a unit testbench of its own.
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -530,9 +531,11 @@ counterexamples`` shows that each model check fails with its fix turned off.
        is idle (``a_walk_idle``).
      - planned: a top-level mode-change test whose continuing thread commits
        a move and a release of a shared register in its last cycle before
-       the change, with the register-state checks on. Planned: the
-       nh_refcount unit testbench (``a_walk_idle`` is written in the RTL and
-       has run in no test yet)
+       the change, with the register-state checks on. At the unit level,
+       ``make unit-refcount`` asks for the walk in the first cycle that both
+       instances are idle after a group with a move onto a shared register
+       and releases of shared and unshared registers, and checks every push
+       and count against its own map model, with ``a_walk_idle`` on
    * - ME-2
      - All 32 FP registers map to P (count 31) and ``fsgnj.d f3, f3, f3``
        commits. In 5 bits 31 + 1 wraps to 0, the release takes it below
@@ -544,9 +547,9 @@ counterexamples`` shows that each model check fails with its fix turned off.
        sum, and the free decision and the bound assertions (-1 to 31 for FP,
        -1 to 30 for integer) use that sum before it is stored.
      - planned: a top-level test that maps every FP register to one register
-       and commits copies of it. Planned: the nh_refcount unit testbench,
-       with ``a_sum_bound`` of nh_refcount on (written in the RTL, run in no
-       test yet)
+       and commits copies of it. At the unit level, ``make unit-refcount``
+       maps all 32 FP registers (and ``x1`` to ``x31``) to one register,
+       commits copies of it, four in one group, with ``a_sum_bound`` on
    * - ME-3
      - ``add x1; add x1`` in one group pops P and Q and leaves P in flight,
        neither free nor held by a committed map, so the proposed
