@@ -1869,13 +1869,15 @@ No gate-level run has been made on the RTL with the store-set predictor.
 Its ``make synth`` run finished too late in the round for the gate-level
 build, which needs up to 6 GB a step (and about 11 GB for ``make
 netlist-reset`` in Icarus), so every result below is from earlier RTL.
+The predictor tests mdp_train_smt1 84 and mdp_isolation_wait 88 were added to
+``dv/netlist/tests.txt`` after these runs and have not run on any netlist.
 
 The RTL of the previous release (commit a65d3ab) was synthesized by
 one ``make synth`` run, and ``make netlist-regress`` ran on its joined netlist
 with the testbench of commit 9f90c3e. Only nh_lq, nh_rename, nh_sched and the
 top differed from the netlist of the runs further below, so only those were
 flattened and built again (the longest step is rename's library build, 11
-minutes, and the rebuild took about 45 minutes in all on the shared machine). All 22 runs of ``dv/netlist/tests.txt`` pass, in 2.6 s
+minutes, and the rebuild took about 45 minutes in all on the shared machine). All 22 runs then in ``dv/netlist/tests.txt`` pass, in 2.6 s
 (smoke) to 287 s (reconfig_smt4_to_smt2), at most 94 MB each, and
 sb_stall_region again gives 2,627 SB-full stall cycles against 11,501.
 The regress then started ``make netlist-reset`` on the same netlist, with enough
