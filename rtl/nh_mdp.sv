@@ -29,9 +29,15 @@ module nh_mdp
     input nh_alloc_t                  alloc_i,
     input sq_idx_t   [GroupWidth-1:0] r2_sq_pos_i,
 
-    // The store port, and the flushes of the cycle
-    input nh_issue_t                  st_issue_i,
-    input nh_flush_t [NumFlushes-1:0] flush_i,
+    // The store port, and nh_recover's per-thread copy of the flushes
+    input nh_issue_t                      st_issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [   Cfg.threads-1:0] flush_hit_i,
+    input logic      [   Cfg.threads-1:0] flush_all_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input br_mask_t  [   Cfg.threads-1:0] flush_kill_i,
+    // Only the assertions read the SQ's issued bits
+    input logic      [Cfg.sq_entries-1:0] sq_issued_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // D: the wait of each uop, and those the D stage wrote with it
@@ -386,13 +392,42 @@ module nh_mdp
 
   // LFST, in four quarters of 16 sets that each belong to one thread
 
+  localparam int unsigned Ckpts = Cfg.ckpts;
+
+  // SQ tail of each checkpoint. A branch is never a store, so the tail after
+  // its lane is the lane's own position.
+  sq_idx_t [Ckpts-1:0] ckpt_tail_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < Ckpts; c++) begin
+      if (alloc_i.ckpt_valid && alloc_i.ckpt == ckpt_t'(c))
+        ckpt_tail_q[c] <= r2_sq_pos_i[alloc_i.ckpt_slot];
+    end
+  end
+
+  // Branch flush: the restored tail of each thread, picked by its one-hot
+  // kill mask, and of each quarter's owner
   logic [MaxThreads-1:0] thread_flush;
+  logic [MaxThreads-1:0] branch_flush;
+  sq_idx_t [MaxThreads-1:0] restored_tail;
+  logic [Banks-1:0] quarter_branch;
+  sq_idx_t [Banks-1:0] quarter_tail;
 
   always_comb begin
-    thread_flush = '0;
-    for (int unsigned f = 0; f < NumFlushes; f++) begin
-      if (flush_i[f].valid && flush_i[f].kind == FLUSH_THREAD)
-        thread_flush[flush_i[f].thread] = 1'b1;
+    thread_flush  = '0;
+    branch_flush  = '0;
+    restored_tail = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      thread_flush[t] = flush_all_i[t];
+      branch_flush[t] = flush_hit_i[t] && !flush_all_i[t];
+      for (int unsigned c = 0; c < Ckpts; c++) begin
+        restored_tail[t] |= ckpt_tail_q[c] & {($bits(sq_idx_t)) {flush_kill_i[t][c]}};
+      end
+    end
+    for (int unsigned b = 0; b < Banks; b++) begin
+      automatic thread_t owner = nh_mdp_set_owner(mode_q, mdp_set_t'(b * QuarterSets));
+      quarter_branch[b] = branch_flush[owner];
+      quarter_tail[b]   = restored_tail[owner];
     end
   end
 
@@ -404,6 +439,19 @@ module nh_mdp
       automatic thread_t owner = nh_mdp_set_owner(mode_q, mdp_set_t'(b * QuarterSets));
       quarter_keep[b]  = enable[owner] && !thread_flush[owner];
       quarter_issue[b] = st_issue_i.valid && st_issue_i.thread == owner;
+    end
+  end
+
+  // An entry at or after the restored tail names a store that the flush
+  // kills. Every valid entry and the restored tail lie between the head and
+  // the tail, so the age compare of R2 orders them.
+  logic [MdpSets-1:0] branch_clear;
+
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned e = b * QuarterSets; e < (b + 1) * QuarterSets; e++) begin
+        branch_clear[e] = quarter_branch[b] && !nh_sq_older(lfst_pos_q[e], quarter_tail[b]);
+      end
     end
   end
 
@@ -432,14 +480,15 @@ module nh_mdp
   end
 
   // The group's write wins over a store issue, which can only be an older
-  // store's. Clears win over both.
+  // store's. Clears win over both. A flush kills the R2 group of its own
+  // thread, so a branch clear never meets a write that should land.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lfst_valid_q <= '0;
     end else begin
       for (int unsigned b = 0; b < Banks; b++) begin
         for (int unsigned e = b * QuarterSets; e < (b + 1) * QuarterSets; e++) begin
-          if (!quarter_keep[b]) begin
+          if (!quarter_keep[b] || branch_clear[e]) begin
             lfst_valid_q[e] <= 1'b0;
           end else if (lfst_written[e]) begin
             lfst_valid_q[e] <= 1'b1;
@@ -582,6 +631,95 @@ module nh_mdp
     end
   end
 
+  // Allocation shadow of the SQ for the LFST check. It marks each entry that
+  // holds a store of the thread that has not issued, with the lap and order
+  // of its allocation, and a branch flush kills by that order, so the check
+  // does not share the position compare of the clear.
+  typedef logic [63:0] order_t;
+
+  logic [SqEntries-1:0] held_q;
+  logic [SqEntries-1:0] held_d;
+  logic [SqEntries-1:0] held_lap_q;
+  logic [SqEntries-1:0] held_lap_d;
+  logic [SqEntries-1:0] fresh_q;
+  logic [SqEntries-1:0] fresh_d;
+  order_t [SqEntries-1:0] held_order_q;
+  order_t [SqEntries-1:0] held_order_d;
+  order_t [Ckpts-1:0] ckpt_order_q;
+  order_t [Ckpts-1:0] ckpt_order_d;
+  order_t [Threads-1:0] thread_order_q;
+  order_t [Threads-1:0] thread_order_d;
+
+  always_comb begin
+    held_d = held_q;
+    held_lap_d = held_lap_q;
+    held_order_d = held_order_q;
+    ckpt_order_d = ckpt_order_q;
+    thread_order_d = thread_order_q;
+    fresh_d = '0;
+
+    for (int unsigned x = 0; x < SqEntries; x++) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (in_sq_partition(mode_q, thread_t'(t), sq_entry_t'(x))) begin
+          if (flush_all_i[t]) held_d[x] = 1'b0;
+          for (int unsigned c = 0; c < Ckpts; c++) begin
+            if (branch_flush[t] && flush_kill_i[t][c] && held_order_q[x] > ckpt_order_q[c])
+              held_d[x] = 1'b0;
+          end
+        end
+      end
+      if (st_issue_i.valid && st_issue_i.sq_idx[SqIdxW-1:0] == sq_entry_t'(x)) held_d[x] = 1'b0;
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        if (alloc_i.uop_valid[j] && alloc_i.is_store[j] &&
+            r2_sq_pos_i[j][SqIdxW-1:0] == sq_entry_t'(x)) begin
+          held_d[x] = 1'b1;
+          held_lap_d[x] = r2_sq_pos_i[j][SqIdxW];
+          held_order_d[x] = thread_order_q[alloc_i.thread] + order_t'(j);
+          fresh_d[x] = 1'b1;
+        end
+      end
+    end
+
+    if (alloc_i.valid) begin
+      if (alloc_i.ckpt_valid)
+        ckpt_order_d[alloc_i.ckpt] = thread_order_q[alloc_i.thread] + order_t'(alloc_i.ckpt_slot);
+      thread_order_d[alloc_i.thread] = thread_order_q[alloc_i.thread] + order_t'(GroupWidth);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      held_lap_q <= '0;
+      fresh_q <= '0;
+      held_order_q <= '0;
+      ckpt_order_q <= '0;
+      thread_order_q <= '0;
+    end else begin
+      held_q <= held_d;
+      held_lap_q <= held_lap_d;
+      fresh_q <= fresh_d;
+      held_order_q <= held_order_d;
+      ckpt_order_q <= ckpt_order_d;
+      thread_order_q <= thread_order_d;
+    end
+  end
+
+  // A store written in D still shows its entry's old issued bit
+  logic lfst_names_live;
+
+  always_comb begin
+    lfst_names_live = 1'b1;
+    for (int unsigned e = 0; e < MdpSets; e++) begin
+      for (int unsigned x = 0; x < SqEntries; x++) begin
+        if (lfst_valid_q[e] && lfst_pos_q[e][SqIdxW-1:0] == sq_entry_t'(x) &&
+            (!held_q[x] || held_lap_q[x] != lfst_pos_q[e][SqIdxW] ||
+             (!fresh_q[x] && sq_issued_i[x])))
+          lfst_names_live = 1'b0;
+      end
+    end
+  end
+
   a_select_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(r1_select_i))
   else $error("more than one thread selected in R1");
@@ -612,6 +750,15 @@ module nh_mdp
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(train_drop))
   else $error("more than one training request dropped in a cycle");
 
+  a_lfst_names_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lfst_names_live)
+  else $error("LFST entry names a store that is not allocated on its lap or has issued");
+
+  a_ckpt_not_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i.ckpt_valid |-> !alloc_i.is_store[alloc_i.ckpt_slot])
+  else $error("checkpoint taken on a store lane");
+
   a_interval_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) nh_mdp_interval_legal(ctrl_i.interval))
   else $error("reserved clear interval reached the predictor");
@@ -632,6 +779,13 @@ module nh_mdp
         mode_q, alloc_i.thread, r2_sq_pos_i[j][SqIdxW-1:0]
     ))
     else $error("LFST write into another thread's ids or SQ entries");
+
+    a_lfst_entry_older :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        member[j] && lfst_read_valid[j] |-> nh_sq_older(
+        lfst_read_pos[j], r2_sq_pos_i[j]
+    ))
+    else $error("valid LFST entry is not older than the group");
 
     a_wait_member :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -362,6 +362,8 @@ module nh_cover_mdp
     input logic            [      MdpSets-1:0] lfst_valid_q,
     input sq_idx_t         [      MdpSets-1:0] lfst_pos_q,
     input logic            [      MdpSets-1:0] lfst_written,
+    input logic            [      MdpSets-1:0] branch_clear,
+    input sq_idx_t         [              3:0] quarter_tail,
     input mdp_ssit_entry_t [   GroupWidth-1:0] r2_entry_q,
     input nh_alloc_t                           alloc_i,
     input logic            [   GroupWidth-1:0] member,
@@ -373,13 +375,17 @@ module nh_cover_mdp
 );
 
   localparam int unsigned BankEntries = MdpSsitEntries / 4;
-  localparam int unsigned QuarterShift = $clog2(MdpSets / 4);
+  localparam int unsigned QuarterSets = MdpSets / 4;
+  localparam int unsigned QuarterShift = $clog2(QuarterSets);
 
   logic [GroupWidth-1:0] stale;
   logic two_older_stores;
   logic load_before_store;
   logic disable_clear;
   logic flush_clear;
+  logic branch_kept;
+  logic branch_removed;
+  logic branch_removed_lap;
   logic issue_clear;
   logic issue_under_write;
   logic read_under_write;
@@ -426,6 +432,9 @@ module nh_cover_mdp
         disable_clear = 1'b1;
     end
     flush_clear = 1'b0;
+    branch_kept = 1'b0;
+    branch_removed = 1'b0;
+    branch_removed_lap = 1'b0;
     issue_clear = 1'b0;
     issue_under_write = 1'b0;
     for (int unsigned e = 0; e < MdpSets; e++) begin
@@ -434,6 +443,15 @@ module nh_cover_mdp
       automatic logic issue_match = quarter_issue[b] &&
           st_issue_i.sq_idx[SqIdxW-1:0] == lfst_pos_q[e][SqIdxW-1:0];
       if (lfst_valid_q[e] && thread_flush[owner] && enable[owner]) flush_clear = 1'b1;
+      // A branch flush that removes an entry, one across the lap, and one
+      // that keeps an older entry of its thread
+      if (lfst_valid_q[e] && quarter_keep[b] && branch_clear[e]) begin
+        branch_removed = 1'b1;
+        if (lfst_pos_q[e][SqIdxW] != quarter_tail[b][SqIdxW]) branch_removed_lap = 1'b1;
+      end
+      if (lfst_valid_q[e] && quarter_keep[b] && !branch_clear[e] &&
+          |branch_clear[b*QuarterSets+:QuarterSets])
+        branch_kept = 1'b1;
       if (lfst_valid_q[e] && quarter_keep[b] && !lfst_written[e] && issue_match)
         issue_clear = 1'b1;
       if (lfst_valid_q[e] && quarter_keep[b] && lfst_written[e] && issue_match)
@@ -460,6 +478,11 @@ module nh_cover_mdp
   c_mdp_issue_under_write : cover property (@(posedge clk_i) disable iff (!rst_ni)
     issue_under_write);
   c_mdp_flush_clear : cover property (@(posedge clk_i) disable iff (!rst_ni) flush_clear);
+  c_mdp_branch_clear : cover property (@(posedge clk_i) disable iff (!rst_ni) branch_removed);
+  c_mdp_branch_clear_lap : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    branch_removed_lap);
+  c_mdp_branch_keep_older : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    branch_kept && branch_removed);
   c_mdp_disable_clear : cover property (@(posedge clk_i) disable iff (!rst_ni) disable_clear);
   c_mdp_interval_clear : cover property (@(posedge clk_i) disable iff (!rst_ni)
     interval_clear_q && |ssit_valid_q);
@@ -639,6 +662,8 @@ bind nh_mdp nh_cover_mdp u_cover (
     .lfst_valid_q    (lfst_valid_q),
     .lfst_pos_q      (lfst_pos_q),
     .lfst_written    (lfst_written),
+    .branch_clear    (branch_clear),
+    .quarter_tail    (quarter_tail),
     .r2_entry_q      (r2_entry_q),
     .alloc_i         (alloc_i),
     .member          (member),

@@ -9,6 +9,7 @@ module tb_mdp;
   localparam int SqSize = 48;
   localparam int PoolSize = 6;
   localparam int Phases = 6;
+  localparam int Ckpts = 16;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -24,6 +25,10 @@ module tb_mdp;
   logic [GroupWidth-1:0] d_wait_kept;
   nh_issue_t st_issue;
   nh_flush_t [NumFlushes-1:0] flush;
+  logic [Threads-1:0] flush_hit;
+  logic [Threads-1:0] flush_all;
+  br_mask_t [Threads-1:0] flush_kill;
+  logic [SqSize-1:0] sq_issued;
   nh_mdp_train_t train;
   mdp_cnt_t [Threads-1:0] cnt_load_wait;
   mdp_cnt_t [Threads-1:0] cnt_store_wait;
@@ -41,7 +46,10 @@ module tb_mdp;
       .alloc_i         (alloc),
       .r2_sq_pos_i     (r2_sq_pos),
       .st_issue_i      (st_issue),
-      .flush_i         (flush),
+      .flush_hit_i     (flush_hit),
+      .flush_all_i     (flush_all),
+      .flush_kill_i    (flush_kill),
+      .sq_issued_i     (sq_issued),
       .d_wait_o        (d_wait),
       .d_wait_kept_i   (d_wait_kept),
       .train_i         (train),
@@ -49,6 +57,46 @@ module tb_mdp;
       .cnt_store_wait_o(cnt_store_wait),
       .cnt_train_drop_o(cnt_train_drop)
   );
+
+  // nh_recover's per-thread copy of the flushes
+  always_comb begin
+    flush_hit  = '0;
+    flush_all  = '0;
+    flush_kill = '0;
+    for (int f = 0; f < NumFlushes; f++) begin
+      if (flush[f].valid) begin
+        flush_hit[flush[f].thread] = 1'b1;
+        if (flush[f].kind == FLUSH_THREAD) begin
+          flush_all[flush[f].thread]  = 1'b1;
+          flush_kill[flush[f].thread] = '1;
+        end else begin
+          flush_kill[flush[f].thread][flush[f].ckpt] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The SQ's issued bits: set by the store port, cleared by a store written
+  // in D, which is the cycle after its allocation
+  logic [SqSize-1:0] d_store_q;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      sq_issued <= '1;
+      d_store_q <= '0;
+    end else begin
+      logic [SqSize-1:0] issue_set;
+      logic [SqSize-1:0] alloc_set;
+      issue_set = '0;
+      alloc_set = '0;
+      if (st_issue.valid) issue_set[st_issue.sq_idx[SqIdxW-1:0]] = 1'b1;
+      for (int j = 0; j < GroupWidth; j++) begin
+        if (alloc.uop_valid[j] && alloc.is_store[j]) alloc_set[r2_sq_pos[j][SqIdxW-1:0]] = 1'b1;
+      end
+      sq_issued <= (sq_issued | issue_set) & ~d_store_q;
+      d_store_q <= alloc_set;
+    end
+  end
 
   // Geometry of a mode, worked out from the thread count
 
@@ -100,6 +148,15 @@ module tb_mdp;
     return distance >= 1 && distance <= sq_part(mode);
   endfunction
 
+  // A position lies at or after a restored tail when it is less than a
+  // partition ahead of it
+  function automatic bit at_or_after(smt_mode_e mode, int thread, int pos, int tail);
+    int distance;
+    distance = ring_pos(mode, thread, pos) - ring_pos(mode, thread, tail);
+    if (distance < 0) distance += 2 * sq_part(mode);
+    return distance < sq_part(mode);
+  endfunction
+
   // Reference model
 
   bit m_ssit_valid[SsitSize];
@@ -145,6 +202,15 @@ module tb_mdp;
   int ev_stale_rejected;
   int ev_issue_clear;
   int ev_flush_clear;
+  int ev_branch_clear;
+  int ev_branch_clear_lap;
+  int ev_branch_at;
+  int ev_branch_keep;
+  int ev_branch_keep_lap;
+  int ev_two_flushes;
+  int ev_flush_killed_write;
+  int ev_flush_other_write;
+  int ev_branch_issue;
   int ev_disable_clear;
   int ev_interval_clear;
   int ev_mode_clear;
@@ -157,6 +223,9 @@ module tb_mdp;
   int ev_write_over_interval;
   int ev_read_after_write;
   int ev_reset_clear;
+
+  // Restored SQ tail of each branch flush, from the stimulus' own checkpoints
+  int flush_tail[NumFlushes];
 
   task automatic model_reset();
     for (int i = 0; i < SsitSize; i++) begin
@@ -214,15 +283,35 @@ module tb_mdp;
     bit write;
     int write_set;
     bit flushed[Threads];
+    bit branch[Threads];
+    int restored[Threads];
+    int flushes;
     int sel;
 
     mode_change = live.smt_mode != m_mode;
     for (int t = 0; t < Threads; t++) begin
       enabled[t] = ctrl.enable[t] && t < mode_threads(m_mode) && !mode_change;
       flushed[t] = 1'b0;
+      branch[t] = 1'b0;
+      restored[t] = 0;
     end
+    flushes = 0;
     for (int f = 0; f < NumFlushes; f++) begin
+      if (flush[f].valid) flushes++;
       if (flush[f].valid && flush[f].kind == FLUSH_THREAD) flushed[flush[f].thread] = 1'b1;
+      if (flush[f].valid && flush[f].kind == FLUSH_BRANCH) begin
+        branch[flush[f].thread] = 1'b1;
+        restored[flush[f].thread] = flush_tail[f];
+      end
+    end
+    if (flushes > 1 && (branch[0] || branch[1] || branch[2] || branch[3])) ev_two_flushes++;
+    if (st_issue.valid && (branch[0] || branch[1] || branch[2] || branch[3])) ev_branch_issue++;
+
+    // A flush of the R2 group's thread kills its stores, which then write nothing
+    for (int j = 0; j < GroupWidth; j++) begin
+      if (alloc.uop_taken[j] && !alloc.uop_valid[j] && alloc.is_store[j] && m_r2_valid[j] &&
+          enabled[alloc.thread] && (branch[alloc.thread] || flushed[alloc.thread]))
+        ev_flush_killed_write++;
     end
 
     // R2: each uop takes the youngest older store of its set
@@ -370,8 +459,17 @@ module tb_mdp;
     for (int e = 0; e < Sets; e++) begin
       int owner;
       owner = e / set_part(m_mode);
+      if (lfst_written[e] && flushes > 0 && !branch[owner] && !flushed[owner])
+        ev_flush_other_write++;
       if (!enabled[owner] || flushed[owner]) begin
         if (m_lfst_valid[e] && flushed[owner] && enabled[owner]) ev_flush_clear++;
+        m_lfst_valid[e] = 1'b0;
+      end else if (branch[owner] && at_or_after(m_mode, owner, m_lfst_pos[e], restored[owner])) begin
+        if (m_lfst_valid[e]) begin
+          ev_branch_clear++;
+          if (((m_lfst_pos[e] ^ restored[owner]) >> SqIdxW) & 1) ev_branch_clear_lap++;
+          if (m_lfst_pos[e] == restored[owner]) ev_branch_at++;
+        end
         m_lfst_valid[e] = 1'b0;
       end else if (lfst_written[e]) begin
         m_lfst_valid[e] = 1'b1;
@@ -380,6 +478,9 @@ module tb_mdp;
                    (m_lfst_pos[e] & 'h3f) == (st_issue.sq_idx & 'h3f)) begin
         m_lfst_valid[e] = 1'b0;
         ev_issue_clear++;
+      end else if (m_lfst_valid[e] && branch[owner]) begin
+        ev_branch_keep++;
+        if (((m_lfst_pos[e] ^ restored[owner]) >> SqIdxW) & 1) ev_branch_keep_lap++;
       end
     end
 
@@ -493,7 +594,21 @@ module tb_mdp;
     int pos;
     int r2_cycle;
     bit issued;
+    longint order;
   } store_t;
+
+  // Checkpoints: owner, SQ tail after the branch's lane, the branch's order
+  // among the thread's uops, and the cycle of its R2 (0 until it is taken)
+  typedef struct {
+    bit busy;
+    int thread;
+    int pos;
+    longint order;
+    int r2_cycle;
+  } ckpt_rec_t;
+
+  ckpt_rec_t ckpts[Ckpts];
+  longint uop_order;
 
   store_t sq[Threads][$];
   int sq_tail[Threads];
@@ -508,6 +623,8 @@ module tb_mdp;
   bit r1_store[GroupWidth];
   bit r1_used[GroupWidth];
   int r1_pos[GroupWidth];
+  int r1_ckpt;
+  int r1_ckpt_slot;
   // Group now in R2
   bit r2_valid;
   int r2_thread;
@@ -538,13 +655,59 @@ module tb_mdp;
       sq[t].delete();
       sq_tail[t] = t * sq_part(mode);
     end
+    for (int c = 0; c < Ckpts; c++) ckpts[c].busy = 1'b0;
   endtask
 
-  // Kill the youngest stores of a thread, down to and including index from
-  task automatic sq_kill_from(int thread, int from);
-    if (from >= sq[thread].size()) return;
-    sq_tail[thread] = sq[thread][from].pos;
-    while (sq[thread].size() > from) void'(sq[thread].pop_back());
+  // Thread flush: every store and checkpoint of the thread goes
+  task automatic sq_kill_thread(int thread);
+    if (sq[thread].size() > 0) sq_tail[thread] = sq[thread][0].pos;
+    sq[thread].delete();
+    for (int c = 0; c < Ckpts; c++) if (ckpts[c].thread == thread) ckpts[c].busy = 1'b0;
+  endtask
+
+  // Branch flush: the stores and checkpoints after the branch go, and the
+  // tail returns to the checkpoint's
+  task automatic sq_kill_branch(int ckpt);
+    int thread;
+    thread = ckpts[ckpt].thread;
+    while (sq[thread].size() > 0 && sq[thread][$].order > ckpts[ckpt].order)
+      void'(sq[thread].pop_back());
+    sq_tail[thread] = ckpts[ckpt].pos;
+    for (int c = 0; c < Ckpts; c++) begin
+      if (ckpts[c].busy && ckpts[c].thread == thread && ckpts[c].order >= ckpts[ckpt].order)
+        ckpts[c].busy = 1'b0;
+    end
+  endtask
+
+  // A flush on a thread not yet flushed in this cycle. A branch flush takes a
+  // checkpoint whose branch has been past D for a cycle.
+  task automatic pick_flush(int f, int other, output int thread);
+    smt_mode_e mode;
+    int options[$];
+    mode = live.smt_mode;
+    thread = $urandom_range(mode_threads(mode) - 1);
+    if (thread == other) begin
+      thread = -1;
+      return;
+    end
+    flush[f].valid  = 1'b1;
+    flush[f].thread = thread_t'(thread);
+    for (int c = 0; c < Ckpts; c++) begin
+      if (ckpts[c].busy && ckpts[c].thread == thread && ckpts[c].r2_cycle > 0 &&
+          ckpts[c].r2_cycle + 2 <= cycle)
+        options.push_back(c);
+    end
+    if (options.size() == 0 || $urandom_range(3) == 0) begin
+      flush[f].kind = FLUSH_THREAD;
+      sq_kill_thread(thread);
+    end else begin
+      int c;
+      c = options[$urandom_range(options.size() - 1)];
+      flush[f].kind = FLUSH_BRANCH;
+      flush[f].ckpt = ckpt_t'(c);
+      flush_tail[f] = ckpts[c].pos;
+      sq_kill_branch(c);
+    end
   endtask
 
   task automatic drive_idle();
@@ -562,6 +725,7 @@ module tb_mdp;
   task automatic drive_cycle();
     smt_mode_e mode;
     int flush_thread;
+    int second_thread;
     bit r2_killed;
     bit d_killed;
     int candidates[$];
@@ -572,35 +736,22 @@ module tb_mdp;
     drive_idle();
     cycle++;
 
-    // Flush, which kills the R2 group of its thread
+    // Flushes, which kill the R2 and D groups of their threads
     flush_thread = -1;
-    r2_killed = 1'b0;
-    d_killed = 1'b0;
+    second_thread = -1;
     if ($urandom_range(999) < flush_percent) begin
-      flush_thread = $urandom_range(mode_threads(mode) - 1);
-      flush[0].valid = 1'b1;
-      flush[0].thread = thread_t'(flush_thread);
-      if ($urandom_range(1)) begin
-        flush[0].kind = FLUSH_THREAD;
-        sq_kill_from(flush_thread, 0);
-      end else begin
-        int first;
-        flush[0].kind = FLUSH_BRANCH;
-        first = sq[flush_thread].size() - $urandom_range(3);
-        if (r1_valid && r1_thread == flush_thread) begin
-          for (int j = 0; j < GroupWidth; j++) begin
-            if (r1_store[j] && r1_used[j]) begin
-              first = sq[flush_thread].size() - 1;
-              while (first > 0 && sq[flush_thread][first].pos != r1_pos[j]) first--;
-              break;
-            end
-          end
-        end
-        if (first < 0) first = 0;
-        sq_kill_from(flush_thread, first);
-      end
-      r2_killed = r1_valid && r1_thread == flush_thread;
-      d_killed  = r2_valid && r2_thread == flush_thread;
+      pick_flush(0, -1, flush_thread);
+      if ($urandom_range(3) == 0) pick_flush(1, flush_thread, second_thread);
+    end
+    r2_killed = r1_valid && (r1_thread == flush_thread || r1_thread == second_thread);
+    d_killed  = r2_valid && (r2_thread == flush_thread || r2_thread == second_thread);
+
+    // Correct branches free their checkpoints
+    if ($urandom_range(3) == 0) begin
+      int c;
+      c = $urandom_range(Ckpts - 1);
+      if (ckpts[c].busy && ckpts[c].r2_cycle > 0 && ckpts[c].r2_cycle + 2 <= cycle)
+        ckpts[c].busy = 1'b0;
     end
 
     // R2: the group selected in the last cycle
@@ -613,6 +764,13 @@ module tb_mdp;
         alloc.is_load[j] = r1_used[j] && r1_load[j];
         alloc.is_store[j] = r1_used[j] && r1_store[j];
         r2_sq_pos[j] = sq_idx_t'(r1_pos[j]);
+      end
+      if (r1_ckpt >= 0) begin
+        alloc.ckpt_valid = !r2_killed;
+        alloc.ckpt = ckpt_t'(r1_ckpt);
+        alloc.ckpt_slot = 2'(r1_ckpt_slot);
+        if (r2_killed) ckpts[r1_ckpt].busy = 1'b0;
+        else ckpts[r1_ckpt].r2_cycle = cycle;
       end
       for (int j = 0; j < GroupWidth; j++) begin
         if (r1_used[j] && r1_store[j] && !r2_killed) begin
@@ -653,13 +811,22 @@ module tb_mdp;
       end
     end
 
-    // Commit from the head once issued
+    // Commit from the head once issued, but never past an unresolved branch
     for (int t = 0; t < mode_threads(mode); t++) begin
-      if (sq[t].size() > 0 && sq[t][0].issued && $urandom_range(3) != 0) void'(sq[t].pop_front());
+      if (sq[t].size() > 0 && sq[t][0].issued && $urandom_range(3) != 0) begin
+        bit blocked;
+        blocked = 1'b0;
+        for (int c = 0; c < Ckpts; c++) begin
+          if (ckpts[c].busy && ckpts[c].thread == t && ckpts[c].order < sq[t][0].order)
+            blocked = 1'b1;
+        end
+        if (!blocked) void'(sq[t].pop_front());
+      end
     end
 
     // R1: select a thread and give its group SQ positions now
     r1_valid = 1'b0;
+    r1_ckpt  = -1;
     for (int t = 0; t < Threads; t++) begin
       for (int j = 0; j < GroupWidth; j++) begin
         r1_pc[t][j] = pc_t'($urandom_range(1) ? load_pool[t][$urandom_range(PoolSize-1)] :
@@ -671,7 +838,11 @@ module tb_mdp;
       int count;
       int pos;
       thread = $urandom_range(mode_threads(mode) - 1);
-      if (thread != flush_thread) begin
+      r1_ckpt = -1;
+      if (thread != flush_thread && thread != second_thread) begin
+        int free_ckpt;
+        free_ckpt = -1;
+        for (int c = 0; c < Ckpts; c++) if (!ckpts[c].busy) free_ckpt = c;
         r1_valid = 1'b1;
         r1_thread = thread;
         r1_select[thread] = 1'b1;
@@ -684,11 +855,19 @@ module tb_mdp;
           r1_store[j] = r1_used[j] && kind < 4 && sq[thread].size() < sq_part(mode);
           r1_load[j] = r1_used[j] && !r1_store[j] && kind < 8;
           r1_pos[j] = pos;
+          uop_order++;
           if (r1_load[j]) r1_pc[thread][j] = pc_t'(load_pool[thread][$urandom_range(PoolSize-1)]);
           if (r1_store[j]) begin
             r1_pc[thread][j] = pc_t'(store_pool[thread][$urandom_range(PoolSize-1)]);
-            sq[thread].push_back('{pos: pos, r2_cycle: 0, issued: 1'b0});
+            sq[thread].push_back('{pos: pos, r2_cycle: 0, issued: 1'b0, order: uop_order});
             pos = next_pos(mode, thread, pos);
+          end
+          // One branch per group takes a checkpoint
+          if (r1_used[j] && !r1_store[j] && !r1_load[j] && r1_ckpt < 0 && free_ckpt >= 0) begin
+            r1_ckpt = free_ckpt;
+            r1_ckpt_slot = j;
+            ckpts[free_ckpt] = '{busy: 1'b1, thread: thread, pos: pos, order: uop_order,
+                                 r2_cycle: 0};
           end
         end
         sq_tail[thread] = pos;
@@ -758,6 +937,170 @@ module tb_mdp;
         check("set of thread 1 in its range", m_ssit_set[index1] / set_part(mode), 1);
       end
     end
+  endtask
+
+  // Directed branch flushes in SMT4. Thread 1 owns SQ entries 12 to 23, so
+  // entry 12 with lap 1 follows entry 23 with lap 0.
+
+  localparam int DirLoadPc = 'h10;
+  localparam int DirStorePc = 'h40;
+  localparam int DirOtherPc = 'h200;
+  localparam int DirStores = 5;
+
+  function automatic int lap1(int entry);
+    return (1 << SqIdxW) | entry;
+  endfunction
+
+  function automatic int spc(int k);
+    return DirStorePc + 2 * k;
+  endfunction
+
+  task automatic directed_cycle();
+    @(negedge clk);
+    check_state();
+    drive_idle();
+  endtask
+
+  task automatic dir_r1(int thread, int pc0, int pc1, int pc2, int pc3);
+    r1_select[thread] = 1'b1;
+    r1_pc[thread][0] = pc_t'(pc0);
+    r1_pc[thread][1] = pc_t'(pc1);
+    r1_pc[thread][2] = pc_t'(pc2);
+    r1_pc[thread][3] = pc_t'(pc3);
+  endtask
+
+  // R2 of a group of four: the store lanes, every lane's position, the
+  // checkpoint (or -1) and whether a flush kills the group
+  task automatic dir_r2(int thread, logic [GroupWidth-1:0] store, int pos0, int pos1, int pos2,
+                        int pos3, int ckpt, int slot, bit killed);
+    alloc.valid = !killed;
+    alloc.thread = thread_t'(thread);
+    alloc.uop_taken = '1;
+    alloc.uop_valid = killed ? '0 : '1;
+    alloc.is_store = store;
+    r2_sq_pos[0] = sq_idx_t'(pos0);
+    r2_sq_pos[1] = sq_idx_t'(pos1);
+    r2_sq_pos[2] = sq_idx_t'(pos2);
+    r2_sq_pos[3] = sq_idx_t'(pos3);
+    if (ckpt >= 0) begin
+      alloc.ckpt_valid = !killed;
+      alloc.ckpt = ckpt_t'(ckpt);
+      alloc.ckpt_slot = 2'(slot);
+    end
+  endtask
+
+  task automatic dir_branch(int f, int thread, int ckpt, int tail);
+    flush[f].valid = 1'b1;
+    flush[f].thread = thread_t'(thread);
+    flush[f].kind = FLUSH_BRANCH;
+    flush[f].ckpt = ckpt_t'(ckpt);
+    flush_tail[f] = tail;
+  endtask
+
+  // The model's LFST entry of a store PC against the scenario
+  task automatic expect_lfst(string what, int thread, int k, bit valid, int pos);
+    int index;
+    int set;
+    index = ssit_index(SMT4, thread, spc(k));
+    check({what, " trained"}, m_ssit_valid[index], 1);
+    set = m_ssit_set[index];
+    check({what, " valid"}, m_lfst_valid[set], valid);
+    if (valid) check({what, " position"}, m_lfst_pos[set], pos);
+  endtask
+
+  task automatic run_directed();
+    @(negedge clk);
+    rst_ni = 1'b0;
+    live.smt_mode = SMT1;
+    live.active = nh_active_mask(SMT1);
+    ctrl = '0;
+    ctrl.enable = '1;
+    drive_idle();
+    r1_valid = 1'b0;
+    r2_valid = 1'b0;
+    sq_reset(SMT1);
+    repeat (2) @(negedge clk);
+    rst_ni = 1'b1;
+    live.smt_mode = SMT4;
+    live.active = nh_active_mask(SMT4);
+    sq_reset(SMT4);
+    repeat (3) directed_cycle();
+
+    // Train a load and store pair into a new set, per store PC and thread
+    for (int t = 1; t < Threads; t++) begin
+      for (int k = 0; k < DirStores; k++) begin
+        directed_cycle();
+        train.valid = 1'b1;
+        train.thread = thread_t'(t);
+        train.load_pc = pc_t'(DirLoadPc + 2 * k);
+        train.store_pc = pc_t'(spc(k));
+        repeat (3) directed_cycle();
+      end
+    end
+
+    // Stores at 20 and 21 before the tail of checkpoint 3 (22, lap 0), one
+    // at it, and 23 and 12 of the next lap after it
+    directed_cycle();
+    dir_r1(1, spc(0), spc(1), DirOtherPc, spc(2));
+    directed_cycle();
+    dir_r2(1, 4'b1011, 20, 21, 22, 22, 3, 2, 0);
+    dir_r1(1, spc(3), spc(4), DirOtherPc, DirOtherPc);
+    directed_cycle();
+    dir_r2(1, 4'b0011, 23, lap1(12), lap1(13), lap1(13), -1, 0, 0);
+    repeat (2) directed_cycle();
+    dir_branch(0, 1, 3, 22);
+    directed_cycle();
+    expect_lfst("before the tail", 1, 0, 1, 20);
+    expect_lfst("before the tail", 1, 1, 1, 21);
+    expect_lfst("at the tail", 1, 2, 0, 0);
+    expect_lfst("after the tail", 1, 3, 0, 0);
+    expect_lfst("after the tail on the next lap", 1, 4, 0, 0);
+
+    // Checkpoint 5 on the next lap (12, lap 1), with 22 and 23 of lap 0
+    // before it. Thread 2 flushes checkpoint 7 in the same cycle, and
+    // thread 3 writes its entry there.
+    dir_r1(1, spc(0), spc(1), DirOtherPc, spc(2));
+    directed_cycle();
+    dir_r2(1, 4'b1011, 22, 23, lap1(12), lap1(12), 5, 2, 0);
+    dir_r1(1, spc(3), DirOtherPc, DirOtherPc, DirOtherPc);
+    directed_cycle();
+    dir_r2(1, 4'b0001, lap1(13), lap1(14), lap1(14), lap1(14), -1, 0, 0);
+    dir_r1(2, spc(0), DirOtherPc, spc(1), DirOtherPc);
+    directed_cycle();
+    dir_r2(2, 4'b0101, 30, 31, 31, 32, 7, 1, 0);
+    directed_cycle();
+    dir_r1(3, spc(0), DirOtherPc, DirOtherPc, DirOtherPc);
+    directed_cycle();
+    dir_r2(3, 4'b0001, 36, 37, 37, 37, -1, 0, 0);
+    dir_branch(0, 1, 5, lap1(12));
+    dir_branch(1, 2, 7, 31);
+    directed_cycle();
+    expect_lfst("before a wrapped tail", 1, 0, 1, 22);
+    expect_lfst("before a wrapped tail", 1, 1, 1, 23);
+    expect_lfst("at a wrapped tail", 1, 2, 0, 0);
+    expect_lfst("after a wrapped tail", 1, 3, 0, 0);
+    expect_lfst("second flush, before", 2, 0, 1, 30);
+    expect_lfst("second flush, at", 2, 1, 0, 0);
+    expect_lfst("write of another thread", 3, 0, 1, 36);
+
+    // A flush of checkpoint 9 kills the R2 group that would write set 2 and
+    // clears set 4 at the tail, while the store at 22 issues
+    dir_r1(1, DirOtherPc, spc(4), DirOtherPc, DirOtherPc);
+    directed_cycle();
+    dir_r2(1, 4'b0010, lap1(12), lap1(12), lap1(13), lap1(13), 9, 0, 0);
+    dir_r1(1, spc(2), DirOtherPc, DirOtherPc, DirOtherPc);
+    directed_cycle();
+    dir_r2(1, 4'b0001, lap1(13), lap1(14), lap1(14), lap1(14), -1, 0, 1);
+    dir_branch(0, 1, 9, lap1(12));
+    st_issue.valid = 1'b1;
+    st_issue.thread = thread_t'(1);
+    st_issue.sq_idx = sq_idx_t'(22);
+    directed_cycle();
+    expect_lfst("issued in the flush cycle", 1, 0, 0, 0);
+    expect_lfst("kept by the flush", 1, 1, 1, 23);
+    expect_lfst("written by a killed group", 1, 2, 0, 0);
+    expect_lfst("at the tail", 1, 4, 0, 0);
+    repeat (4) directed_cycle();
   endtask
 
   // Phases: mode, cycles, interval and knobs
@@ -896,6 +1239,7 @@ module tb_mdp;
       end
       run_phase(phases[p]);
     end
+    run_directed();
 
     @(negedge clk);
     check_state();
@@ -909,9 +1253,19 @@ module tb_mdp;
     require(ev_group_two_stores, "group with two older stores of a set");
     require(ev_load_before_store, "load before a store of its set");
     require(ev_lfst_wait, "wait from the LFST");
-    require(ev_stale_rejected, "LFST pointer rejected by age");
+    // Every valid LFST entry names a live store, which is older than the group
+    check("LFST pointers rejected by age", ev_stale_rejected, 0);
     require(ev_issue_clear, "LFST clear by a store issue");
     require(ev_flush_clear, "LFST clear by a thread flush");
+    require(ev_branch_clear, "LFST clear by a branch flush");
+    require(ev_branch_clear_lap, "branch clear of an entry on the other lap than the tail");
+    require(ev_branch_at, "branch clear of an entry at the restored tail");
+    require(ev_branch_keep, "entry kept by a branch flush");
+    require(ev_branch_keep_lap, "entry kept by a branch flush on the other lap than the tail");
+    require(ev_two_flushes, "two flushes in a cycle with a branch flush");
+    require(ev_flush_killed_write, "LFST write killed by a flush of its thread");
+    require(ev_flush_other_write, "LFST write of another thread in a flush cycle");
+    require(ev_branch_issue, "store issue in a branch flush cycle");
     require(ev_disable_clear, "clear by a disable");
     require(ev_interval_clear, "interval clear");
     require(ev_mode_clear, "clear by a mode change");
@@ -933,6 +1287,11 @@ module tb_mdp;
              ev_lfst_wait, ev_stale_rejected, ev_issue_clear, ev_flush_clear, ev_disable_clear,
              ev_interval_clear, ev_mode_clear);
     $display("issue in R2 %0d, same PC in two threads %0d", ev_issue_in_r2, ev_cross_thread_pc);
+    $display("branch clear %0d (other lap %0d, at tail %0d) kept %0d (other lap %0d)",
+             ev_branch_clear, ev_branch_clear_lap, ev_branch_at, ev_branch_keep,
+             ev_branch_keep_lap);
+    $display("two flushes %0d, killed writes %0d, other-thread writes %0d, issue in flush %0d",
+             ev_two_flushes, ev_flush_killed_write, ev_flush_other_write, ev_branch_issue);
     $display("same set %0d one entry %0d write over interval %0d read after write %0d reset %0d",
              ev_same_set, ev_one_entry, ev_write_over_interval, ev_read_after_write,
              ev_reset_clear);
