@@ -545,8 +545,10 @@ carries the lap of the store's allocation.
      - in
      - ``nh_alloc_t``
      - R2. The allocation as rename drives it: ``thread``, ``uop_valid``
-       (with this cycle's kill), ``is_load`` and ``is_store``. Must follow a
-       select of the same thread in the cycle before
+       (with this cycle's kill), ``is_load``, ``is_store``, and
+       ``ckpt_valid``, ``ckpt`` and ``ckpt_slot`` of a checkpoint taken by a
+       lane that is not a store. Must follow a select of the same thread in
+       the cycle before
    * - ``r2_sq_pos_i[4]``
      - in
      - ``sq_idx_t``, 7
@@ -568,11 +570,23 @@ carries the lap of the store's allocation.
      - ``nh_issue_t``
      - the store port after poison suppression. ``valid``, ``thread`` and
        bits 5:0 of ``sq_idx`` are used
-   * - ``flush_i[2]``
+   * - ``flush_hit_i[T]``, ``flush_all_i[T]``
      - in
-     - ``nh_flush_t``
-     - a thread flush clears the thread's LFST entries. Branch flushes are
-       not used
+     - 1 per thread each
+     - nh_recover's per-thread copy of the cycle's flushes, from flops: the
+       thread is flushed, and the flush is a thread flush. A thread flush
+       clears the thread's LFST entries
+   * - ``flush_kill_i[T]``
+     - in
+     - ``br_mask_t``, 16
+     - the flushed checkpoint of each thread, one-hot for a branch flush and
+       all ones for a thread flush. A branch flush clears the thread's LFST
+       entries at or after the SQ tail saved with that checkpoint
+   * - ``sq_issued_i[S]``
+     - in
+     - 1 per SQ entry (``S`` = ``Cfg.sq_entries``)
+     - nh_sq's ``issued_o``. Read only by the assertion that every valid
+       LFST entry names a store that has not issued
    * - ``train_i``
      - in
      - ``nh_mdp_train_t``
@@ -590,7 +604,9 @@ one-hot select behind the take ports, so it has the bit of
 ``fe_take_thread_o`` set whenever ``fe_take_valid_o`` is set and is 0
 otherwise. ``live_i`` and ``ctrl_i`` come from nh_reconfig's live
 configuration, ``alloc_i`` from rename, ``st_issue_i`` is ``issue_o`` of the
-store port, and the counters are read through nh_regs. ``r2_sq_pos_i`` is
+store port, the three flush inputs are nh_recover's ``flush_hit_o``,
+``flush_all_o`` and ``flush_kill_o``, and the counters are read through
+nh_regs. ``r2_sq_pos_i`` is
 nh_sq's ``alloc_pos_o`` and ``train_i`` is nh_lq's ``mdp_train_o``.
 ``d_wait_o`` goes to the scheduler's ``disp_wait_i``, and ``d_wait_kept_i``
 comes from its ``disp_wait_kept_o``. These unit ports are listed under LQ and
@@ -667,7 +683,8 @@ Training section of *Newhaven-SMT microarchitecture specification*.
      - 1 per SQ entry (``S`` = ``Cfg.sq_entries``)
      - from flops. Bit e is cleared by a store written to entry e in D in
        cycle N and set by ``st_issue_i`` naming entry e in cycle N, both from
-       N+1. Every bit is set from reset. To the scheduler's ``sq_issued_i``
+       N+1. Every bit is set from reset. To the scheduler's and nh_mdp's
+       ``sq_issued_i``
    * - ``st_addr_pc_o``
      - nh_sq
      - out

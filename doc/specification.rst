@@ -886,16 +886,33 @@ their lap bits are equal and the entry of s is below that of u, or when the
 lap bits differ and the entry of s is at or above that of u. The compare
 needs neither the partition's base nor its size.
 
-The age check is what makes a stale LFST entry harmless. A branch flush leaves
-the LFST as it is, so an entry can name a store that the flush killed. Until
-the SQ tail passes that position again, the position is at or above every new
-uop's position and the check rejects it. Once the tail has passed it, the SQ
-entry holds a store older than the uop, which is either still queued or has
-committed. A wait can therefore name an empty entry or an older store of the
-thread, but never a younger one, so it can never close a cycle through a
-register dependence. A wait on an older store outside the set only costs time.
-A stale entry also goes away when the store that next takes its SQ entry
-issues, because the LFST clear matches the entry without the lap.
+A branch flush clears, in its own cycle, every LFST entry of the flushed
+thread whose position is at or after the SQ tail that the checkpoint restores,
+because those entries name stores that the flush kills. Each entry makes one
+compare against that tail, the same age compare as in R2. Every valid entry
+and the restored tail lie between the SQ head and the tail, so the compare is
+exact also when the window wraps. For example, in SMT4 thread 1 owns SQ
+entries 12 to 23. With entries at position 20, lap 0, at 22, lap 0, and at
+12, lap 1, a flush that restores the tail to 22, lap 0, keeps the first and
+clears the other two. Had it restored the tail to 12, lap 1, it would have
+kept the first two.
+
+nh_mdp keeps its own copy of the SQ tail of each checkpoint, written in R2
+when rename takes the checkpoint. A branch is never a store, so that tail is
+the position of the branch's own lane. The flush is taken from nh_recover's
+per-thread copy, in which a branch flush is a one-hot checkpoint mask, so the
+tail is picked by an AND-OR of the copies with no decode. The flush also kills
+the R2 group of its thread, so a store of that group never writes the LFST.
+The clears win over the group's write, which in the flush cycle can only
+belong to another thread.
+
+With this clear, the store-issue clear and the thread-flush clear, every valid
+LFST entry names a store of its own thread, on the lap of its allocation, that
+is in the SQ and has not issued, and an assertion checks this against the SQ's
+issued bits. The age check in R2 therefore never rejects a valid entry, and a
+second assertion checks that too. A wait thus names an older store of the
+thread, never a younger one, so it can never close a cycle through a register
+dependence. A wait on an older store outside the set only costs time.
 
 D stage and scheduler
 ~~~~~~~~~~~~~~~~~~~~~
@@ -945,8 +962,7 @@ as not issued from N+1, and a store named by the store port in cycle N reads
 as issued from N+1. Reset sets every bit, because an entry without a store
 has nothing to wait for. A store killed by a flush before it issued leaves its
 bit clear until the entry is written again. No wait can name it in that time,
-because the age check in R2 rejects its position until a new store has taken
-the entry. A store never issues in the D cycle of its own entry, and nh_sq
+because the flush clears the LFST entry that named it. A store never issues in the D cycle of its own entry, and nh_sq
 asserts this.
 
 The LFST entry that names a store is cleared in the cycle the store issues,
@@ -1065,6 +1081,10 @@ Clears
    * - Thread flush
      - none
      - the thread's
+     - none
+   * - Branch flush
+     - none
+     - the thread's entries at or after the restored SQ tail
      - none
    * - Store issue
      - none
