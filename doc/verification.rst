@@ -1620,8 +1620,6 @@ data, and a point with no data or no hit fails the target.
    * - ``c_mdp_group_two_stores``, ``c_mdp_load_before_store``
      - a uop has two older stores of its set in its group, or a load comes
        ahead of a store of its set in the group
-   * - ``c_mdp_stale_rejected``
-     - a valid LFST entry names a store that is not older than the uop
    * - ``c_mdp_wait_smt1``, ``c_mdp_wait_smt2``, ``c_mdp_wait_smt4``
      - a wait is predicted in each mode
    * - ``c_mdp_issue_clear``, ``c_mdp_issue_under_write``

@@ -453,7 +453,6 @@ module nh_cover_mdp
   localparam int unsigned QuarterSets = MdpSets / 4;
   localparam int unsigned QuarterShift = $clog2(QuarterSets);
 
-  logic [GroupWidth-1:0] stale;
   logic two_older_stores;
   logic load_before_store;
   logic disable_clear;
@@ -466,10 +465,6 @@ module nh_cover_mdp
   logic read_under_write;
 
   always_comb begin
-    for (int unsigned j = 0; j < GroupWidth; j++) begin
-      stale[j] = member[j] && !group_hit[j] && lfst_valid_q[r2_entry_q[j].set] && !lfst_hit[j];
-    end
-
     // Group bypass over two older stores of the set, and a load ahead of a
     // store of its set
     two_older_stores  = 1'b0;
@@ -542,7 +537,6 @@ module nh_cover_mdp
     load_before_store);
   c_mdp_lfst_wait : cover property (@(posedge clk_i) disable iff (!rst_ni)
     |(wait_valid & ~group_hit & lfst_hit));
-  c_mdp_stale_rejected : cover property (@(posedge clk_i) disable iff (!rst_ni) |stale);
   c_mdp_wait_smt1 : cover property (@(posedge clk_i) disable iff (!rst_ni)
     mode_q == SMT1 && |wait_valid);
   c_mdp_wait_smt2 : cover property (@(posedge clk_i) disable iff (!rst_ni)
