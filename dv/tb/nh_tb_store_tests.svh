@@ -122,23 +122,44 @@ task automatic restart_block();
   clear_run();
 endtask
 
-// One long run of hitting stores to distinct lines per thread, six pages of 32 lines each,
-// under the default SB caps of the mode
-task automatic store_stream_run(smt_mode_e mode, drain_e policy, int stores);
+// One long run of hitting stores to distinct lines per thread, six pages of 32 lines each.
+// With streams below the thread count of the mode, the other threads get no program and
+// offer no group. An sb_cap of 0 keeps the default SB cap of the mode for thread 0.
+task automatic store_stream_run(smt_mode_e mode, drain_e policy, int stores, int streams = 0,
+                                int sb_cap = 0);
   bit used[Threads];
+  int threads;
   int count;
+  int cap;
+  bit single;
   string tag;
-  count = mode == SMT1 ? 1 : mode == SMT2 ? 2 : 4;
+  threads = mode == SMT1 ? 1 : mode == SMT2 ? 2 : 4;
+  count = streams > 0 && streams < threads ? streams : threads;
+  single = count == 1 && threads > 1;
+  cap = sb_cap > 0 ? sb_cap : int'(Cfg.sb_entries) / threads;
   tag = mode == SMT1 ? policy.name() : $sformatf("%s_%s", mode.name(), policy.name());
+  if (single)
+    tag = sb_cap > 0 ? $sformatf("%s_ONE_CAP%0d_%s", mode.name(), sb_cap, policy.name()) :
+        $sformatf("%s_ONE_%s", mode.name(), policy.name());
   if (mode != SMT1) nh_cfg_write(NH_SMT_MODE, 32'(mode));
+  if (sb_cap > 0) nh_cfg_write(NH_CAP_SB(0), 32'(sb_cap));
   if (policy != DRAIN_STRICT) for (int t = 0; t < count; t++) set_drain(t, policy);
-  if (mode != SMT1 || policy != DRAIN_STRICT) config_commit();
+  if (mode != SMT1 || policy != DRAIN_STRICT || sb_cap > 0) config_commit();
+  if (single) begin
+    nh_tb_knobs::div_lat_min = 100;
+    nh_tb_knobs::div_lat_max = 100;
+  end
   for (int t = 0; t < Threads; t++) begin
     used[t] = t < count;
     if (!used[t]) continue;
     gen[t].start(t);
     for (int page = 0; page < 6; page++)
       gen[t].emit(enc_u(int'(StreamBase >> 12) + 8 * t + page, 18 + page, 'h37));
+
+    // A lone thread reaches the head as fast as rename brings its stores, so a group with
+    // the marker would show as a gap in the stream. A divide ahead of the region holds the
+    // head until the SQ is full of completed stores, and the stream leaves from there.
+    if (single) emit_blocker(t);
     gen[t].emit(InsnMarkerBegin);
     for (int s = 0; s < stores; s++) begin
       emit_sd(t, 1 + s % 16, 64 * (s % 32), 18 + (s / 32) % 6);
@@ -163,9 +184,11 @@ task automatic store_stream_run(smt_mode_e mode, drain_e policy, int stores);
   stream_early = 0;
   stream_switches = 0;
   stream_watch_on = 1;
+  if (single) stall_track_start(cap);
   start_programs(used);
   wait_programs(100000);
   stream_watch_on = 0;
+  stall_track_on = 0;
   finish_check();
 
   $display("%s: %0d stores, %0d hit requests, longest run %0d, %0d cycles with a store due", tag,
@@ -203,6 +226,64 @@ task automatic store_stream_run(smt_mode_e mode, drain_e policy, int stores);
   if (stream_idle > 0)
     nh_tb_log::error($sformatf(
                      "store stream: %0d cycles with a store due carried no request", stream_idle));
+  if (single) store_stream_single_check(tag, stores, cap);
+endtask
+
+// One streaming thread against its SB cap. The peak of the stall count's SB model is taken
+// at each commit edge with the entering store in and the leaving ones still held, which is
+// the number the cap bounds. A store leaves at the end of the third cycle after its commit,
+// so a cap of 4 keeps one store per cycle and a cap of 3 gives three stores in four cycles.
+task automatic store_stream_single_check(string tag, int stores, int cap);
+  logic [31:0] counter;
+  longint unsigned span;
+  nh_cfg_read(NH_CNT_SB_STALL(0), counter);
+  span = stream_hits > 0 ? stream_last_request - stream_first_request + 1 : 0;
+  $display("%s: thread 0 SB cap %0d, peak %0d entries at a commit edge, %0d SB-full stall cycles at the ports, counter reads %0d",
+           tag, cap, sb_model_peak[0], sb_stall_cycles[0], counter);
+  measure($sformatf("store_stream_sb_peak_%s", tag), real'(sb_model_peak[0]));
+  measure($sformatf("store_stream_sb_stalls_%s", tag), real'(sb_stall_cycles[0]));
+  measure($sformatf("store_stream_request_span_%s", tag), real'(span));
+
+  if (stall_track_lost[0]) nh_tb_log::error("store stream: the SB model lost track of thread 0");
+  if (longint'(counter) != sb_stall_cycles[0])
+    nh_tb_log::error($sformatf(
+                     "store stream: NH_CNT_SB_STALL(0) reads %0d, the ports show %0d",
+                     counter,
+                     sb_stall_cycles[0]
+                     ));
+  if (sb_model_peak[0] != cap)
+    nh_tb_log::error($sformatf(
+                     "store stream: thread 0 peaked at %0d SB entries, its cap is %0d",
+                     sb_model_peak[0],
+                     cap
+                     ));
+  if (cap == 4) begin
+    if (stream_longest != longint'(stores))
+      nh_tb_log::error($sformatf(
+                       "store stream: longest run %0d of %0d stores at SB cap %0d",
+                       stream_longest,
+                       stores,
+                       cap
+                       ));
+    if (sb_stall_cycles[0] != 0)
+      nh_tb_log::error($sformatf(
+                       "store stream: %0d SB-full stall cycles at SB cap %0d",
+                       sb_stall_cycles[0],
+                       cap
+                       ));
+  end else if (cap == 3) begin
+    if (stream_longest != 3)
+      nh_tb_log::error($sformatf("store stream: longest run %0d at SB cap 3", stream_longest));
+    if (span != longint'(4 * stores / 3 - 1))
+      nh_tb_log::error($sformatf(
+                       "store stream: %0d requests took %0d cycles at SB cap 3, %0d expected",
+                       stream_hits,
+                       span,
+                       4 * stores / 3 - 1
+                       ));
+  end else begin
+    nh_tb_log::error($sformatf("store stream: no expectation for SB cap %0d", cap));
+  end
 endtask
 
 task automatic run_store_stream();
@@ -226,6 +307,13 @@ task automatic run_store_stream_smt4();
   store_stream_run(SMT4, DRAIN_STRICT, 192);
   restart_block();
   store_stream_run(SMT4, DRAIN_REGION, 192);
+endtask
+
+// Thread 0 streams alone in SMT4, at the default SB cap of 4 and at a cap of 3
+task automatic run_store_stream_smt4_one(int sb_cap);
+  store_stream_run(SMT4, DRAIN_STRICT, 192, 1, sb_cap);
+  restart_block();
+  store_stream_run(SMT4, DRAIN_REGION, 192, 1, sb_cap);
 endtask
 
 // Head load waits

@@ -1091,6 +1091,8 @@ task automatic run_test(string name);
     "flush_take_cycle": run_flush_take_cycle();
     "store_stream": run_store_stream();
     "store_stream_smt4": run_store_stream_smt4();
+    "store_stream_smt4_one": run_store_stream_smt4_one(0);
+    "store_stream_smt4_cap3": run_store_stream_smt4_one(3);
     "head_load_wait_smt1": run_head_load_wait(SMT1, 400, 3000);
     "head_load_wait_smt4": run_head_load_wait(SMT4, 200, 3000);
     "drain_policy_region_end": run_drain_policy_region_end();

@@ -783,6 +783,7 @@ module nh_tb_top;
   stall_uop_t stall_uops[Threads][$];
   sb_model_t sb_model[Threads][$];
   int sb_model_cap[Threads];
+  int sb_model_peak[Threads];
   longint unsigned sb_stall_cycles[Threads];
   longint unsigned sb_stall_episodes[Threads];
   longint unsigned done_with_request;
@@ -810,6 +811,7 @@ module nh_tb_top;
       stall_uops[t].delete();
       sb_model[t].delete();
       sb_model_cap[t] = cap;
+      sb_model_peak[t] = 0;
       sb_stall_cycles[t] = 0;
       sb_stall_episodes[t] = 0;
       sb_stall_last[t] = 0;
@@ -874,6 +876,10 @@ module nh_tb_top;
           end
         end
       end
+
+      // Peak with this edge's stores in and its leaving entries still held
+      for (int t = 0; t < Threads; t++)
+        if (sb_model[t].size() > sb_model_peak[t]) sb_model_peak[t] = sb_model[t].size();
 
       // Store port and dones
       if (stall_st_req.valid && stall_st_rsp.status != CACHE_RETRY) begin
