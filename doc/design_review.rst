@@ -438,7 +438,7 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The specification states the cap of 4. The default caps (16, 8 and 4)
        meet it. The entering store is not added to the choice, which would
        put ``sb_enq_i`` on the request register's path.
-     - not measured (no test runs a hitting stream at a cap of 3 or 4)
+     - store_stream_smt4_one (cap 4), store_stream_smt4_cap3 (cap 3)
    * - RT-1
      - The room ports change from counts to bits for k = 1 to 4, and the rename
        and scheduler unit testbenches connect them by name. They no longer

@@ -413,6 +413,32 @@ and that NH_CNT_SB_STALL never goes back.
        cycles, and then the SB-full stall cycles of the sb_stall_region
        kernel under STRICT and REGION, with that test's counter check
      - DR-10
+   * - store_stream_smt4
+     - SMT4 at the default SB cap of 4. Every thread streams 192 hitting
+       stores to its own lines inside one region, under STRICT and then
+       REGION, with the checks of ``store_stream``. A request is owed in every
+       cycle in which a store of any thread is due. Commit takes one store per
+       cycle across the block and rotates the threads, so the requests
+       alternate between threads and no thread comes near its cap. It prints
+       the due cycles, the requests, the due cycles without a request, the
+       thread switches and the requests per cycle
+     -
+   * - store_stream_smt4_one, store_stream_smt4_cap3
+     - SMT4. Thread 0 streams 192 hitting stores inside one region under
+       STRICT and then REGION, and threads 1 to 3 get no program, so they
+       offer no group and leave thread 0 every rename and commit cycle. A
+       100-cycle divide ahead of the region holds the head until the SQ is
+       full of completed stores. Without it the stream starts as fast as
+       rename brings stores, and the group with the begin marker can leave
+       a one-cycle gap. The checks of ``store_stream`` apply, and the SB
+       model of ``sb_stall_region`` must see thread 0 peak at exactly its cap
+       at a commit edge (the entering store counted), with its SB-full stall
+       cycles equal to NH_CNT_SB_STALL(0). At the default cap of 4 the 192
+       requests must come in 192 consecutive cycles with no SB-full stall
+       cycle. With NH_CAP_SB(0) = 3 (``store_stream_smt4_cap3``) the thread
+       must commit three stores in four cycles, so the longest run is 3 and
+       the requests take 255 cycles
+     - SR-5
    * - head_load_wait_smt1, head_load_wait_smt4
      - Every thread runs pairs of a load and an ALU uop that reads it (400
        pairs in SMT1, 200 per thread in SMT4), with no stores and no misses,
@@ -1977,7 +2003,12 @@ block and are only counted, since the testbench cannot deny a grant.
 
 A thread commits at most one store per cycle, so in ``store_stream`` no more
 than one store is due at a time, and the stream is checked against the commit
-rate rather than with a backlog in the SB. The head load wakeup of
+rate rather than with a backlog in the SB. For the same reason the check for due cycles
+without a request cannot see an SB cap that is too small. The cap holds back
+the commit, and every store that commits is still requested in the cycle after
+its report. At a cap of 3 that check passes, so the SMT4 one-thread tests
+judge the cap by the run length, the request span and the SB-full stall
+cycles instead. The head load wakeup of
 ``head_load_wait_smt1`` and ``head_load_wait_smt4`` is checked at the issue of
 the dependent, because the ports do not show the completion.
 
