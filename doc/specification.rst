@@ -932,6 +932,19 @@ second assertion checks that too. A wait thus names an older store of the
 thread, never a younger one, so it can never close a cycle through a register
 dependence. A wait on an older store outside the set only costs time.
 
+The LFST holds one store per set, and a branch flush does not bring back the
+store that a killed store replaced. The entry stays empty until the next store
+of the set is renamed, so a load or store of the set that is renamed after the
+flush takes no wait on that older store, even when it has not issued. This is
+a limit of the predictor, and the violation check still catches the load. For
+example, take a loop with a store of one set on each side of a hammock and a
+load of the set after the join. When the branch is mispredicted, the wrong
+side's store replaces the previous iteration's store in the LFST and the
+flush clears the entry. The correct side's store then waits on nothing, and
+the load waits only on it. If the previous iteration's store brings its
+address in late, the load passes it and is flushed, and the pair is trained
+again without effect.
+
 D stage and scheduler
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -242,15 +242,26 @@ and that NH_CNT_SB_STALL never goes back.
        taken branch gave a branch flush, the committed store entries wrapped
        the partition at least 3 times, every thread had an order flush and
        its NH_CNT_MDP_LOAD_WAIT rose. A hang fails the commit watchdog.
-       A run takes 9 to 23 order flushes over the four threads (22 seeds),
-       more than the one or two per thread that train the stores. In seed 190 each of the 15 that came
-       after the first 400 cycles followed a branch flush onto the else side
-       by 25 to 50 cycles. The wrong-path store had replaced
-       the older store in the LFST and was then killed, and the correct-path
-       store takes the same SQ position, so the age check rejects the entry
-       and the store waits on nothing. The load then passes the older store.
-       The specification leaves the LFST as it is on a branch flush, so this
-       is expected and the test sets no limit on these flushes
+       Over 24 seeds a run takes 10 to 22 order flushes over the four
+       threads (19 in seed 90 and 22 in seed 190, the ``order_flushes``
+       figure of ``make test TEST=mdp_lap_wrap``). A trace of the predictor
+       in those runs, made outside the testbench, puts each of the 358
+       flushes in one of two classes. In 117, at most two per thread and
+       run, the load and the store it passed were not yet in one set when
+       renamed, so the flush trains the pair. The other 241 are the specification's
+       limit of one store per set. Behind a mispredicted branch the
+       wrong-path then-side store replaces the previous iteration's then-side
+       store in the LFST, and the branch flush kills it and clears the entry.
+       The else-side store renamed next then waits on nothing, although the
+       older store has not issued. The load waits on the else-side store in
+       its own group (224), or finds no entry itself while the else-side
+       store is not yet in the set (17), so it passes the older store and is
+       flushed when that store's address arrives. Seed 90 has 6 training
+       flushes and 13 of the limit, and seed 190 has 7 and 15. Every branch
+       clear in these runs removed exactly the entries that named a killed
+       store. Before the clear the same flushes came through the age check,
+       because the else-side store takes the killed store's SQ position. The
+       test sets no limit on these flushes
      - MDP-2
    * - mdp_ctl_regs
      - NH_MDP_CTRL and the twelve predictor counters read 0 after reset.
