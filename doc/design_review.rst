@@ -489,9 +489,11 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The LFST and the age check use each store's real allocation lap,
        carried from R2. The store-port match is on thread and entry only.
      - ``mdp_lap_wrap`` at the top level (seeds 90 and 190), with the age
-       assertion of nh_mdp (``a_wait_older``) on. unit-mdp runs stale entries after branch
-       flushes and SQ wraps against its model and requires the age check to
-       reject some stale pointers
+       assertion of nh_mdp (``a_wait_older``) on. unit-mdp runs branch flushes and SQ wraps
+       against its model, which clears the LFST entries at or after the
+       restored tail, and requires that the age check never rejects a valid
+       entry (asserted in nh_mdp by ``a_lfst_entry_older`` and
+       ``a_lfst_names_live``)
    * - RT-3
      - An entry leaves once it has issued and no shadow is left, and both are
        settled at the end of the select-to-wakeup loop of its half: the next
