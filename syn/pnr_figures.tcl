@@ -7,6 +7,23 @@ set_propagated_clock [all_clocks]
 # that file we have no routed timing, so the run must fail here.
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# I/O clock latency
+# The latency in the SDC was measured on the global-route estimate. If the
+# extracted tree reaches some register earlier, we time with that arrival
+# instead, so that the launch edge of the inputs is never later than the
+# earliest edge inside the unit.
+source $::env(NH_ROOT)/syn/pnr_clock.tcl
+set sdc_text [read [set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc]]]
+close $sdc_file
+if {![regexp {set_clock_latency -source (\S+) \[get_clocks \{clk_io\}\]} $sdc_text -> io_latency]} {
+  error "6_final.sdc sets no source latency on clk_io"
+}
+set earliest_clock [nh_earliest_register_clock]
+if {$earliest_clock < $io_latency} {
+  set io_latency $earliest_clock
+  set_clock_latency -source $io_latency [get_clocks clk_io]
+}
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 
@@ -71,6 +88,8 @@ foreach corner $::env(CORNERS) {
   puts "nh_figure hold_[string tolower $corner] [format %.1f [nh_worst_slack $corner min]]"
 }
 puts "nh_figure unrouted $unrouted"
+puts "nh_figure earliest_clock [format %.1f $earliest_clock]"
+puts "nh_figure io_latency [format %.1f $io_latency]"
 
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -digits 1

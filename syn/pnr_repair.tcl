@@ -1,10 +1,10 @@
-# Resizer limits for the repair steps after clock tree synthesis
+# Resizer limits and the I/O clock latency after clock-tree synthesis
 
-# Every input port of a unit is a hold path that starts 50 ps after the ideal
-# clock edge and ends at a flop behind the propagated clock tree, so a unit
-# needs hold buffers on most input bits. The resizer stops at 20 % added
-# buffers by default, which the small units reach before hold is met, so we
-# lift the cap.
+source $::env(NH_ROOT)/syn/pnr_clock.tcl
+
+# The resizer stops at 20 % added buffers by default, which the small units
+# reached in hold repair before the I/O latency was modelled, so we lift the
+# cap.
 #
 # The flow documents MAX_REPAIR_TIMING_ITER but never passes it on, so we
 # hand it to the setup repair here. A unit whose whole output bus fails (the
@@ -13,6 +13,7 @@
 if {[info procs nh_flow_repair_timing_helper] eq ""} {
   rename repair_timing_helper nh_flow_repair_timing_helper
   proc repair_timing_helper {args} {
+    nh_set_io_latency
     set limits [list -max_buffer_percent 100]
     if {![info exists ::env(MAX_REPAIR_TIMING_ITER)] || "-hold" in $args} {
       nh_flow_repair_timing_helper {*}$limits {*}$args

@@ -7,9 +7,10 @@ import sys
 from report import read_figures
 
 FIELDS = ["cells", "macros", "area", "utilization", "setup_wc", "hold_wc",
-          "setup_bc", "hold_bc", "unrouted"]
+          "setup_bc", "hold_bc", "unrouted", "earliest_clock", "io_latency"]
 HEAD = ("| Run | Cells | RAM macros | Area (um2) | Utilization (%) | WC setup (ps) "
-        "| WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |")
+        "| WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets "
+        "| Earliest register clock (ps) | Input clock latency (ps) |")
 DRC_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.?$")
 
 
@@ -42,6 +43,8 @@ def failures(fig):
              ("setup_wc", "hold_wc", "setup_bc", "hold_bc") if fig[field] < 0]
     if fig["drc"]:
         found.append(f"{fig['drc']:.0f} DRC violations")
+    if fig["io_latency"] > fig["earliest_clock"]:
+        found.append(f"input clock latency {fig['io_latency']:.1f} ps after the earliest register clock")
     if fig["unrouted"]:
         found.append(f"{fig['unrouted']:.0f} unrouted nets")
     return found
@@ -62,7 +65,7 @@ def main():
         print(f"| {name} | {fig['cells']:.0f} | {fig['macros']:.0f} | {fig['area']:.0f} "
               f"| {fig['utilization']:.1f} | {fig['setup_wc']:.1f} | {fig['hold_wc']:.1f} "
               f"| {fig['setup_bc']:.1f} | {fig['hold_bc']:.1f} | {fig['drc']} "
-              f"| {fig['unrouted']:.0f} |")
+              f"| {fig['unrouted']:.0f} | {fig['earliest_clock']:.1f} | {fig['io_latency']:.1f} |")
         failing += [f"{name}: {reason}" for reason in failures(fig)]
     for line in failing:
         print(f"pnr failed, {line}")
