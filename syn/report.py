@@ -3,12 +3,25 @@
 import pathlib
 import sys
 
-FIELDS = ["cells", "area", "flops", "macros", "wns", "tns", "reg2reg_wns"]
-HEAD = "| Run | Cells | Area (um2) | Flops | RAM macros | WNS (ps) | TNS (ps) | Reg-to-reg WNS (ps) |"
+GROUPS = ["reg2reg_wns", "in2reg_wns", "reg2out_wns", "in2out_wns"]
+FIELDS = ["cells", "area", "flops", "macros", "wns", "tns"] + GROUPS
+# A unit's own part of a path is judged in its own run. A path from an input
+# straight to an output lies between two other units' flops, so it is judged
+# in the joined block instead.
+JUDGED = ["reg2reg_wns", "in2reg_wns", "reg2out_wns"]
+JOINED = "nh_smt"
+HEAD = ("| Run | Cells | Area (um2) | Flops | RAM macros | WNS (ps) | TNS (ps) "
+        "| Reg-to-reg WNS (ps) | In-to-reg WNS (ps) | Reg-to-out WNS (ps) "
+        "| Port-to-port WNS (ps) |")
+THROUGH_HEAD = ("| Unit | Port-to-port slack in the joined block (ps) "
+                "| Startpoint | Endpoint |")
 
 
-def read_figures(log, fields):
-    """The nh_figure lines of one flow log; a stray or missing field fails."""
+def read_figures(log, fields, optional=()):
+    """The nh_figure lines of one flow log; a stray or missing field fails.
+
+    A field in optional may read none, which stands for a group with no path.
+    """
     figures = {}
     for line in log.read_text().splitlines():
         if not line.startswith("nh_figure "):
@@ -16,21 +29,67 @@ def read_figures(log, fields):
         parts = line.split()
         if len(parts) != 3 or parts[1] not in fields:
             raise ValueError(f"unparsed line in {log}: {line}")
-        figures[parts[1]] = float(parts[2])
+        if parts[2] == "none" and parts[1] in optional:
+            figures[parts[1]] = None
+            continue
+        try:
+            figures[parts[1]] = float(parts[2])
+        except ValueError:
+            raise ValueError(f"unparsed line in {log}: {line}") from None
     missing = [field for field in fields if field not in figures]
     if missing:
         raise ValueError(f"{log} lacks {', '.join(missing)}")
     return figures
 
 
-def read_run(work, name):
+def read_through(log, units):
+    """Worst port-to-port path of every unit in the joined block."""
+    through = {}
+    for line in log.read_text().splitlines():
+        if not line.startswith("nh_through "):
+            continue
+        parts = line.split()
+        if len(parts) == 3 and parts[2] == "none":
+            entry = None
+        elif len(parts) == 5:
+            try:
+                entry = (float(parts[2]), parts[3], parts[4])
+            except ValueError:
+                raise ValueError(f"unparsed line in {log}: {line}") from None
+        else:
+            raise ValueError(f"unparsed line in {log}: {line}")
+        if parts[1] not in units or parts[1] in through:
+            raise ValueError(f"unexpected line in {log}: {line}")
+        through[parts[1]] = entry
+    missing = [unit for unit in units if unit not in through]
+    if missing:
+        raise ValueError(f"{log} has no port-to-port line for {', '.join(missing)}")
+    return through
+
+
+def timing_log(work, name):
     log = work / "logs" / "asap7" / name / "base" / "nh_timing.log"
     if not log.is_file():
         raise SystemExit(f"report: no timing log for {name} ({log})")
-    try:
-        return read_figures(log, FIELDS)
-    except ValueError as error:
-        raise SystemExit(f"report: {name}: {error}")
+    return log
+
+
+def show(value):
+    return "none" if value is None else f"{value:.0f}"
+
+
+def failures(name, fig):
+    """Why a run fails; the joined block on any path, a unit on its own part."""
+    if name == JOINED:
+        return [f"WNS {fig['wns']:.1f} ps"] if fig["wns"] < 0 else []
+    found = [f"{group} {fig[group]:.1f} ps" for group in JUDGED
+             if fig[group] is not None and fig[group] < 0]
+    # The four groups cover every timed path, so the worst path must be in
+    # one of them. If it is not, a path was left out of the verdict.
+    grouped = [fig[group] for group in GROUPS if fig[group] is not None]
+    if not grouped or fig["wns"] < min(grouped) - 0.1:
+        found.append(f"worst path ({fig['wns']:.1f} ps) in none of the path groups")
+    return found
 
 
 def main():
@@ -40,15 +99,34 @@ def main():
     print("|---" * (len(FIELDS) + 1) + "|")
     failing = []
     for name in runs:
-        fig = read_run(work, name)
+        log = timing_log(work, name)
+        try:
+            fig = read_figures(log, FIELDS, GROUPS)
+        except ValueError as error:
+            raise SystemExit(f"report: {name}: {error}")
         print(f"| {name} | {fig['cells']:.0f} | {fig['area']:.0f} | {fig['flops']:.0f} "
-              f"| {fig['macros']:.0f} | {fig['wns']:.0f} | {fig['tns']:.0f} "
-              f"| {fig['reg2reg_wns']:.0f} |")
-        if fig["wns"] < 0:
-            failing.append(name)
-    if failing:
-        print(f"negative setup slack: {' '.join(failing)}")
-        sys.exit(1)
+              f"| {fig['macros']:.0f} | {fig['wns']:.0f} | {fig['tns']:.0f} | "
+              + " | ".join(show(fig[group]) for group in GROUPS) + " |")
+        failing += [f"{name}: {reason}" for reason in failures(name, fig)]
+
+    if runs and runs[0] == JOINED and len(runs) > 1:
+        try:
+            through = read_through(timing_log(work, JOINED), runs[1:])
+        except ValueError as error:
+            raise SystemExit(f"report: {JOINED}: {error}")
+        print()
+        print(THROUGH_HEAD)
+        print("|---" * 4 + "|")
+        for unit in runs[1:]:
+            if through[unit] is None:
+                print(f"| {unit} | none | | |")
+            else:
+                slack, start, end = through[unit]
+                print(f"| {unit} | {slack:.1f} | {start} | {end} |")
+
+    for line in failing:
+        print(f"synth failed, {line}")
+    sys.exit(1 if failing else 0)
 
 
 if __name__ == "__main__":

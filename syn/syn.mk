@@ -11,7 +11,7 @@ ORFS = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
 SYN_NETLIST = $(SYN_WORK)/results/asap7/$(1)/$(2)/1_2_yosys.v
 SYN_JOIN = $(foreach u,$(SYN_UNITS),$(call SYN_NETLIST,$(u),base)) $(call SYN_NETLIST,nh_smt,glue)
 SYN_TIMING = $(ORFS) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) \
-	RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=nh_timing run >/dev/null
+	RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=nh_timing $(2) run >/dev/null
 
 .PHONY: synth synth-units synth-report synth-glue pnr
 
@@ -24,7 +24,7 @@ synth:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME not found"; exit 1; }
 	$(MAKE) --no-print-directory -k -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS)) synth-glue
 	$(ORFS) DESIGN_NAME=nh_smt DESIGN_NICKNAME=nh_smt SYNTH_NETLIST_FILES="$(SYN_JOIN)" synth
-	$(call SYN_TIMING,nh_smt)
+	$(call SYN_TIMING,nh_smt,NH_JOINED_UNITS="$(SYN_UNITS)")
 	python3 syn/report.py $(SYN_WORK) nh_smt $(SYN_UNITS)
 else
 synth:

@@ -28,11 +28,29 @@ proc nh_worst_slack {paths} {
   return [get_property [lindex $paths 0] slack]
 }
 
+# Worst slack of one group of paths, or none if the group has no path
+proc nh_group_slack {args} {
+  set paths [find_timing_paths {*}$args -path_delay max -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
 set wns [nh_worst_slack [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]]
 set tns [expr {[sta::total_negative_slack_cmd max] * 1e12}]
-set reg_paths [find_timing_paths -from [all_registers -clock_pins] \
-  -to [all_registers -data_pins] -path_delay max -group_path_count 1 -sort_by_slack]
-set r2r [nh_worst_slack $reg_paths]
+
+# Paths by start and end
+# A unit's inputs come from other units' flops and its outputs go to them, so
+# the four groups say which part of a path the unit holds.
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set reg_clocks [all_registers -clock_pins]
+set reg_data [all_registers -data_pins]
+set groups [dict create \
+  reg2reg_wns [list -from $reg_clocks -to $reg_data] \
+  in2reg_wns [list -from $data_inputs -to $reg_data] \
+  reg2out_wns [list -from $reg_clocks -to [all_outputs]] \
+  in2out_wns [list -from $data_inputs -to [all_outputs]]]
 
 puts "nh_figure cells $cells"
 puts "nh_figure area [format %.1f $area]"
@@ -40,10 +58,60 @@ puts "nh_figure flops $flops"
 puts "nh_figure macros $macros"
 puts "nh_figure wns [format %.1f $wns]"
 puts "nh_figure tns [format %.1f $tns]"
-puts "nh_figure reg2reg_wns [format %.1f $r2r]"
+dict for {group selection} $groups {
+  puts "nh_figure $group [nh_group_slack {*}$selection]"
+}
+
+# Port-to-port paths of each unit in the joined block
+# In the flat netlist a unit is the set of cells named under its instance.
+# The nets that join units keep their top-level names, so a unit's boundary
+# pins are its cells' pins on those nets, less the register clock pins, which
+# would let a path launched inside the unit pass for one that enters it.
+if {[info exists ::env(NH_JOINED_UNITS)]} {
+  set instances {}
+  foreach unit $::env(NH_JOINED_UNITS) {
+    set instance "u_[string range $unit 3 end]"
+    dict set instances $instance $unit
+    set unit_inputs($instance) {}
+    set unit_outputs($instance) {}
+  }
+  foreach net [get_nets *] {
+    if {[string first / [get_full_name $net]] >= 0} {
+      continue
+    }
+    foreach pin [get_pins -quiet -of_objects $net] {
+      set instance [lindex [split [get_full_name $pin] /] 0]
+      if {![dict exists $instances $instance] || [get_property $pin is_register_clock]} {
+        continue
+      }
+      if {[get_property $pin direction] eq "input"} {
+        lappend unit_inputs($instance) $pin
+      } else {
+        lappend unit_outputs($instance) $pin
+      }
+    }
+  }
+  dict for {instance unit} $instances {
+    if {[llength $unit_inputs($instance)] == 0 || [llength $unit_outputs($instance)] == 0} {
+      error "no boundary pins found for $instance"
+    }
+    set paths [find_timing_paths -through $unit_inputs($instance) \
+      -through $unit_outputs($instance) -path_delay max -group_path_count 1 -sort_by_slack]
+    if {[llength $paths] == 0} {
+      puts "nh_through $unit none"
+      continue
+    }
+    set path [lindex $paths 0]
+    puts "nh_through $unit [format %.1f [get_property $path slack]]\
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]"
+    report_checks -through $unit_inputs($instance) -through $unit_outputs($instance) \
+      -path_delay max -digits 1
+  }
+}
 
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format end
 report_checks -path_delay max -fields {fanout} -digits 1
-report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-  -path_delay max -digits 1
+dict for {group selection} $groups {
+  report_checks {*}$selection -path_delay max -digits 1
+}
