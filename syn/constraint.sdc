@@ -31,3 +31,9 @@ set_input_delay -max $input_max -clock clk_io $data_inputs
 set_input_delay -min $input_min -clock clk_io $data_inputs
 set_output_delay -max $output_max -clock $clk_name [all_outputs]
 set_output_delay -min $output_min -clock $clk_name [all_outputs]
+
+# A part laid out on its own may carry a port-to-port budget from the joined
+# block (see syn/through_sdc.py)
+if {[info exists ::env(NH_THROUGH_SDC)] && $::env(NH_THROUGH_SDC) ne ""} {
+  source $::env(NH_THROUGH_SDC)
+}

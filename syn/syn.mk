@@ -3,6 +3,9 @@ FLOW_HOME ?= /opt/orfs/flow
 UNIT ?= nh_smt
 SYN_UNITS := nh_rename nh_freelist nh_rob nh_recover nh_sched nh_replay \
 	nh_lq nh_sq nh_sb nh_reconfig nh_regs nh_mdp
+# Parts laid out on their own, as unit:instance in the joined netlist
+SYN_PARTS := nh_sched_bind:u_sched/u_bind
+SYN_PART_ARGS = $(foreach part,$(SYN_PARTS),--part=$(firstword $(subst :, ,$(part))))
 SYN_JOBS ?= $(shell nproc)
 SYN_WORK := $(abspath $(BUILD))/syn
 ORFS = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
@@ -24,8 +27,8 @@ synth:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME not found"; exit 1; }
 	$(MAKE) --no-print-directory -k -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS)) synth-glue
 	$(ORFS) DESIGN_NAME=nh_smt DESIGN_NICKNAME=nh_smt SYNTH_NETLIST_FILES="$(SYN_JOIN)" synth
-	$(call SYN_TIMING,nh_smt,NH_JOINED_UNITS="$(SYN_UNITS)")
-	python3 syn/report.py $(SYN_WORK) nh_smt $(SYN_UNITS)
+	$(call SYN_TIMING,nh_smt,NH_JOINED_UNITS="$(SYN_UNITS)" NH_JOINED_PARTS="$(SYN_PARTS)")
+	python3 syn/report.py $(SYN_WORK) nh_smt $(SYN_UNITS) $(SYN_PART_ARGS)
 else
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME not found"; exit 1; }
@@ -54,6 +57,6 @@ synth-units:
 	python3 syn/report.py $(SYN_WORK) $(SYN_UNITS)
 
 synth-report:
-	python3 syn/report.py $(SYN_WORK) nh_smt $(SYN_UNITS)
+	python3 syn/report.py $(SYN_WORK) nh_smt $(SYN_UNITS) $(SYN_PART_ARGS)
 
 include syn/pnr.mk

@@ -109,6 +109,76 @@ if {[info exists ::env(NH_JOINED_UNITS)]} {
   }
 }
 
+# Budget for a part's port-to-port paths
+# A part laid out on its own (nh_sched_bind under u_sched/u_bind) gets its
+# port-to-port paths budgeted from the joined block, as the period less the
+# latest arrival at any of its inputs and the longest delay after any of its
+# outputs. The delay after an output is the period less the earliest
+# required time there, so it holds the capture flop's setup and the clock
+# uncertainty.
+proc nh_timed_values {values} {
+  set worst ""
+  foreach value $values {
+    if {[string is double -strict $value]} {
+      lappend worst $value
+    }
+  }
+  return $worst
+}
+
+if {[info exists ::env(NH_JOINED_PARTS)]} {
+  set period [get_property [get_clocks clk_i] period]
+  foreach part $::env(NH_JOINED_PARTS) {
+    lassign [split $part :] unit instance
+    set inside [dict create]
+    foreach cell [get_cells -quiet $instance/*] {
+      dict set inside [get_full_name $cell] 1
+    }
+    if {[dict size $inside] == 0} {
+      error "no cells under $instance for $unit"
+    }
+    set arrivals {}
+    set requireds {}
+    dict for {cell_name present} $inside {
+      foreach pin [get_pins -of_objects [get_cells $cell_name]] {
+        set net [get_nets -quiet -of_objects $pin]
+        if {$net eq "" || [get_property $pin is_register_clock]} {
+          continue
+        }
+        set crossing [llength [get_ports -quiet -of_objects $net]]
+        foreach other [get_pins -quiet -of_objects $net] {
+          set owner [file dirname [get_full_name $other]]
+          if {![dict exists $inside $owner]} {
+            set crossing 1
+            break
+          }
+        }
+        if {!$crossing} {
+          continue
+        }
+        if {[get_property $pin direction] eq "input"} {
+          lappend arrivals {*}[nh_timed_values [list \
+            [get_property $pin arrival_max_rise] [get_property $pin arrival_max_fall]]]
+        } else {
+          foreach edge {rise fall} {
+            set arrival [get_property $pin arrival_max_$edge]
+            set slack [get_property $pin slack_max_$edge]
+            if {[string is double -strict $arrival] && [string is double -strict $slack]} {
+              lappend requireds [expr {$arrival + $slack}]
+            }
+          }
+        }
+      }
+    }
+    if {[llength $arrivals] == 0 || [llength $requireds] == 0} {
+      error "no timed boundary pin under $instance for $unit"
+    }
+    set latest [tcl::mathfunc::max {*}$arrivals]
+    set after [expr {$period - [tcl::mathfunc::min {*}$requireds]}]
+    puts "nh_part $unit $instance [format %.1f $latest] [format %.1f $after] [format %.1f $period]"
+  }
+}
+
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format end
 report_checks -path_delay max -fields {fanout} -digits 1
