@@ -9,17 +9,15 @@ set output_min 50
 create_clock -name $clk_name -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks $clk_name]
 
-# The inputs are launched by flops of the neighbouring units, which hang on
-# the same clock tree as this unit's own. We time them against a virtual
-# clock, clk_io, so that after clock-tree synthesis syn/pnr_repair.tcl can
-# give it a source latency equal to the earliest clock arrival it measures at
-# any register of the unit (and syn/pnr_figures.tcl lowers it again if the
-# routed tree is faster). Before that the latency is zero and the inputs are
-# timed exactly as against clk_i. Both input delays refer to clk_io, so the
-# hold check sees the 50 ps after the earliest launch edge, and the setup check
-# counts the 1000 ps from a launch edge that is no earlier than the ideal one.
-# A source latency is used because the later stages propagate every clock and
-# so drop any ideal network latency.
+# The inputs come from flops of the neighbouring units on the same clock tree,
+# so their launch edge is taken as no earlier than the earliest clock arrival
+# at any register of this unit. They are timed against a virtual clock whose
+# source latency syn/pnr_repair.tcl sets to that arrival after clock-tree
+# synthesis, and syn/pnr_figures.tcl lowers it if the routed tree is faster.
+# A source latency is used because the later stages propagate every clock,
+# which drops an ideal network latency. Before clock-tree synthesis it is zero.
+# Both input delays refer to this clock, so a setup check from an input is
+# never more optimistic than against the ideal clk_i.
 create_clock -name clk_io -period $clk_period
 set_clock_uncertainty 50 [get_clocks clk_io]
 
