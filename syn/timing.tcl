@@ -131,7 +131,9 @@ if {[info exists ::env(NH_JOINED_PARTS)]} {
   foreach part $::env(NH_JOINED_PARTS) {
     lassign [split $part :] unit instance
     set inside [dict create]
-    foreach cell [get_cells -quiet $instance/*] {
+    # A part below the flow's keep size is flattened into its unit, with a
+    # dot between its instance and cell names
+    foreach cell [get_cells -quiet [list $instance/* $instance.*]] {
       dict set inside [get_full_name $cell] 1
     }
     if {[dict size $inside] == 0} {
