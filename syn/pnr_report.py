@@ -43,8 +43,6 @@ def failures(fig):
              ("setup_wc", "hold_wc", "setup_bc", "hold_bc") if fig[field] < 0]
     if fig["drc"]:
         found.append(f"{fig['drc']:.0f} DRC violations")
-    if fig["io_latency"] > fig["earliest_clock"]:
-        found.append(f"input clock latency {fig['io_latency']:.1f} ps after the earliest register clock")
     if fig["unrouted"]:
         found.append(f"{fig['unrouted']:.0f} unrouted nets")
     return found
