@@ -58,6 +58,10 @@ else ifneq ($(filter %_proof,$(DESIGN_NICKNAME)),)
 export VERILOG_TOP_PARAMS = Cfg nh_pkg::NhCfgProof
 endif
 
+# Port-to-port budget of a part laid out on its own, written from the joined
+# block by syn/through_sdc.py into syn/through/<run>.sdc
+export NH_THROUGH_SDC = $(wildcard $(NH_ROOT)/syn/through/$(DESIGN_NICKNAME).sdc)
+
 export TNS_END_PERCENT = 100
 # Repair to 20 ps past zero, because the post-route extraction moves slack by
 # a few picoseconds from the global-route estimate the repair steps see.
@@ -68,9 +72,12 @@ export MAX_REPAIR_TIMING_ITER = 300
 export PRE_CTS_TCL = $(NH_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(NH_ROOT)/syn/pnr_repair.tcl
 
+# Placement density per run
 # The proof-size rename overflowed global routing at 40% utilization and a
-# placement density of 0.55
-ifeq ($(DESIGN_NICKNAME),nh_rename_proof)
+# placement density of 0.55. The SB (twice) and the proof-size ROB left more
+# than 9,000 violations after the first detailed-route pass at those settings
+# and could not finish routing, so they are spread out the same way.
+ifneq ($(filter nh_rename_proof nh_sb nh_rob_proof,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
