@@ -68,6 +68,16 @@ module nh_lq_pick
     return vector;
   endfunction
 
+  // Lowest set bit through a log-depth prefix OR rather than an increment
+  function automatic entry_vec_t lowest_set(entry_vec_t vector);
+    entry_vec_t below;
+    below = vector << 1;
+    for (int unsigned shift = 1; shift < Entries; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return vector & ~below;
+  endfunction
+
   // Entries above a one-hot entry
   function automatic entry_vec_t above(entry_vec_t onehot);
     entry_vec_t result;
@@ -82,11 +92,8 @@ module nh_lq_pick
   // the mask of entries from the pointer up, and else the lowest
   function automatic entry_vec_t first_from(entry_vec_t vector, entry_vec_t upper);
     entry_vec_t ahead;
-    entry_vec_t first;
     ahead = vector & upper;
-    first = |ahead ? entry_vec_t'(nh_lowest_set(lq_vec_t'(ahead))) :
-        entry_vec_t'(nh_lowest_set(lq_vec_t'(vector)));
-    return first;
+    return |ahead ? lowest_set(ahead) : lowest_set(vector);
   endfunction
 
   function automatic lq_idx_t index_of(entry_vec_t onehot);

@@ -50,6 +50,15 @@ module nh_lq_prio
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic entry_vec_t lowest_set(entry_vec_t vector);
+    entry_vec_t below;
+    below = vector << 1;
+    for (int unsigned shift = 1; shift < Entries; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return vector & ~below;
+  endfunction
+
   function automatic lq_idx_t index_of(entry_vec_t onehot);
     lq_idx_t index;
     index = '0;
@@ -75,8 +84,7 @@ module nh_lq_prio
       from_head = '1;
       from_head = from_head << esel(head_i[t]);
       ahead = pending & from_head;
-      candidate[t] = |ahead ? entry_vec_t'(nh_lowest_set(lq_vec_t'(ahead))) :
-          entry_vec_t'(nh_lowest_set(lq_vec_t'(pending)));
+      candidate[t] = |ahead ? lowest_set(ahead) : lowest_set(pending);
 
       flushed[t] = 1'b0;
       for (int unsigned f = 0; f < NumFlushes; f++) begin

@@ -53,6 +53,16 @@ module nh_lq_train
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Lowest set bit through a log-depth prefix OR
+  function automatic entry_vec_t lowest_set(entry_vec_t vector);
+    entry_vec_t below;
+    below = vector << 1;
+    for (int unsigned shift = 1; shift < Entries; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return vector & ~below;
+  endfunction
+
   // Load pc per entry
   pc_t [Entries-1:0] pc_q;
 
@@ -77,8 +87,7 @@ module nh_lq_train
       from_head[e] = lq_idx_t'(e) >= head_i[tsel(thread_q)];
     end
     ahead = marked_q & from_head;
-    pick = |ahead ? entry_vec_t'(nh_lowest_set(lq_vec_t'(ahead))) :
-        entry_vec_t'(nh_lowest_set(lq_vec_t'(marked_q)));
+    pick = |ahead ? lowest_set(ahead) : lowest_set(marked_q);
     load_pc = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       if (pick[e]) load_pc = load_pc | pc_q[e];

@@ -12,7 +12,6 @@ package nh_pkg;
   localparam int unsigned LineW = PaddrW - LineOffsetW;
   localparam int unsigned RobIdxW = 8;
   localparam int unsigned LqIdxW = 6;
-  localparam int unsigned MaxLqEntries = 2 ** LqIdxW;
   localparam int unsigned SqIdxW = 6;
   localparam int unsigned SbIdxW = 4;
   localparam int unsigned PregW = 9;
@@ -39,7 +38,6 @@ package nh_pkg;
   typedef logic [7:0] byte_mask_t;
   typedef logic [RobIdxW-1:0] rob_idx_t;
   typedef logic [LqIdxW-1:0] lq_idx_t;
-  typedef logic [MaxLqEntries-1:0] lq_vec_t;
   typedef logic [SqIdxW-1:0] sq_entry_t;
   // SQ position: an entry index with the lap bit of its thread's partition on
   // top. A load carries the SQ tail at its allocation with the lap, so a load
@@ -640,18 +638,6 @@ package nh_pkg;
     total = '0;
     for (int unsigned i = 0; i < GroupWidth; i++) total = total + GroupCntW'(bits[i]);
     return total;
-  endfunction
-
-  // Lowest set bit of an LQ entry vector through a log-depth prefix OR rather
-  // than an increment. A smaller LQ passes its vector zero-extended and keeps
-  // the low bits of the result, which the upper bits never reach.
-  function automatic lq_vec_t nh_lowest_set(lq_vec_t vector);
-    lq_vec_t below;
-    below = vector << 1;
-    for (int unsigned shift = 1; shift < MaxLqEntries; shift = shift << 1) begin
-      below = below | (below << shift);
-    end
-    return vector & ~below;
   endfunction
 
   // Load data from its aligned doubleword, shifted down and extended
