@@ -27,7 +27,6 @@ rtl/nh_replay.sv
 rtl/nh_lq_ring.sv
 rtl/nh_lq_order.sv
 rtl/nh_lq_prio.sv
-rtl/nh_lq_pick.sv
 rtl/nh_lq_pipe.sv
 rtl/nh_lq_train.sv
 rtl/nh_lq.sv
