@@ -132,6 +132,8 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Head load's dependent issued after a hit answer to a re-send | completion within 1 cycle in SMT1 and 4 in SMT4, plus 2 to the dependent's issue | 3 in SMT1, at most 5 in SMT4 | `make test TEST=head_load_wait_smt1`, `head_load_wait_smt4` |
 | SB-full stall cycles, REGION against STRICT (SMT1, one store in five missing for 150 cycles), counted by the testbench at the ports | at least 50% fewer | 2627 against 11501, 77% fewer, and the block's own counter agrees exactly | `make test TEST=sb_stall_region` |
 | Hitting stores leaving back to back (SMT1, 192 stores, STRICT and REGION) | one request per cycle while a store is due | 192 of 192 due cycles carry a request, in one run of 192, under both policies | `make test TEST=store_stream` |
+| Hitting stores leaving back to back, SMT4 at the default SB cap of 4, one thread streaming 192 stores (STRICT and REGION) | one request per cycle while a store is due | 192 of 192 due cycles carry a request, in one run of 192, with the thread's SB at its cap of 4 and no SB-full stall, under both policies | `make test TEST=store_stream_smt4_one` |
+| Hitting stores leaving back to back, SMT4 at the default SB cap of 4, every thread streaming 192 stores (STRICT and REGION) | one request per cycle while a store is due | 768 of 768 due cycles carry a request under both policies (longest run 767 under STRICT and 764 under REGION, because commit takes one store per cycle across the threads) | `make test TEST=store_stream_smt4` |
 | Mode change after the later of NH_COMMIT and the last affected store | at most 256 cycles | 107 to 123 over the mode-change tests, 8 to 30 for a cap change | `make test TEST=mode_change`, `mode_change_down`, `reconfig_smt4_to_smt2`, `smt4_to_smt1_retained`, `smt4_to_smt1_replay_retained`, `reconfig_wrong_path_store`, `restart_in_region` |
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 4 to 9 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
 | Memory-order flushes of the trained alias kernel, against the predictor off | at most 10% | 0 of 200 in SMT1, 0 of 400 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
@@ -149,6 +151,28 @@ and for the measured run with it on (200 iterations in SMT1, 100 per thread in
 SMT4), and count the memory-order flushes at `flush_o`. In
 `mdp_isolation_wait` (seed 88) the same code runs on two threads and only
 thread 0 aliases. Thread 0 has 150 load and 149 store waits and thread 1 none.
+
+A branch flush now clears every LFST entry of its thread at or after the SQ
+tail that its checkpoint restores, so the LFST never names a killed store,
+and two assertions check that every valid entry names a live, unissued store
+and that the age check never rejects one. This does not lower the order
+flushes of `mdp_lap_wrap`, whose hammock puts a trained store on each side of
+a mispredicted branch: `make test TEST=mdp_lap_wrap` gives 19 (seed 90) and
+22 (seed 190), and 10 to 22 per run over 24 seeds, against 13, 22 and 10 to 22
+before the clear. Every one of those flushes was traced. About a third are
+the first training of a pair. The rest come from the LFST keeping only the
+youngest store of a set: the wrong-path store displaces the older, still
+waiting store of the set, the clear then leaves the set empty, and the
+correct-path store after the flush waits on nothing. The Verification
+document gives the count of each kind per seed, and the specification states
+the limit.
+
+The random and mode-change tests now give every thread loops of store-load
+pairs whose store address comes from a divide, so their `_mdp` variants train
+and wait in every running thread (5 to 323 load waits per running thread and
+seed, the fewest in threads 2 and 3 of `mode_change_down_mdp`, which run only
+until the change, where before the 15 runs had 0 to 5 in all), and each fails
+if a running thread has no load wait.
 
 The RV64 programs run on the design alone in SMT1 and in sets of two and four
 in SMT2 and SMT4, and every commit log matches Spike's (`make rv64-run`,
@@ -216,48 +240,78 @@ and hold slack at the slow and fast corners from the extracted parasitics,
 router DRC count and unrouted nets). A missing report, an unparsed line, a
 negative slack, a DRC or an unrouted net fails it. Slack is in picoseconds.
 
-| Run | Cells | RAM macros | Area (um2) | Utilization (%) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets |
-|---|---|---|---|---|---|---|---|---|---|---|
-| nh_replay | 1925 | 0 | 206 | 66.6 | +277.5 | +52.3 | +515.7 | +15.6 | 0 | 0 |
-| nh_regs | 3921 | 0 | 465 | 53.2 | +62.6 | +64.2 | +423.3 | +16.9 | 0 | 0 |
-| nh_reconfig | 5540 | 0 | 580 | 60.7 | +563.7 | +68.6 | +1216.6 | +16.1 | 0 | 0 |
-| nh_recover | 10821 | 0 | 1151 | 56.3 | +387.7 | +94.2 | +1109.8 | +14.7 | 0 | 0 |
-| nh_sq_proof (proof size) | 14690 | 0 | 1653 | 49.0 | +45.2 | +90.8 | +414.3 | +18.1 | 0 | 0 |
-| nh_freelist_proof (proof size) | 20795 | 0 | 2350 | 43.4 | +41.9 | +89.3 | +415.1 | +16.1 | 0 | 0 |
-| nh_sched_exec | 1571 | 0 | 160 | 62.5 | +323.8 | +51.3 | +539.5 | +17.8 | 0 | 0 |
-| nh_sched_bind (fails) | 2299 | 0 | 230 | 55.7 | -317.7 | +156.1 | +243.5 | +98.7 | 0 | 0 |
+A unit's inputs come from the flops of its neighbours, which hang on the same
+clock tree. The minimum input delay (50 ps) is therefore timed against a
+virtual clock whose source latency is the earliest clock arrival that the
+run measures at any register of the unit, set after clock-tree synthesis,
+measured again at global route, and lowered to the extracted arrival for the
+final figures (`syn/constraint.sdc`, `syn/pnr_clock.tcl`). The maximum input
+and output delays, the minimum output delay, the period and the uncertainty
+are as before. The last two columns give the measured earliest arrival and
+the latency used. Rows without them were laid out before this constraint,
+with the minimum input delay against the ideal clock, so every registered
+input then took 100 to 130 ps of hold buffering. On nh_replay, run to
+clock-tree synthesis both ways, the latency (59.4 ps) cut the hold buffers
+from 855 to 615 and the worst hold slack before repair from -134.8 to
+-75.4 ps. The rest of the buffering comes from the spread of the unit's own
+tree (59.4 to 132.4 ps), the 50 ps uncertainty and the 20 ps repair margin.
 
-Five more runs were made on the final RTL and none reached the final report,
-so they have no row in the table above. Their figures at the last stage each
-reached are below, from the flow's own metrics (worst setup slack at the slow
-corner and worst hold slack at the fast corner, before extraction).
+| Run | Cells | RAM macros | Area (um2) | Utilization (%) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Earliest register clock | Input clock latency |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| nh_replay | 1925 | 0 | 206 | 66.6 | +277.5 | +52.3 | +515.7 | +15.6 | 0 | 0 | | |
+| nh_regs | 3921 | 0 | 465 | 53.2 | +62.6 | +64.2 | +423.3 | +16.9 | 0 | 0 | | |
+| nh_reconfig | 5540 | 0 | 580 | 60.7 | +563.7 | +68.6 | +1216.6 | +16.1 | 0 | 0 | | |
+| nh_recover | 10821 | 0 | 1151 | 56.3 | +387.7 | +94.2 | +1109.8 | +14.7 | 0 | 0 | | |
+| nh_sb | 25619 | 0 | 3376 | 33.4 | +386.9 | +26.8 | +574.6 | +16.2 | 0 | 0 | 109.7 | 109.7 |
+| nh_sq_proof (proof size) | 14690 | 0 | 1653 | 49.0 | +45.2 | +90.8 | +414.3 | +18.1 | 0 | 0 | | |
+| nh_freelist_proof (proof size) | 20795 | 0 | 2350 | 43.4 | +41.9 | +89.3 | +415.1 | +16.1 | 0 | 0 | | |
+| nh_rob_proof (proof size, fails) | 20519 | 0 | 2527 | 34.5 | -11.4 | +32.7 | +375.4 | +17.1 | 0 | 0 | 93.6 | 93.6 |
+| nh_sched_exec | 1571 | 0 | 160 | 62.5 | +323.8 | +51.3 | +539.5 | +17.8 | 0 | 0 | | |
+| nh_sched_bind (fails) | 2299 | 0 | 230 | 55.7 | -317.7 | +156.1 | +243.5 | +98.7 | 0 | 0 | | |
+
+nh_sb and nh_rob_proof were laid out side by side on the RTL of this
+release's nh_sb and nh_rob, at 30% utilization and a placement density of
+0.45 (set for them in `syn/config.mk`, because both left over 9,000
+violations after the first detailed-route pass at 40% and 0.55 and could not
+finish), with three cores each and nothing else but simulations on the
+machine. nh_sb took 1 hour 34 minutes and nh_rob_proof 1 hour 13 minutes.
+Both first detailed-route passes again left over 8,000 violations (mostly
+end-of-line keep-out on M2), and the later passes cleared them. nh_sb is
+clean. nh_rob_proof fails setup by 11.4 ps at the slow corner on a path from
+the input `lq_redo_i` straight to the output `commit_tag_o`, the unit's
+port-to-port commit path, which the run charges 1000 ps at each end. Such a
+path lies between the flops of two other units, and may be given a budget
+from the joined block of a `make synth` run (`syn/through_sdc.py`), but no
+such run was made on this RTL, so the row fails as measured. Timed by path
+group on the routed netlist at the slow corner (`find_timing_paths` on the
+run's final database and parasitics, outside `make pnr`), register to
+register has +886.1 ps, input to register +618.0 ps and register to output
++241.5 ps, so only the port-to-port group fails.
+
+Three more runs were made on the RTL of the last release and none reached
+the final report, so they have no row in the table above. Their figures at
+the last stage each reached are below, from the flow's own metrics (worst
+setup slack at the slow corner and worst hold slack at the fast corner,
+before extraction). All three predate the input clock latency, and the RTL
+of nh_lq and nh_mdp has changed since.
 
 | Run | Last stage reached | Utilization (%) | Setup | Hold | Detailed-route violations | How it ended |
 |---|---|---|---|---|---|---|
-| nh_sb | first detailed-route pass | 46.5 | +289.3 | +20.6 | 10,785 | stopped in the second pass |
-| nh_rob_proof | first detailed-route pass | 53.1 | -19.0 | +20.1 | 9,798 | stopped in the second pass |
 | nh_lq_proof | first detailed-route pass | 52.7 | +15.3 | +20.6 | 6,590 | stopped in the second pass |
 | nh_rename_proof | global route | 43.9 after clock-tree synthesis | +21.7 after clock-tree synthesis | -101.0 after clock-tree synthesis | | failed, routing congestion |
 | nh_mdp | clock-tree synthesis | 46.8 | +24.9 | -275.2, not repaired | | stopped in global route |
 
-The five ran side by side on 8 cores with the whole-block synthesis, the CI
-run and six engineers' simulations, with a load of about 25. The three in
-detailed route had taken 1 hour 50 minutes to 2 hours 20 minutes from the
-start of the flow, and each of their first passes took over an hour, so none
-could finish before these results were written. They were stopped to leave
-the machine to the CI run. nh_sb has now stopped twice in its second pass
-(the first time for lack of memory), both times after a first pass of more
-than 10,000 violations, which suggests that it needs a lower placement
-density than the shared `syn/config.mk` gives. nh_rob_proof also misses
-setup after global route. nh_rename_proof failed global route for the second
-time. At 40% utilization and a placement density of 0.55 it overflowed the
-first global route, and at 30% and 0.45 (the block for it in
-`syn/config.mk`) the first global route had no overflow, but the hold repair
-then added 4,737 buffers and the incremental route overflowed. nh_mdp (37,403
-cells, under the 40,000 that are laid out at full size) could not repair hold
-on all 4,789 endpoints that needed it after clock-tree synthesis, and its
-worst, -275 ps, is at `mode_q`, fed straight from `live_i`.
-
+nh_lq_proof was stopped in its second detailed-route pass to leave the
+machine to a CI run. nh_rename_proof failed global route twice. At 40%
+utilization and a placement density of 0.55 it overflowed the first global
+route, and at 30% and 0.45 (the block for it in `syn/config.mk`) the first
+global route had no overflow, but the hold repair then added 4,737 buffers
+and the incremental route overflowed. nh_mdp (37,403 cells then, under the
+40,000 that are laid out at full size) could not repair hold on all 4,789
+endpoints that needed it after clock-tree synthesis, and its worst, -275 ps,
+is at `mode_q`, fed straight from `live_i`. Both hold failures came from the
+minimum input delay against the ideal clock, which the input clock latency
+now relaxes.
 
 nh_recover was laid out from its RTL with the per-thread flush copy, in 35
 minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size, in
@@ -265,9 +319,7 @@ minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size, in
 synthesis and simulation (`make pnr UNIT=nh_sq_proof`, `make pnr
 UNIT=nh_freelist_proof`). nh_sq has since gained the store's `pc` and an issued
 bit in every entry for the predictor and was not laid out again, so its row is
-from the RTL before them. nh_sb failed setup by 125.5 ps after global route on
-its unregistered store request in an earlier release, and with the request
-now leaving a flop it meets setup by a wide margin (above).
+from the RTL before them.
 
 nh_sched_exec and nh_sched_bind, two parts of the scheduler (see below), were
 laid out at full size (`make pnr UNIT=nh_sched_exec`, `make pnr
