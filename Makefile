@@ -23,25 +23,17 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt -f $(RTL_F) --top-module nh_smt
 	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt -f $(RTL_F) $(PROOF_TOP) --top-module nh_smt_proof
-	# nh_refcount is not connected yet, so it is linted on its own
-	$(VERILATOR) --lint-only -Wall rtl/nh_lint.vlt rtl/nh_lint_unit.vlt -f $(RTL_F) --top-module nh_refcount
 
 lint-slang:
 	# The proof-size configuration is referenced only by the proof-size build
-	# nh_refcount is not connected yet and has a line of its own
-	$(SLANG) -q -Weverything -Wno-unused-package-parameter -f $(RTL_F) --top nh_smt \
-		--suppress-warnings rtl/nh_refcount.sv
-	$(SLANG) -q -Weverything -f $(RTL_F) $(PROOF_TOP) --top nh_smt_proof \
-		--suppress-warnings rtl/nh_refcount.sv
-	$(SLANG) -q -Weverything -Wno-unused-package-parameter -Wno-unused-package-typedef \
-		-Wno-unused-package-subroutine rtl/nh_pkg.sv rtl/nh_refcount.sv --top nh_refcount
+	$(SLANG) -q -Weverything -Wno-unused-package-parameter -f $(RTL_F) --top nh_smt
+	$(SLANG) -q -Weverything -f $(RTL_F) $(PROOF_TOP) --top nh_smt_proof
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl -- nh_smt $(RTL_F)
 	$(YOSYS) -q -l $(BUILD)/elab/proof.log -c syn/elab.tcl -- nh_smt_proof $(RTL_F) $(PROOF_TOP)
 	$(YOSYS) -q -l $(BUILD)/elab/mdp.log -c syn/elab.tcl -- nh_mdp $(RTL_F)
-	$(YOSYS) -q -l $(BUILD)/elab/refcount.log -c syn/elab.tcl -- nh_refcount $(RTL_F)
 
 -include dv/sim.mk
 include dv/unit/unit.mk

@@ -2,8 +2,9 @@
 //
 // Each class lives in its own nh_freelist_class. This level runs the rebuild:
 // it reads the committed maps of the continuing threads through the RMT port
-// to mark the registers they keep, then lets both classes walk their
-// registers into the new partitions, and pulses rebuild_done_o at the end.
+// to mark the registers they keep, waits for the reference counts of both
+// classes to settle, then lets both classes walk their registers into the
+// new partitions, and pulses rebuild_done_o at the end.
 module nh_freelist
   import nh_pkg::*;
 #(
@@ -63,6 +64,9 @@ module nh_freelist
   logic walk_start;
   logic walk_busy_int;
   logic walk_busy_fp;
+  logic counts_idle_int;
+  logic counts_idle_fp;
+  logic counts_idle;
   thread_t mark_thread;
   logic [GroupWidth-1:0] mark_areg_valid;
   logic mark_last_group;
@@ -73,7 +77,10 @@ module nh_freelist
   end
 
   assign clear = rebuild_i.start;
-  assign walk_start = state_q == RB_LAUNCH;
+  // The walk waits until no count decision or push of either class is in
+  // flight, so a push from the last commits cannot land in a rebuilt list.
+  assign counts_idle = counts_idle_int && counts_idle_fp;
+  assign walk_start = state_q == RB_LAUNCH && counts_idle;
   assign rebuild_done_o = state_q == RB_WALK && !walk_busy_int && !walk_busy_fp;
 
   // Lowest continuing thread still to be read
@@ -128,7 +135,7 @@ module nh_freelist
             if ((keep_q & ~(Threads'(1'b1) << mark_thread)) == '0) state_q <= RB_LAUNCH;
           end
         end
-        RB_LAUNCH: state_q <= RB_WALK;
+        RB_LAUNCH: if (counts_idle) state_q <= RB_WALK;
         RB_WALK: begin
           if (!walk_busy_int && !walk_busy_fp) begin
             state_q <= RB_IDLE;
@@ -166,7 +173,8 @@ module nh_freelist
       .mark_areg_valid_i(mark_areg_valid),
       .mark_preg_i      (rmt_rd_preg_i),
       .walk_start_i     (walk_start),
-      .walk_busy_o      (walk_busy_int)
+      .walk_busy_o      (walk_busy_int),
+      .counts_idle_o    (counts_idle_int)
   );
 
   nh_freelist_class #(
@@ -195,7 +203,8 @@ module nh_freelist
       .mark_areg_valid_i(mark_areg_valid),
       .mark_preg_i      (rmt_rd_preg_i),
       .walk_start_i     (walk_start),
-      .walk_busy_o      (walk_busy_fp)
+      .walk_busy_o      (walk_busy_fp),
+      .counts_idle_o    (counts_idle_fp)
   );
 
 `ifndef SYNTHESIS

@@ -1,11 +1,12 @@
 // One register class of the free list
 //
 // The class keeps one array cut into a circular list per thread partition.
-// Rename pops from the head of one thread, commit pushes superseded mappings
-// to the tail of each committing thread, and a committed head follows the
-// pops that have committed so a thread flush can give back the rest. A branch
-// checkpoint saves the head, and the rebuild refills the lists from the
-// registers that no continuing thread keeps mapped.
+// Rename pops from the head of one thread, and a committed head follows the
+// pops that have committed so a thread flush can give back the rest. Commit
+// releases superseded mappings to the reference counts, whose pushes of the
+// freed registers go to the tail of each thread. A branch checkpoint saves
+// the head, and the rebuild refills the lists from the registers that no
+// continuing thread keeps mapped.
 module nh_freelist_class
   import nh_pkg::*;
 #(
@@ -41,7 +42,8 @@ module nh_freelist_class
     input  logic    [GroupWidth-1:0] mark_areg_valid_i,
     input  preg_t   [GroupWidth-1:0] mark_preg_i,
     input  logic                     walk_start_i,
-    output logic                     walk_busy_o
+    output logic                     walk_busy_o,
+    output logic                     counts_idle_o
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -103,14 +105,12 @@ module nh_freelist_class
   preg_t list_q[Slots];
 
   // Rebuild state
-  logic [NumRegs-1:0] owned_q;
-  logic [Threads-1:0][PregW-1:0] owned_count_q;
-  logic walking_q;
-  logic [PregW:0] walk_reg_q;
-  logic filling_q;
-  logic [ThreadW:0] fill_thread_q;
-  preg_t fill_pos_q;
-  preg_t fill_end_q;
+  logic [NumRegs-1:0] owned;
+  logic [Threads-1:0][PregW-1:0] owned_count;
+  logic walking;
+  logic [GroupWidth-1:0] walk_write;
+  preg_t [GroupWidth-1:0] walk_addr;
+  preg_t [GroupWidth-1:0] walk_data;
 
   // Pops of this cycle
   tidx_t pop_idx;
@@ -127,32 +127,22 @@ module nh_freelist_class
         '0;
   end
 
-  // Commit pushes and committed pops, captured
-  logic [CommitWidth-1:0] push_slot;
+  // Commit releases and committed pops, captured
+  logic [CommitWidth-1:0] rel_slot;
   logic [CommitWidth-1:0] adv_slot;
-  logic [CommitWidth-1:0][GroupCntW-1:0] push_rank;
-  logic [Threads-1:0][GroupCntW-1:0] push_count;
   logic [Threads-1:0][GroupCntW-1:0] adv_count;
   logic [Threads-1:0] thread_flush_now;
 
   always_comb begin
     for (int unsigned s = 0; s < CommitWidth; s++) begin
-      adv_slot[s]  = commit_i[s].valid && commit_i[s].dst.valid && commit_i[s].dst.rclass == Class;
-      push_slot[s] = adv_slot[s] && commit_i[s].old_dst != '0;
+      adv_slot[s] = commit_i[s].valid && commit_i[s].dst.valid && commit_i[s].dst.rclass == Class;
+      rel_slot[s] = adv_slot[s] && commit_i[s].old_dst != '0;
     end
 
-    push_count = '0;
-    adv_count  = '0;
-    push_rank  = '0;
+    adv_count = '0;
     for (int unsigned s = 0; s < CommitWidth; s++) begin
       for (int unsigned t = 0; t < Threads; t++) begin
-        if (commit_i[s].thread == thread_t'(t)) begin
-          if (push_slot[s]) begin
-            push_rank[s]  = push_count[t];
-            push_count[t] = push_count[t] + 1'b1;
-          end
-          if (adv_slot[s]) adv_count[t] = adv_count[t] + 1'b1;
-        end
+        if (commit_i[s].thread == thread_t'(t) && adv_slot[s]) adv_count[t] = adv_count[t] + 1'b1;
       end
     end
 
@@ -170,48 +160,74 @@ module nh_freelist_class
   // capture cycle has already rewound the pop head to the committed head
   // without these commits, so follow_q moves the pop head along with the
   // pending advance.
-  logic [CommitWidth-1:0] push_slot_q;
-  logic [CommitWidth-1:0][GroupCntW-1:0] push_rank_q;
-  tidx_t [CommitWidth-1:0] push_thread_q;
-  preg_t [CommitWidth-1:0] push_data_q;
-  logic [Threads-1:0][GroupCntW-1:0] push_count_q;
+  logic [CommitWidth-1:0] rel_slot_q;
+  thread_t [CommitWidth-1:0] lane_thread_q;
+  preg_t [CommitWidth-1:0] rel_preg_q;
   logic [Threads-1:0][GroupCntW-1:0] adv_count_q;
   logic [Threads-1:0] follow_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      push_slot_q   <= '0;
-      push_rank_q   <= '0;
-      push_thread_q <= '0;
-      push_data_q   <= '0;
-      push_count_q  <= '0;
+      rel_slot_q    <= '0;
+      lane_thread_q <= '0;
+      rel_preg_q    <= '0;
       adv_count_q   <= '0;
       follow_q      <= '0;
-    end else if (clear_i || walk_start_i) begin
-      push_slot_q  <= '0;
-      push_count_q <= '0;
-      adv_count_q  <= '0;
-      follow_q     <= '0;
     end else begin
-      push_slot_q  <= push_slot;
-      push_rank_q  <= push_rank;
-      push_count_q <= push_count;
-      adv_count_q  <= adv_count;
-      follow_q     <= thread_flush_now;
+      rel_slot_q  <= rel_slot;
+      adv_count_q <= adv_count;
+      follow_q    <= thread_flush_now;
       for (int unsigned s = 0; s < CommitWidth; s++) begin
-        push_thread_q[s] <= commit_i[s].thread[ThreadIdxW-1:0];
-        push_data_q[s]   <= commit_i[s].old_dst;
+        lane_thread_q[s] <= commit_i[s].thread;
+        rel_preg_q[s]    <= commit_i[s].old_dst;
       end
     end
   end
+
+  // Reference counts. A release decides its push in the cycle after the
+  // commit register and reaches the tail from the unit's push register, a
+  // cycle after the committed-head advance. Rename eliminates no move yet,
+  // so no lane increments a count.
+  logic [CommitWidth-1:0] push;
+  preg_t [CommitWidth-1:0] push_preg;
+  thread_t [CommitWidth-1:0] push_thread;
+  logic [CommitWidth-1:0][GroupCntW-1:0] push_rank;
+  logic [Threads-1:0][GroupCntW-1:0] push_count;
+  logic [NumRegs-1:0][$clog2(NumAregs)-1:0] ref_count;
+
+  nh_refcount #(
+      .Cfg     (Cfg),
+      .Class   (Class),
+      .NumRegs (NumRegs),
+      .NumAregs(NumAregs)
+  ) u_refcount (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lane_thread_i  (lane_thread_q),
+      .lane_inc_i     ('0),
+      .lane_inc_preg_i('0),
+      .lane_rel_i     (rel_slot_q),
+      .lane_rel_preg_i(rel_preg_q),
+      .push_o         (push),
+      .push_preg_o    (push_preg),
+      .push_thread_o  (push_thread),
+      .push_rank_o    (push_rank),
+      .push_count_o   (push_count),
+      .walk_start_i   (walk_start_i),
+      .keep_i         (owned),
+      .idle_o         (counts_idle_o),
+      .count_o        (ref_count)
+  );
 
   logic [Threads-1:0][GroupCntW-1:0] follow;
   preg_t [Threads-1:0] head_now;
   seq_t [Threads-1:0] pop_seq_now;
   logic [Threads-1:0][PregW-1:0] count_now;
   preg_t [CommitWidth-1:0] push_addr;
+  tidx_t [CommitWidth-1:0] push_idx;
 
   always_comb begin
+    for (int unsigned s = 0; s < CommitWidth; s++) push_idx[s] = push_thread[s][ThreadIdxW-1:0];
     for (int unsigned t = 0; t < Threads; t++) begin
       follow[t] = follow_q[t] ? adv_count_q[t] : '0;
       head_now[t] = wrap_add(head_q[t], PregW'(follow[t]), limit_q[t], quota_q);
@@ -219,8 +235,8 @@ module nh_freelist_class
       count_now[t] = count_q[t] - PregW'(follow[t]);
     end
     for (int unsigned s = 0; s < CommitWidth; s++) begin
-      push_addr[s] = wrap_add(tail_q[push_thread_q[s]], PregW'(push_rank_q[s]),
-                              limit_q[push_thread_q[s]], quota_q);
+      push_addr[s] =
+          wrap_add(tail_q[push_idx[s]], PregW'(push_rank[s]), limit_q[push_idx[s]], quota_q);
     end
   end
 
@@ -254,7 +270,7 @@ module nh_freelist_class
         end
       end
 
-      tail_d[t] = wrap_add(tail_q[t], PregW'(push_count_q[t]), limit_q[t], quota_q);
+      tail_d[t] = wrap_add(tail_q[t], PregW'(push_count[t]), limit_q[t], quota_q);
       commit_head_d[t] = wrap_add(commit_head_q[t], PregW'(adv_count_q[t]), limit_q[t], quota_q);
       commit_seq_d[t] = commit_seq_q[t] + seq_t'(adv_count_q[t]);
 
@@ -262,127 +278,46 @@ module nh_freelist_class
         head_d[t] = commit_head_d[t];
         pop_seq_d[t] = commit_seq_d[t];
         killed = PregW'(pop_seq_now[t] - commit_seq_d[t]);
-        count_d[t] = count_now[t] + PregW'(push_count_q[t]) + killed;
+        count_d[t] = count_now[t] + PregW'(push_count[t]) + killed;
       end else if (branch_flush) begin
         head_d[t] = snap_head;
         pop_seq_d[t] = snap_seq;
         killed = PregW'(pop_seq_now[t] - snap_seq);
-        count_d[t] = count_now[t] + PregW'(push_count_q[t]) + killed;
+        count_d[t] = count_now[t] + PregW'(push_count[t]) + killed;
       end else begin
         head_d[t] = wrap_add(head_now[t], PregW'(pops), limit_q[t], quota_q);
         pop_seq_d[t] = pop_seq_now[t] + seq_t'(pops);
         killed = '0;
-        count_d[t] = count_now[t] + PregW'(push_count_q[t]) - PregW'(pops);
+        count_d[t] = count_now[t] + PregW'(push_count[t]) - PregW'(pops);
       end
     end
   end
 
-  // Rebuild walk, four registers per cycle
-  logic [GroupWidth-1:0] walk_free;
-  logic [GroupWidth-1:0] walk_write;
-  preg_t [GroupWidth-1:0] walk_addr;
-  preg_t [GroupWidth-1:0] walk_data;
-  logic next_part;
-  preg_t next_owned;
-  logic [GroupCntW-1:0] walk_total;
-  logic [PregW:0] fill_pos_sum;
+  // Rebuild mark and walk
+  nh_freelist_walk #(
+      .Cfg    (Cfg),
+      .NumRegs(NumRegs)
+  ) u_walk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .mark_valid_i     (mark_valid_i),
+      .mark_thread_i    (mark_thread_i),
+      .mark_areg_valid_i(mark_areg_valid_i),
+      .mark_preg_i      (mark_preg_i),
+      .walk_start_i     (walk_start_i),
+      .quota_i          (quota_q),
+      .first_limit_i    (limit_q[0]),
+      .part_i           (part_q),
+      .walking_o        (walking),
+      .walk_write_o     (walk_write),
+      .walk_addr_o      (walk_addr),
+      .walk_data_o      (walk_data),
+      .owned_o          (owned),
+      .owned_count_o    (owned_count)
+  );
 
-  always_comb begin
-    logic [GroupCntW-1:0] rank;
-    logic [PregW:0] pos;
-
-    next_part  = 1'b0;
-    next_owned = '0;
-    for (int unsigned t = 1; t < Threads; t++) begin
-      if (fill_thread_q == (ThreadW + 1)'(t - 1)) begin
-        next_part  = part_q[t];
-        next_owned = owned_count_q[t];
-      end
-    end
-
-    rank = '0;
-    for (int unsigned k = 0; k < GroupWidth; k++) begin
-      walk_free[k] = walking_q && (walk_reg_q + (PregW + 1)'(k) < (PregW + 1)'(NumRegs))
-          && !owned_q[k+1];
-      walk_data[k] = PregW'(walk_reg_q + (PregW + 1)'(k));
-      pos = {1'b0, fill_pos_q} + (PregW + 1)'(rank);
-      if (pos < {1'b0, fill_end_q}) begin
-        walk_addr[k]  = pos[PregW-1:0];
-        walk_write[k] = walk_free[k] && filling_q;
-      end else begin
-        walk_addr[k]  = pos[PregW-1:0] + next_owned;
-        walk_write[k] = walk_free[k] && filling_q && next_part;
-      end
-      rank = rank + GroupCntW'(walk_free[k]);
-    end
-    walk_total   = rank;
-    fill_pos_sum = {1'b0, fill_pos_q} + (PregW + 1)'(walk_total);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walking_q     <= 1'b0;
-      walk_reg_q    <= '0;
-      filling_q     <= 1'b0;
-      fill_thread_q <= '0;
-      fill_pos_q    <= '0;
-      fill_end_q    <= '0;
-    end else if (walk_start_i) begin
-      walking_q     <= 1'b1;
-      walk_reg_q    <= (PregW + 1)'(1);
-      filling_q     <= 1'b1;
-      fill_thread_q <= '0;
-      fill_pos_q    <= owned_count_q[0];
-      fill_end_q    <= limit_q[0];
-    end else if (walking_q) begin
-      walk_reg_q <= walk_reg_q + (PregW + 1)'(GroupWidth);
-      if (walk_reg_q + (PregW + 1)'(GroupWidth) >= (PregW + 1)'(NumRegs)) walking_q <= 1'b0;
-
-      if (filling_q && fill_pos_sum >= {1'b0, fill_end_q}) begin
-        if (next_part) begin
-          fill_thread_q <= fill_thread_q + 1'b1;
-          fill_pos_q    <= fill_pos_sum[PregW-1:0] + next_owned;
-          fill_end_q    <= fill_end_q + quota_q;
-        end else begin
-          filling_q <= 1'b0;
-        end
-      end else begin
-        fill_pos_q <= fill_pos_sum[PregW-1:0];
-      end
-    end
-  end
-
-  assign walk_busy_o = walking_q;
-
-  // Registers kept mapped by continuing threads
-  logic [GroupWidth-1:0] mark_mapped;
-
-  always_comb begin
-    for (int unsigned k = 0; k < GroupWidth; k++)
-    mark_mapped[k] = mark_areg_valid_i[k] && mark_preg_i[k] != '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owned_q       <= '0;
-      owned_count_q <= '0;
-    end else if (clear_i) begin
-      owned_q       <= '0;
-      owned_count_q <= '0;
-    end else if (mark_valid_i) begin
-      for (int unsigned r = 1; r < NumRegs; r++) begin
-        for (int unsigned k = 0; k < GroupWidth; k++) begin
-          if (mark_areg_valid_i[k] && mark_preg_i[k] == preg_t'(r)) owned_q[r] <= 1'b1;
-        end
-      end
-      for (int unsigned t = 0; t < Threads; t++) begin
-        if (mark_thread_i == thread_t'(t))
-          owned_count_q[t] <= owned_count_q[t] + PregW'(nh_group_count(mark_mapped));
-      end
-    end else if (walking_q) begin
-      owned_q <= owned_q >> GroupWidth;
-    end
-  end
+  assign walk_busy_o = walking;
 
   // Partition geometry
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -414,10 +349,10 @@ module nh_freelist_class
       // A full list runs from just past the kept registers to the end of
       // the partition, so the tail has wrapped back to the base.
       for (int unsigned t = 0; t < Threads; t++) begin
-        head_q[t]        <= base_q[t] + owned_count_q[t];
-        commit_head_q[t] <= base_q[t] + owned_count_q[t];
+        head_q[t]        <= base_q[t] + owned_count[t];
+        commit_head_q[t] <= base_q[t] + owned_count[t];
         tail_q[t]        <= base_q[t];
-        count_q[t]       <= part_q[t] ? quota_q - owned_count_q[t] : '0;
+        count_q[t]       <= part_q[t] ? quota_q - owned_count[t] : '0;
         pop_seq_q[t]     <= '0;
         commit_seq_q[t]  <= '0;
       end
@@ -448,21 +383,23 @@ module nh_freelist_class
     end
   end
 
-  // List array write ports, shared by the walk and commit
+  // List array write ports, shared by the walk and the pushes. A push that
+  // lands after the rebuild has started writes nothing, because the new
+  // partitions no longer fit the old tails and the walk lists its register.
   logic  [GroupWidth-1:0] write_en;
   preg_t [GroupWidth-1:0] write_addr;
   preg_t [GroupWidth-1:0] write_data;
 
   always_comb begin
     for (int unsigned k = 0; k < GroupWidth; k++) begin
-      if (walking_q) begin
+      if (walking) begin
         write_en[k]   = walk_write[k];
         write_addr[k] = walk_addr[k];
         write_data[k] = walk_data[k];
       end else begin
-        write_en[k]   = push_slot_q[k];
+        write_en[k]   = push[k] && built_i;
         write_addr[k] = push_addr[k];
-        write_data[k] = push_data_q[k];
+        write_data[k] = push_preg[k];
       end
     end
   end
@@ -489,7 +426,7 @@ module nh_freelist_class
       if (rd_valid_i) rd_idx_q <= rd_thread_i[ThreadIdxW-1:0];
       for (int unsigned t = 0; t < Threads; t++) begin
         for (int unsigned k = 0; k < GroupWidth; k++) begin
-          if (walk_start_i) head_ahead_q[t][k] <= base_q[t] + owned_count_q[t] + PregW'(k);
+          if (walk_start_i) head_ahead_q[t][k] <= base_q[t] + owned_count[t] + PregW'(k);
           else head_ahead_q[t][k] <= wrap_add(head_d[t], PregW'(k), limit_q[t], quota_q);
         end
       end
@@ -559,8 +496,6 @@ module nh_freelist_class
     if (!rst_ni) begin
       adv_slot_q <= '0;
       adv_dst_q  <= '0;
-    end else if (clear_i || walk_start_i) begin
-      adv_slot_q <= '0;
     end else begin
       adv_slot_q <= adv_slot;
       for (int unsigned s = 0; s < CommitWidth; s++) begin
@@ -577,7 +512,7 @@ module nh_freelist_class
     commit_in_order = '1;
     for (int unsigned s = 0; s < CommitWidth; s++) begin
       for (int unsigned t = 0; t < Threads; t++) begin
-        if (adv_slot_q[s] && push_thread_q[s] == tidx_t'(t)) begin
+        if (adv_slot_q[s] && lane_thread_q[s] == thread_t'(t)) begin
           position = SlotIdxW'(wrap_add(commit_head_q[t], PregW'(rank[t]), limit_q[t], quota_q));
           commit_in_order[s] = list_q[position] == adv_dst_q[s];
           rank[t] = rank[t] + 1'b1;
@@ -586,23 +521,29 @@ module nh_freelist_class
     end
   end
 
-  // A pending push is in no list position past the pending advance. Within
-  // the advance it can be, when the uop that mapped it commits in the same
-  // cycle as the uop that supersedes it.
+  // A release in the count stage is in no list position past the pending
+  // advance. Within the advance it can be, when the uop that mapped it
+  // commits in the same cycle as the uop that supersedes it. A push is a
+  // cycle older, so the advance of its mapping uop has landed and the push
+  // is in no list position at all.
   logic pending_outside;
 
   always_comb begin
     preg_t position;
+    preg_t value;
     seq_t  in_flight;
+    value = '0;
     pending_outside = 1'b1;
     for (int unsigned t = 0; t < Threads; t++) begin
       in_flight = pop_seq_q[t] - commit_seq_q[t];
-      position  = commit_head_d[t];
+      position  = commit_head_q[t];
       if (built_i && part_q[t] && span_fits[t]) begin
-        for (int unsigned i = 32'(adv_count_q[t]); i < 32'(count_q[t]) + 32'(in_flight); i++) begin
+        for (int unsigned i = 0; i < 32'(count_q[t]) + 32'(in_flight); i++) begin
+          value = list_q[SlotIdxW'(position)];
           for (int unsigned s = 0; s < CommitWidth; s++) begin
-            if (push_slot_q[s] && list_q[SlotIdxW'(position)] == push_data_q[s])
+            if (rel_slot_q[s] && i >= 32'(adv_count_q[t]) && value == rel_preg_q[s])
               pending_outside = 1'b0;
+            if (push[s] && value == push_preg[s]) pending_outside = 1'b0;
           end
           position = wrap_add(position, PregW'(1), limit_q[t], quota_q);
         end
@@ -610,9 +551,10 @@ module nh_freelist_class
     end
   end
 
-  // Per thread, the free count, the pending pushes and the pops in flight
-  // change only by the pushes captured and the advance applied, and the pops
-  // in flight always cover the pending advance.
+  // Per thread, the free count, the pushes and the pops in flight change
+  // only by the advance applied and the pushes that the count stage
+  // registers, which show in the push register a cycle later. The pops in
+  // flight always cover the pending advance.
   for (genvar t = 0; t < Threads; t++) begin : g_thread_check
     logic [31:0] pool;
     logic [31:0] in_flight;
@@ -620,7 +562,7 @@ module nh_freelist_class
 
     assign seq_gap = pop_seq_now[t] - commit_seq_q[t];
     assign in_flight = 32'(seq_gap);
-    assign pool = 32'(count_now[t]) + 32'(push_count_q[t]) + in_flight;
+    assign pool = 32'(count_now[t]) + 32'(push_count[t]) + in_flight;
 
     logic [31:0] pool_next_q;
     logic pool_known_q;
@@ -630,14 +572,14 @@ module nh_freelist_class
         pool_next_q  <= '0;
         pool_known_q <= 1'b0;
       end else begin
-        pool_next_q  <= pool + 32'(push_count[t]) - 32'(adv_count_q[t]);
+        pool_next_q  <= pool - 32'(adv_count_q[t]);
         pool_known_q <= built_i && !clear_i && !walk_start_i;
       end
     end
 
     a_pool_conserved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        built_i && pool_known_q |-> pool == pool_next_q)
+        built_i && pool_known_q |-> pool == pool_next_q + 32'(push_count[t]))
     else $error("free-list registers lost or gained in thread %0d", t);
 
     a_advance_in_flight :
@@ -657,8 +599,17 @@ module nh_freelist_class
 
   a_nothing_pending_at_walk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_start_i |-> push_slot_q == '0 && adv_count_q == '0 && adv_slot == '0)
+      walk_start_i |-> rel_slot_q == '0 && push == '0 && adv_count_q == '0 && adv_slot == '0)
   else $error("commit pending when the rebuild walk starts");
+
+  for (genvar k = 0; k < GroupWidth; k++) begin : g_walk_check
+    a_walk_count_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        walking && walk_write[k] |-> ref_count[walk_data[k][$clog2(
+        NumRegs
+    )-1:0]] == '0)
+    else $error("rebuild walk lists a register with a reference count");
+  end
 
   a_span_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) span_unique)
@@ -697,24 +648,7 @@ module nh_freelist_class
 
   a_no_commit_while_walking :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walking_q |-> adv_slot == '0 && adv_slot_q == '0 && !pop_valid_i);
-
-  a_walk_fills_every_list :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(walking_q) |-> !filling_q);
-
-  a_mark_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mark_valid_i |-> (mark_areg_valid_i & {
-    mark_preg_i[3] != '0 && owned_q[mark_preg_i[3][$clog2(
-      NumRegs
-  )-1:0]], mark_preg_i[2] != '0 && owned_q[mark_preg_i[2][$clog2(
-      NumRegs
-  )-1:0]], mark_preg_i[1] != '0 && owned_q[mark_preg_i[1][$clog2(
-      NumRegs
-  )-1:0]], mark_preg_i[0] != '0 && owned_q[mark_preg_i[0][$clog2(
-      NumRegs
-  )-1:0]]}) == '0)
-  else $error("register mapped twice by the kept committed maps");
+      walking |-> adv_slot == '0 && adv_slot_q == '0 && !pop_valid_i);
 
   a_write_ports_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,9 +6,10 @@ rtl/nh_reconfig.sv
 rtl/nh_rename_map.sv
 rtl/nh_rename_group.sv
 rtl/nh_rename.sv
+rtl/nh_refcount.sv
+rtl/nh_freelist_walk.sv
 rtl/nh_freelist_class.sv
 rtl/nh_freelist.sv
-rtl/nh_refcount.sv
 rtl/nh_rob_ptr.sv
 rtl/nh_rob_entry.sv
 rtl/nh_rob_window.sv

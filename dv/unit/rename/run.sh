@@ -4,8 +4,8 @@ set -euo pipefail
 cd "$(dirname "$0")/../../.."
 out=${1:-build/unit/rename}
 seeds=${SEEDS:-"1 2 3"}
-srcs="rtl/nh_pkg.sv rtl/nh_rename_map.sv rtl/nh_rename_group.sv rtl/nh_rename.sv rtl/nh_freelist_class.sv
-  rtl/nh_freelist.sv dv/unit/rename/tb_rename.sv"
+srcs="rtl/nh_pkg.sv rtl/nh_rename_map.sv rtl/nh_rename_group.sv rtl/nh_rename.sv rtl/nh_refcount.sv
+  rtl/nh_freelist_walk.sv rtl/nh_freelist_class.sv rtl/nh_freelist.sv dv/unit/rename/tb_rename.sv"
 status=0
 for size in 0 1; do
   dir=$out/size$size
