@@ -737,7 +737,9 @@ module tb_rename
       if (empty) break;
       if (guard == 599) fail("drain did not finish");
     end
-    // The lists take the last commit's pushes a cycle after the commit
+    // The last commit's releases reach the lists two cycles after the
+    // commit, and the free count sampled here shows them a cycle later
+    step(0);
     step(0);
     step(0);
     step(0);
