@@ -186,8 +186,8 @@ module nh_freelist_class
 
   // Reference counts. A release decides its push in the cycle after the
   // commit register and reaches the tail from the unit's push register, a
-  // cycle after the committed-head advance. Rename eliminates no move yet,
-  // so no lane increments a count.
+  // cycle after the committed-head advance. The commit slot carries no move
+  // bit, so no lane increments a count.
   logic [CommitWidth-1:0] push;
   preg_t [CommitWidth-1:0] push_preg;
   thread_t [CommitWidth-1:0] push_thread;
