@@ -26,8 +26,9 @@ the entry counts that now feed that room from registers (RT-3), and the
 store-set predictor (MDP-1 and MDP-2). The move-elimination plan had the same
 review before any of its RTL was written (ME-1 to ME-5). Its reviewer also
 worked through the argument that a register shared by a speculative move
-cannot be freed under it, and found that it holds. Move elimination is not
-yet built, so the tests named in its rows are marked as planned.
+cannot be freed under it, and found that it holds. Of move elimination only
+the reference counts are built so far, so most tests named in its rows are
+marked as planned.
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -359,10 +360,10 @@ counterexamples`` shows that each model check fails with its fix turned off.
        still pending. The push would land after the walk listed the same
        register as free, and the register would be listed twice.
      - data corruption
-     - The rebuild clears the pending push, which is safe because the walk
-       frees every register that no continuing committed map keeps. An
-       assertion checks that nothing is pending and no commit arrives during
-       the walk.
+     - The walk starts only when the count and push stages of both classes
+       are empty (see ME-1), so no push from the last commits lands after
+       it. An assertion checks that no release, push or advance is pending
+       when the walk starts and no commit arrives during the walk.
      - mode_change, mode_change_down, smt4_to_smt1_retained
    * - TM-8
      - Between the commit edge and the push edge a superseded register is in no
@@ -528,11 +529,13 @@ counterexamples`` shows that each model check fails with its fix turned off.
        are empty (``idle_o`` of nh_refcount), and the rebuild clears no
        pending push. nh_refcount asserts that the walk starts only while it
        is idle (``a_walk_idle``).
-     - planned: a top-level mode-change test whose continuing thread commits
-       a move and a release of a shared register in its last cycle before
-       the change, with the register-state checks on. Planned: the
-       nh_refcount unit testbench (``a_walk_idle`` is written in the RTL and
-       has run in no test yet)
+     - ``a_walk_idle`` of nh_refcount and ``a_nothing_pending_at_walk`` of
+       nh_freelist_class are on in unit-rename and in mode_change,
+       mode_change_down, reconfig_smt4_to_smt2 and smt4_to_smt1_retained,
+       where no move is eliminated yet. Planned: a top-level mode-change test
+       whose continuing thread commits a move and a release of a shared
+       register in its last cycle before the change, with the register-state
+       checks on, and the nh_refcount unit testbench
    * - ME-2
      - All 32 FP registers map to P (count 31) and ``fsgnj.d f3, f3, f3``
        commits. In 5 bits 31 + 1 wraps to 0, the release takes it below
@@ -579,6 +582,9 @@ counterexamples`` shows that each model check fails with its fix turned off.
        The specification gives the timing change and the rules and tests
        that move with it. The committed-head advance does not depend on the
        counts and stays where it is, so only the push moves.
-     - planned: the existing ``make test`` suite run with the count stage in
-       and elimination disabled, and a test that disables elimination while
-       the RMT holds shared registers
+     - partly: with the count stage in and no elimination built,
+       ``make unit-rename`` passes, and so do 39 runs of ``make test
+       TEST=name SEED=n`` from the test list, among them smoke and the
+       throughput, random, mode-change and flush-at-commit tests. The whole
+       ``make test`` suite has not been run. Planned: a test that disables
+       elimination while the RMT holds shared registers

@@ -72,8 +72,8 @@ Units
        requests
      - nh_rename, nh_sched, nh_lq, nh_sq
    * - nh_refcount
-     - reference counts of one register class for move elimination, built
-       as a unit and not yet connected
+     - reference counts of one register class, one instance in each
+       nh_freelist_class, and the free-list pushes
      - nh_freelist
 
 The top is ``nh_smt``. Shared types, the configuration struct ``nh_cfg_t`` and
@@ -162,14 +162,13 @@ Physical register 0 of each class holds zero, is never allocated or freed, and
 is the initial mapping of every architectural register of a started thread.
 Integer ``x0`` is never renamed. Each thread owns exactly its quota (registers in
 its free list, in flight, committed mappings other than register 0, or awaiting
-release in the cycle after the commit that superseded them), so no thread can
-starve another of registers. What is left over by the division (1
+release in the two cycles after the commit that superseded them), so no thread
+can starve another of registers. What is left over by the division (1
 integer and 1 FP register in SMT2, 3 of each in SMT4) stays in a reserve and
 counts as free.
 
 With move elimination (see Move elimination), a register held by several
-committed mappings of its thread counts once, and a superseded register is
-awaiting its release for the two cycles after the commit.
+committed mappings of its thread counts once.
 
 Rename pipeline
 ---------------
@@ -241,23 +240,21 @@ in flops. The free list of each register class is one array split into a
 circular list per thread. Rename pops up to four registers per class from the
 head, and commit pushes the superseded mapping to the tail (never register 0).
 Each thread also keeps a committed head that advances as destinations commit.
-The free lists take the commit from a register, so the push to the tail and
-the advance of the committed head happen one cycle after the commit. A thread
-flush in the cycle of a commit sets the pop head to the committed head before
-that commit, and the pending advance moves both heads on in the next cycle, so
-a committed destination is never given back. A rebuild clears the pending
-push, which is safe because the walk frees every register that no continuing
-committed map keeps.
-
-With move elimination, commit hands each superseded mapping to nh_refcount
-instead of straight to the tail. The register is pushed only when no
-committed mapping of its thread still holds it, two cycles after the commit,
-while the committed head still advances one cycle after the commit. An
-eliminated move pops nothing, so the pop heads, the committed head and the
-heads saved in a checkpoint move only by the registers really popped. A
-rebuild then clears no pending push. It starts its walk once the count and
+The free lists take the commit from a register, so the advance of the
+committed head happens one cycle after the commit. Commit hands each
+superseded mapping to the class's nh_refcount rather than straight to the
+tail, and the unit pushes it two cycles after the commit (see Count and push
+stages). A thread flush in the cycle of a commit sets the pop head to the
+committed head before that commit, and the pending advance moves both heads
+on in the next cycle, so a committed destination is never given back. A
+rebuild clears no pending commit work. It starts its walk once the count and
 push stages of both classes are empty, and the walk keeps the counts of the
-registers that continuing maps hold.
+registers that continuing maps hold (see Rebuild and quota).
+
+With move elimination, a register is pushed only when no committed mapping of
+its thread still holds it. An eliminated move pops nothing, so the pop heads,
+the committed head and the heads saved in a checkpoint move only by the
+registers really popped.
 
 A uop marked needs-checkpoint (a conditional branch or an indirect jump) takes a
 checkpoint in R2, at most one per cycle and within the thread's checkpoint
@@ -1149,10 +1146,15 @@ the D stage's report of the waits it kept.
 Move elimination
 ----------------
 
-This section describes move elimination, which is not yet in the RTL, and no
-part of it is the behaviour of the current block. Until it is built, the
-other sections describe the block as it is, and the paragraphs in them that
-begin "With move elimination" give what will change.
+This section describes move elimination. Its counts are in the RTL: each
+nh_freelist_class holds an nh_refcount, and every release goes through its
+count and push stages. Elimination itself is not yet built. The front end
+marks no move, rename eliminates none and the commit slot has no ``move``
+bit, so no lane increments a count and every count stays zero. The rebuild's
+mark still counts kept mappings rather than distinct kept registers, which
+is the same number while no register is shared. The other sections describe
+the block as it is, and the paragraphs in them that begin "With move
+elimination" give what will change.
 
 A register copy is renamed rather than executed. Rename points the copy's
 destination at its source's physical register, so the copy takes no register,
@@ -1499,10 +1501,12 @@ Rebuild and quota
 A rebuild clears no pending commit work. It starts its walk only when both
 classes' ``idle_o`` is set, so every count decision in flight has stored its
 count and made its push before the walk resets the lists. A push that lands
-after the rebuild has started only changes the old lists, which the walk then
-writes over. No thread commits during a mode change, so the wait is at most
-two cycles after the last commit. When a thread continues there is no wait at
-all, because the mark alone takes 16 cycles per continuing thread.
+after the rebuild has started moves only the old tail and free count, which
+the walk resets. It writes no list entry, because the new partitions no longer
+fit the old tails and the walk lists the register anyway. No thread commits
+during a mode change, so the wait is at most two cycles after the last commit.
+When a thread continues there is no wait at all, because the mark alone takes
+16 cycles per continuing thread.
 
 The mark reads the continuing RMTs as today. A register held by several
 entries of one thread is marked once and counted once among the registers
@@ -1566,7 +1570,8 @@ not. These rules and checks move with it:
 
 * a superseded register is awaiting its push for the two cycles after its
   commit, not one, in the quota (see Threads, partitions and caps) and in the
-  ``reg_state`` harness and its SVA twin;
+  ``reg_state`` harness and its SVA twin, which still model the one-stage
+  push;
 * the rebuild waits for the count and push stages instead of clearing the
   pending push (design review rows TM-7 and ME-1);
 * nh_freelist_class's pool-conservation, pending-push and walk assertions
@@ -1578,10 +1583,10 @@ The committed-head advance and the thread-flush rule do not move, and the
 top-level ports see no change in the timing of commits or flushes. The test
 mirror's rule that a take counts only in the next cycle still holds, because a
 register now reaches the list later. The test that fills a list to its quota
-(``commit_release_flush``) and the rename unit testbench's drain, which waits
-three cycles after the last commit, should still pass with the later push. We
-have read them for this, and neither has been run against a design with the
-count stage.
+(``commit_release_flush``) passes with the later push. The rename unit
+testbench's drain had to wait four cycles after the last commit rather than
+three, because it samples the free count before the edge that takes the push
+in.
 
 Store buffer
 ------------
@@ -1929,12 +1934,13 @@ pending drain policy, and restarts the threads. Continuing threads keep their
 region flag. Unaffected threads rename and commit
 throughout. NH_STATUS shows busy from NH_COMMIT until the restart, then done.
 
-With move elimination, the walk waits until the reference counts of both
-classes have no decision or push in flight, which is at most two cycles after
-the last commit and is over before the mark ends whenever a thread continues.
-A continuing thread's new list holds its quota less the distinct registers its
-RMT holds (see Move elimination). NH_MOVE_CTRL applies at NH_COMMIT like
-NH_MDP_CTRL and affects no thread.
+The walk waits until the reference counts of both classes have no decision or
+push in flight, which is at most two cycles after the last commit and is over
+before the mark ends whenever a thread continues.
+
+With move elimination, a continuing thread's new list holds its quota less the
+distinct registers its RMT holds (see Move elimination). NH_MOVE_CTRL applies
+at NH_COMMIT like NH_MDP_CTRL and affects no thread.
 
 The whole change must end within 256 cycles of the later of NH_COMMIT and the
 last affected store performing.

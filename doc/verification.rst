@@ -1123,6 +1123,12 @@ both properties are proved by induction over one cycle. Dropping the overlap ter
 Register states
 ~~~~~~~~~~~~~~~
 
+Since the free lists push through nh_refcount, the harness no longer
+elaborates, because it reads the one-stage commit push that the unit's push
+register replaced. ``make formal PROP=reg_state`` therefore fails until the
+harness models the four register states of the specification (design review
+row ME-3). The results below are from the last run before that change.
+
 ``reg_state`` holds for every trace of 16 cycles from reset only. The reset
 build of the free lists takes the first eight cycles, which leaves about seven
 cycles of renaming, commits and flushes, and this is the weakest of the six
