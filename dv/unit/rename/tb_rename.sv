@@ -215,6 +215,8 @@ module tb_rename
   int unsigned thread_flushes = 0;
   int unsigned resolves = 0;
   int unsigned kept_rebuilds = 0;
+  int unsigned late_release_cycles = 0;
+  int unsigned held_walk_cycles = 0;
   int unsigned stall_pct = 10;
   logic running = 1'b0;
 
@@ -319,6 +321,15 @@ module tb_rename
       alloc_lq_idx[j]  = lq_idx_t'(j);
       alloc_sq_idx[j]  = sq_idx_t'(j);
     end
+  end
+
+  // Rebuilds that start while the last commits' releases are still in the
+  // count or push stage, and walks that wait for them
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && (rebuild.start || int'(u_freelist.state_q) != 0) && !u_freelist.counts_idle)
+      late_release_cycles <= late_release_cycles + 1;
+    if (rst_ni && int'(u_freelist.state_q) == 2 && !u_freelist.counts_idle)
+      held_walk_cycles <= held_walk_cycles + 1;
   end
 
   // Expected shape of a group as the front end shows it
@@ -726,7 +737,9 @@ module tb_rename
     end
   endtask
 
-  task automatic drain();
+  // Without settle, the rebuild that follows starts right after the last
+  // commit, and only the check after the rebuild counts the registers.
+  task automatic drain(bit settle);
     running = 1'b0;
     thread_stop <= '1;
     for (int guard = 0; guard < 600; guard++) begin
@@ -737,6 +750,7 @@ module tb_rename
       if (empty) break;
       if (guard == 599) fail("drain did not finish");
     end
+    if (!settle) return;
     // The last commit's releases reach the lists two cycles after the
     // commit, and the free count sampled here shows them a cycle later
     step(0);
@@ -843,18 +857,21 @@ module tb_rename
     for (int p = 0; p < int'(phases); p++) begin
       stall_pct = (p % 2 == 0) ? 5 : 40;
       run(1500);
-      drain();
+      drain(p % 2 == 0);
       reconfigure(modes[$urandom % (Threads > 2 ? 3 : 2)],
                   ($urandom % 2) ? POLICY_OCCUPANCY : POLICY_ROUND_ROBIN, 0);
     end
     run(1500);
-    drain();
+    drain(1);
 
     $display("dispatched %0d committed %0d resolves %0d branch flushes %0d thread flushes %0d",
              dispatched, commits, resolves, branch_flushes, thread_flushes);
+    $display("rebuild cycles with releases in flight %0d, walk held %0d", late_release_cycles,
+             held_walk_cycles);
     if (commits < 5000) fail("too little progress");
     if (branch_flushes < 20 || thread_flushes < 3) fail("too few flushes exercised");
     if (kept_rebuilds == 0) fail("no rebuild kept a committed map");
+    if (late_release_cycles == 0) fail("no rebuild started with releases in flight");
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
