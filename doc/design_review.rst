@@ -529,13 +529,17 @@ counterexamples`` shows that each model check fails with its fix turned off.
        are empty (``idle_o`` of nh_refcount), and the rebuild clears no
        pending push. nh_refcount asserts that the walk starts only while it
        is idle (``a_walk_idle``).
-     - ``a_walk_idle`` of nh_refcount and ``a_nothing_pending_at_walk`` of
-       nh_freelist_class are on in unit-rename and in mode_change,
-       mode_change_down, reconfig_smt4_to_smt2 and smt4_to_smt1_retained,
-       where no move is eliminated yet. Planned: a top-level mode-change test
-       whose continuing thread commits a move and a release of a shared
-       register in its last cycle before the change, with the register-state
-       checks on, and the nh_refcount unit testbench
+     - unit-rename, which starts every other rebuild right after the last
+       commit and fails unless some rebuild starts with releases still in
+       the count or push stage, with ``a_walk_idle`` of nh_refcount and
+       ``a_nothing_pending_at_walk`` of nh_freelist_class on. No move is
+       eliminated there yet. The top-level mode-change tests keep both
+       assertions on, but a probe of 13 top-level runs, among them
+       mode_change, mode_change_down and reconfig_smt4_to_smt2, found no
+       rebuild that starts with a release in flight. Planned: a top-level
+       mode-change test whose continuing thread commits a move and a release
+       of a shared register in its last cycle before the change, with the
+       register-state checks on, and the nh_refcount unit testbench
    * - ME-2
      - All 32 FP registers map to P (count 31) and ``fsgnj.d f3, f3, f3``
        commits. In 5 bits 31 + 1 wraps to 0, the release takes it below

@@ -826,9 +826,11 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
    * - unit-rename
      - nh_rename with nh_freelist: sources, old destinations and branch masks
        against a renaming model, register ownership and quotas, nothing lost
-       after flushes, rebuilds across mode changes. The predictor's select
-       ``r1_select_o`` must name exactly the taken thread, and R2 must
-       allocate only for the thread selected in the cycle before
+       after flushes, rebuilds across mode changes, every other one started
+       while the last releases are still in the reference counts' count and
+       push stages. The predictor's select ``r1_select_o`` must name exactly
+       the taken thread, and R2 must allocate only for the thread selected
+       in the cycle before
    * - unit-rob
      - nh_rob with nh_recover: commit order and rate, precise exceptions,
        three and more pending flushes, SMT1, SMT2 and SMT4 phases
