@@ -11,6 +11,7 @@ NH_USES_nh_rob := rtl/nh_ram_1r1w.sv
 NH_USES_nh_sched := rtl/nh_age_matrix.sv
 NH_USES_nh_sched_half := rtl/nh_age_matrix.sv
 NH_USES_nh_sq := rtl/nh_lq_ring.sv
+NH_USES_nh_freelist := rtl/nh_refcount.sv
 ifeq ($(DESIGN_NAME),nh_smt)
 NH_DESIGN_RTL := $(NH_RTL)
 else
