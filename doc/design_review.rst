@@ -371,7 +371,8 @@ counterexamples`` shows that each model check fails with its fix turned off.
        it as lost.
      - minor
      - The ``reg_state`` harness and its SVA twin count a register as awaiting
-       release in the cycle after its commit.
+       release in the two cycles after its commit, in the count stage and
+       then in the push stage.
      - make formal (reg_state, depth 16)
    * - RC-1
      - SMT2, a ROB cap change of thread 1 after its program has ended, or after

@@ -1570,8 +1570,7 @@ not. These rules and checks move with it:
 
 * a superseded register is awaiting its push for the two cycles after its
   commit, not one, in the quota (see Threads, partitions and caps) and in the
-  ``reg_state`` harness and its SVA twin, which still model the one-stage
-  push;
+  ``reg_state`` harness and its SVA twin;
 * the rebuild waits for the count and push stages instead of clearing the
   pending push (design review rows TM-7 and ME-1);
 * nh_freelist_class's pool-conservation, pending-push and walk assertions

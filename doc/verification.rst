@@ -967,7 +967,8 @@ simulation.
    * - reg_state
      - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
        in-order ROB model. A superseded register counts as awaiting release
-       in the cycle after its commit, while the free list holds its push.
+       in the two cycles after its commit, while the free list's commit
+       register holds its release and then nh_refcount holds its push.
      - smtbmc yices
      - bounded to depth 16
      - 145 s, 199 s
@@ -1125,11 +1126,16 @@ both properties are proved by induction over one cycle. Dropping the overlap ter
 Register states
 ~~~~~~~~~~~~~~~
 
-Since the free lists push through nh_refcount, the harness no longer
-elaborates, because it reads the one-stage commit push that the unit's push
-register replaced. ``make formal PROP=reg_state`` therefore fails until the
-harness models the four register states of the specification (design review
-row ME-3). The results below are from the last run before that change.
+Since the free lists push through nh_refcount, a superseded register spends
+the cycle after its commit in the free list's commit register (the count
+stage) and the next one in nh_refcount's push register (the push stage), and
+only then reaches the free count. The harness counts it as awaiting release
+in both cycles. Its own release model is delayed by a stage for the push, and
+the invariants read both stage registers and the push ranks and counts of
+nh_refcount through the hierarchy. Rename eliminates no move yet, so every
+release frees its register and an invariant checks that every reference
+count stays 0. The four register states with counts (design review row ME-3)
+are still to be written into the harness, once rename eliminates moves.
 
 ``reg_state`` holds for every trace of 16 cycles from reset only. The reset
 build of the free lists takes the first eight cycles, which leaves about seven
@@ -1157,16 +1163,21 @@ do theirs, which hold from the first cycle after reset:
   zero, and the rebuild runs as it does from reset. The lists take the SMT2
   geometry (11 slots per thread), and the walk has written register r at
   position r - 1 for every register it has passed.
-* The pushes and the advance pending in each list are exactly last cycle's
-  commits of that class, and the pending releases of our model are their
-  superseded registers.
+* The releases in each list's commit register and the advance pending in it
+  are exactly last cycle's commits of that class, and the pushes in
+  nh_refcount's push register, with their ranks and counts per thread, are
+  the releases of the cycle before. The releases of our model in both stages
+  are the superseded registers of those commits, and every reference count
+  is 0.
 * Each list's head, committed head and tail lie in its partition. The head is
   the committed head plus the pops in flight, the tail is the head plus the
   free count, and the free count, the pops in flight less the advance, the
-  pending pushes and the thread's committed mappings add up to 11. The kept
+  releases in the count stage, the pushes in the push stage and the thread's
+  committed mappings add up to 11. The kept
   read positions are the four slots from the head.
 * Per class, a register is held at most once by a committed mapping, a live
-  ROB entry, the D group, a pending push or a free slot of either list, and
+  ROB entry, the D group, a release in the count stage, a push in the push
+  stage or a free slot of either list, and
   each of them is a register from 1 to 23.
 * The undispatched entries of the ROB model are exactly the D group, a prefix
   of lanes of one thread in its youngest entries. The R2 group is a prefix of
@@ -1205,7 +1216,10 @@ and its run stays the BMC of ``reg_state`` to depth 16. By
 and 170 s of CPU time before these changes and 224 s and 270 s after them,
 both on the shared machine. The larger harness takes longer to read and to
 build for Verilator, and the BMC itself took 174 s of sby process time
-against 116 s.
+against 116 s. With the count and push stages in the harness, ``make formal
+PROP=reg_state`` took 103 s of wall time and 184 s of CPU time by the shell's
+``time``, beside four synthesis runs, and the BMC took 100 s of sby clock
+time.
 
 Writing the invariants exposed a flaw in the ROB model of the harness, which
 is fixed. It never cleared an entry's resolved flag when the entry was reused,

@@ -7,9 +7,9 @@
 // the renamed uops and the commits we keep our own committed map and list of
 // uops in flight, and check that every physical register other than 0 is held
 // at most once (by a committed mapping, by one uop in flight or as awaiting
-// release in the cycle after the commit that superseded it) and that each
-// thread's free count plus what it holds is exactly its quota. The reserve
-// register of each class is never handed out.
+// release in the two cycles after the commit that superseded it) and that
+// each thread's free count plus what it holds is exactly its quota. The
+// reserve register of each class is never handed out.
 module nh_fv_regs
   import nh_pkg::*;
 #(
@@ -382,17 +382,25 @@ module nh_fv_regs
     end
   end
 
-  // Registers a commit releases reach the free list one cycle later, so for
-  // that cycle they are held as awaiting release.
+  // A register that a commit releases spends the next cycle in the count
+  // stage and the one after in the push stage, and reaches the free count
+  // only then. Rename eliminates no move, so every release frees its register
+  // and both stages hold it as awaiting release.
   logic [CommitWidth-1:0] release_valid_q;
   preg_ref_t [CommitWidth-1:0] release_preg_q;
   thread_t [CommitWidth-1:0] release_thread_q;
+  logic [CommitWidth-1:0] push_valid_q;
+  preg_ref_t [CommitWidth-1:0] push_preg_q;
+  thread_t [CommitWidth-1:0] push_thread_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q  <= '0;
       release_preg_q   <= '0;
       release_thread_q <= '0;
+      push_valid_q     <= '0;
+      push_preg_q      <= '0;
+      push_thread_q    <= '0;
     end else begin
       for (int unsigned s = 0; s < CommitWidth; s++) begin
         release_valid_q[s] <= commit[s].valid && commit[s].dst.valid && commit[s].old_dst != '0;
@@ -401,6 +409,9 @@ module nh_fv_regs
         release_preg_q[s].idx <= commit[s].old_dst;
         release_thread_q[s] <= commit[s].thread;
       end
+      push_valid_q  <= release_valid_q;
+      push_preg_q   <= release_preg_q;
+      push_thread_q <= release_thread_q;
     end
   end
 
@@ -465,6 +476,12 @@ module nh_fv_regs
         twice = twice | (seen & onehot(held, release_preg_q[s].idx));
         seen  = seen | onehot(held, release_preg_q[s].idx);
       end
+      for (int unsigned s = 0; s < CommitWidth; s++) begin
+        logic held;
+        held  = push_valid_q[s] && push_preg_q[s].rclass == rclass_e'(c);
+        twice = twice | (seen & onehot(held, push_preg_q[s].idx));
+        seen  = seen | onehot(held, push_preg_q[s].idx);
+      end
       if (twice != '0) holders_ok = 1'b0;
     end
 
@@ -502,6 +519,10 @@ module nh_fv_regs
         for (int unsigned s = 0; s < CommitWidth; s++) begin
           if (release_valid_q[s] && release_thread_q[s] == thread_t'(t) &&
               release_preg_q[s].rclass == rclass_e'(c)) begin
+            owned[t][c] = owned[t][c] + PregW'(1);
+          end
+          if (push_valid_q[s] && push_thread_q[s] == thread_t'(t) &&
+              push_preg_q[s].rclass == rclass_e'(c)) begin
             owned[t][c] = owned[t][c] + PregW'(1);
           end
         end
@@ -618,8 +639,10 @@ module nh_fv_regs
   // then its live ROB entries, then the D group, and the R2 group pops next.
   // From its committed head each list holds the registers of last cycle's
   // commits (the advance it has yet to apply), then those of the uops in
-  // flight in that order, then the free registers. During the reset build we
-  // pin the walk to the values it takes from reset.
+  // flight in that order, then the free registers. The releases of last
+  // cycle's commits are in the count stage and those of the cycle before in
+  // the push stage. During the reset build we pin the walk to the values it
+  // takes from reset.
   localparam int unsigned Regs = Cfg.int_pregs;
   localparam int unsigned Slots = Regs - 1;
   localparam int unsigned Ckpts = Cfg.ckpts;
@@ -662,12 +685,16 @@ module nh_fv_regs
   seq_t [1:0][Threads-1:0] fl_pop_seq_now;
   seq_t [1:0][Threads-1:0] fl_commit_seq;
   logic [1:0][Threads-1:0] fl_follow;
-  logic [1:0][Threads-1:0][GroupCntW-1:0] fl_push_count;
   logic [1:0][Threads-1:0][GroupCntW-1:0] fl_adv_count;
+  logic [1:0][CommitWidth-1:0] fl_rel_slot;
+  thread_t [1:0][CommitWidth-1:0] fl_rel_thread;
+  preg_t [1:0][CommitWidth-1:0] fl_rel_data;
+  logic [1:0][Threads-1:0][GroupCntW-1:0] fl_push_count;
   logic [1:0][CommitWidth-1:0] fl_push_slot;
   logic [1:0][CommitWidth-1:0][GroupCntW-1:0] fl_push_rank;
-  logic [1:0][CommitWidth-1:0] fl_push_thread;
+  thread_t [1:0][CommitWidth-1:0] fl_push_thread;
   preg_t [1:0][CommitWidth-1:0] fl_push_data;
+  logic [1:0] fl_counts_zero;
   preg_t [1:0][Ckpts-1:0] fl_snap_head;
   seq_t [1:0][Ckpts-1:0] fl_snap_seq;
   preg_t [1:0][Threads-1:0][GroupWidth-1:0] fl_head_ahead;
@@ -714,18 +741,26 @@ module nh_fv_regs
     fl_commit_seq[RC_FP] = u_freelist.u_fp.commit_seq_q;
     fl_follow[RC_INT] = u_freelist.u_int.follow_q;
     fl_follow[RC_FP] = u_freelist.u_fp.follow_q;
-    fl_push_count[RC_INT] = u_freelist.u_int.push_count_q;
-    fl_push_count[RC_FP] = u_freelist.u_fp.push_count_q;
     fl_adv_count[RC_INT] = u_freelist.u_int.adv_count_q;
     fl_adv_count[RC_FP] = u_freelist.u_fp.adv_count_q;
-    fl_push_slot[RC_INT] = u_freelist.u_int.push_slot_q;
-    fl_push_slot[RC_FP] = u_freelist.u_fp.push_slot_q;
-    fl_push_rank[RC_INT] = u_freelist.u_int.push_rank_q;
-    fl_push_rank[RC_FP] = u_freelist.u_fp.push_rank_q;
-    fl_push_thread[RC_INT] = u_freelist.u_int.push_thread_q;
-    fl_push_thread[RC_FP] = u_freelist.u_fp.push_thread_q;
-    fl_push_data[RC_INT] = u_freelist.u_int.push_data_q;
-    fl_push_data[RC_FP] = u_freelist.u_fp.push_data_q;
+    fl_rel_slot[RC_INT] = u_freelist.u_int.rel_slot_q;
+    fl_rel_slot[RC_FP] = u_freelist.u_fp.rel_slot_q;
+    fl_rel_thread[RC_INT] = u_freelist.u_int.lane_thread_q;
+    fl_rel_thread[RC_FP] = u_freelist.u_fp.lane_thread_q;
+    fl_rel_data[RC_INT] = u_freelist.u_int.rel_preg_q;
+    fl_rel_data[RC_FP] = u_freelist.u_fp.rel_preg_q;
+    fl_push_count[RC_INT] = u_freelist.u_int.u_refcount.push_count_q;
+    fl_push_count[RC_FP] = u_freelist.u_fp.u_refcount.push_count_q;
+    fl_push_slot[RC_INT] = u_freelist.u_int.u_refcount.push_q;
+    fl_push_slot[RC_FP] = u_freelist.u_fp.u_refcount.push_q;
+    fl_push_rank[RC_INT] = u_freelist.u_int.u_refcount.push_rank_q;
+    fl_push_rank[RC_FP] = u_freelist.u_fp.u_refcount.push_rank_q;
+    fl_push_thread[RC_INT] = u_freelist.u_int.u_refcount.push_thread_q;
+    fl_push_thread[RC_FP] = u_freelist.u_fp.u_refcount.push_thread_q;
+    fl_push_data[RC_INT] = u_freelist.u_int.u_refcount.push_preg_q;
+    fl_push_data[RC_FP] = u_freelist.u_fp.u_refcount.push_preg_q;
+    fl_counts_zero[RC_INT] = u_freelist.u_int.u_refcount.count_o == '0;
+    fl_counts_zero[RC_FP] = u_freelist.u_fp.u_refcount.count_o == '0;
     fl_snap_head[RC_INT] = u_freelist.u_int.snap_head_q;
     fl_snap_head[RC_FP] = u_freelist.u_fp.snap_head_q;
     fl_snap_seq[RC_INT] = u_freelist.u_int.snap_seq_q;
@@ -803,7 +838,8 @@ module nh_fv_regs
 
     // Nothing renames, commits or flushes before the threads start
     if (build_q != B_RUN) begin
-      if (count_q != '0 || rmt_q != '0 || release_valid_q != '0 || thread_flush_q != '0) begin
+      if (count_q != '0 || rmt_q != '0 || release_valid_q != '0 || push_valid_q != '0 ||
+          thread_flush_q != '0) begin
         build_ok = 1'b0;
       end
       for (int unsigned s = 0; s < CommitWidth; s++) begin
@@ -833,8 +869,9 @@ module nh_fv_regs
     for (int unsigned c = 0; c < 2; c++) begin
       logic launched;
       launched = build_q != B_START && !(build_q == B_WAIT && u_freelist.state_q == RebuildLaunch);
-      if (build_q != B_RUN && (fl_push_slot[c] != '0 || fl_push_count[c] != '0 ||
-                               fl_adv_count[c] != '0 || fl_follow[c] != '0)) begin
+      if (build_q != B_RUN && (fl_rel_slot[c] != '0 || fl_push_slot[c] != '0 ||
+                               fl_push_count[c] != '0 || fl_adv_count[c] != '0 ||
+                               fl_follow[c] != '0)) begin
         build_ok = 1'b0;
       end
       if (build_q != B_RUN && (fl_owned[c] != '0 || fl_owned_count[c] != '0)) build_ok = 1'b0;
@@ -880,7 +917,9 @@ module nh_fv_regs
       end
     end
 
-    // Pushes and the advance pending in the lists are last cycle's commits
+    // The releases and the advance pending in the lists are last cycle's
+    // commits, and the pushes are the releases of the cycle before. Every
+    // reference count stays 0, because no lane increments one.
     for (int unsigned c = 0; c < 2; c++) begin
       logic [Threads-1:0][GroupCntW-1:0] pushes;
       logic [Threads-1:0][GroupCntW-1:0] advances;
@@ -888,23 +927,34 @@ module nh_fv_regs
       advances = '0;
       for (int unsigned s = 0; s < CommitWidth; s++) begin
         logic advance;
-        logic push;
+        logic release_now;
         advance = commit_q[s].valid && commit_q[s].dst.valid && commit_q[s].dst.rclass == rclass_e'(c);
-        push = advance && commit_q[s].old_dst != '0;
+        release_now = advance && commit_q[s].old_dst != '0;
         if (commit_q[s].valid && 32'(commit_q[s].thread) >= Threads) build_ok = 1'b0;
-        if (fl_push_slot[c][s] != push) build_ok = 1'b0;
-        if (push && (fl_push_data[c][s] != commit_q[s].old_dst ||
-                     fl_push_thread[c][s] != commit_q[s].thread[0] ||
-                     fl_push_rank[c][s] != pushes[commit_q[s].thread[0]])) begin
+        if (fl_rel_slot[c][s] != release_now) build_ok = 1'b0;
+        if (release_now && (fl_rel_data[c][s] != commit_q[s].old_dst ||
+                            fl_rel_thread[c][s] != commit_q[s].thread)) begin
           build_ok = 1'b0;
         end
-        if (push) pushes[commit_q[s].thread[0]] = pushes[commit_q[s].thread[0]] + GroupCntW'(1);
         if (advance) begin
           advances[commit_q[s].thread[0]] = advances[commit_q[s].thread[0]] + GroupCntW'(1);
         end
       end
+      for (int unsigned s = 0; s < CommitWidth; s++) begin
+        logic push;
+        push = push_valid_q[s] && push_preg_q[s].rclass == rclass_e'(c);
+        if (push_valid_q[s] && 32'(push_thread_q[s]) >= Threads) build_ok = 1'b0;
+        if (fl_push_slot[c][s] != push) build_ok = 1'b0;
+        if (push && (fl_push_data[c][s] != push_preg_q[s].idx ||
+                     fl_push_thread[c][s] != push_thread_q[s] ||
+                     fl_push_rank[c][s] != pushes[push_thread_q[s][0]])) begin
+          build_ok = 1'b0;
+        end
+        if (push) pushes[push_thread_q[s][0]] = pushes[push_thread_q[s][0]] + GroupCntW'(1);
+      end
       if (fl_push_count[c] != pushes || fl_adv_count[c] != advances) build_ok = 1'b0;
       if (fl_follow[c] != thread_flush_q) build_ok = 1'b0;
+      if (!fl_counts_zero[c]) build_ok = 1'b0;
     end
     for (int unsigned s = 0; s < CommitWidth; s++) begin
       logic push;
@@ -927,11 +977,17 @@ module nh_fv_regs
           seq_t in_flight;
           seq_t in_flight_now;
           logic [PregW:0] mapped;
+          logic [GroupCntW-1:0] releases;
           in_flight = fl_pop_seq[c][t] - fl_commit_seq[c][t];
           in_flight_now = fl_pop_seq_now[c][t] - fl_commit_seq[c][t];
           mapped = '0;
           for (int unsigned a = 0; a < Aregs; a++) begin
             if (rmt_q[t][c][a] != '0) mapped = mapped + (PregW + 1)'(1);
+          end
+          releases = '0;
+          for (int unsigned s = 0; s < CommitWidth; s++) begin
+            if (fl_rel_slot[c][s] && fl_rel_thread[c][s] == thread_t'(t))
+              releases = releases + GroupCntW'(1);
           end
           if (fl_head[c][t] < preg_t'(t * Quota) || fl_head[c][t] >= preg_t'((t + 1) * Quota) ||
               fl_commit_head[c][t] < preg_t'(t * Quota) ||
@@ -952,7 +1008,7 @@ module nh_fv_regs
             list_ok = 1'b0;
           end
           if (32'(in_flight_now) - 32'(fl_adv_count[c][t]) + 32'(fl_count_now[c][t]) +
-              32'(fl_push_count[c][t]) + 32'(mapped) != Quota) begin
+              32'(releases) + 32'(fl_push_count[c][t]) + 32'(mapped) != Quota) begin
             list_ok = 1'b0;
           end
           for (int unsigned k = 0; k < GroupWidth; k++) begin
@@ -965,8 +1021,8 @@ module nh_fv_regs
     if (build_q != B_RUN) list_ok = 1'b1;
   end
 
-  // Every register is committed, in flight, pending a push or free at most
-  // once, and each is a real register
+  // Every register is committed, in flight, in the count stage, in the push
+  // stage or free at most once, and each is a real register
   always_comb begin
     unique_ok = 1'b1;
     begin
@@ -994,6 +1050,11 @@ module nh_fv_regs
               u_rename.disp_q[j].dst.rclass == rclass_e'(c);
           twice = twice | (seen & mark(held, u_rename.disp_q[j].dst.idx));
           seen = seen | mark(held, u_rename.disp_q[j].dst.idx);
+        end
+        for (int unsigned s = 0; s < CommitWidth; s++) begin
+          if (fl_rel_slot[c][s] && !legal(fl_rel_data[c][s])) unique_ok = 1'b0;
+          twice = twice | (seen & mark(fl_rel_slot[c][s], fl_rel_data[c][s]));
+          seen  = seen | mark(fl_rel_slot[c][s], fl_rel_data[c][s]);
         end
         for (int unsigned s = 0; s < CommitWidth; s++) begin
           if (fl_push_slot[c][s] && !legal(fl_push_data[c][s])) unique_ok = 1'b0;

@@ -11,9 +11,10 @@
 # spent over five minutes on step 28 alone.
 #
 # The harness also holds strengthening invariants over the list pointers and
-# contents, the pending commit pushes, the rename maps, checkpoints and
-# snapshots, and the ROB model, which the Verilator run checks. With them,
-# k-induction over one step had no answer after 16 CPU-minutes with yices, so
+# contents, the releases in the count and push stages, the reference counts,
+# the rename maps, checkpoints and snapshots, and the ROB model, which the
+# Verilator run checks. With them, k-induction over one step had no answer
+# after 16 CPU-minutes with yices, tried before the push stage was added, so
 # they are asserted here only with -D NH_FV_REG_INVARIANTS and are not part of
 # this run.
 
