@@ -1776,7 +1776,7 @@ entering uops added with the wrong sign), killed by the chain test of
 ``draw.py --test tb_mdp --count 4 --seed mdp``, which gave m38 and m39
 (control) and m40 and m41 (data) from 115 candidate lines. Four rows match
 the even share of a 30-row draw over the eight testbenches. The table holds
-34 rows, 17 control and 17 data.
+33 rows, 17 control and 16 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
 the RTL with the predictor, killed 33 of the 34 rows, the four nh_mdp rows
@@ -1827,7 +1827,8 @@ Five rows had survived earlier runs, and a sixth (m32) survived its first run
 after the second draw. Four of them are now killed by checks added to the unit
 testbenches for the purpose, each failing with the message shown on the
 mutant, m15 is waived in ``dv/mutants/waivers``, and m21 left the table with
-its line.
+its line. m19 left the table because the reference counts changed its line,
+the start of the rebuild walk in nh_freelist.
 
 .. list-table::
    :header-rows: 1
