@@ -1142,6 +1142,16 @@ build of the free lists takes the first eight cycles, which leaves about seven
 cycles of renaming, commits and flushes, and this is the weakest of the six
 results.
 
+The push stage lies just past that depth. A cover run on a copy of the
+harness, kept outside the repository, first reached a release in the count
+stage at step 15 and a push in nh_refcount's push register at step 16. The
+BMC to depth 16 ends at step 15, so it checks a released register in the
+count stage in its last step only and never sees it in the push stage. Only
+the Verilator run checks the push stage. As a check, a copy of the harness
+that leaves the push stage out of the quota passed the BMC to depth 16,
+failed it at step 16 with depth 17, and stopped the Verilator run on seed 1
+with ``a_reg_state``.
+
 Two full laps of a free list need a much deeper run. In SMT2 each thread owns
 11 registers per class, so two laps of its list are 22 pops of one class, and
 a group pops at most four. Cover traces put a thread's first pop in cycle 12
