@@ -1150,7 +1150,8 @@ count stage in its last step only and never sees it in the push stage. Only
 the Verilator run checks the push stage. As a check, a copy of the harness
 that leaves the push stage out of the quota passed the BMC to depth 16,
 failed it at step 16 with depth 17, and stopped the Verilator run on seed 1
-with ``a_reg_state``.
+with ``a_reg_state``. The unchanged harness at depth 17 had not finished step
+16 after 15 minutes of wall time and was stopped, so the depth stays 16.
 
 Two full laps of a free list need a much deeper run. In SMT2 each thread owns
 11 registers per class, so two laps of its list are 22 pops of one class, and
