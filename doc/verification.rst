@@ -887,9 +887,11 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
    * - unit-rename
      - nh_rename with nh_freelist: sources, old destinations and branch masks
        against a renaming model, register ownership and quotas, nothing lost
-       after flushes, rebuilds across mode changes. The predictor's select
-       ``r1_select_o`` must name exactly the taken thread, and R2 must
-       allocate only for the thread selected in the cycle before
+       after flushes, rebuilds across mode changes, every other one started
+       while the last releases are still in the reference counts' count and
+       push stages. The predictor's select ``r1_select_o`` must name exactly
+       the taken thread, and R2 must allocate only for the thread selected
+       in the cycle before
    * - unit-rob
      - nh_rob with nh_recover: commit order and rate, precise exceptions,
        three and more pending flushes, SMT1, SMT2 and SMT4 phases
@@ -1087,7 +1089,8 @@ simulation.
    * - reg_state
      - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
        in-order ROB model. A superseded register counts as awaiting release
-       in the cycle after its commit, while the free list holds its push.
+       in the two cycles after its commit, while the free list's commit
+       register holds its release and then nh_refcount holds its push.
      - smtbmc yices
      - bounded to depth 16
      - 145 s, 199 s
@@ -1245,10 +1248,32 @@ both properties are proved by induction over one cycle. Dropping the overlap ter
 Register states
 ~~~~~~~~~~~~~~~
 
+Since the free lists push through nh_refcount, a superseded register spends
+the cycle after its commit in the free list's commit register (the count
+stage) and the next one in nh_refcount's push register (the push stage), and
+only then reaches the free count. The harness counts it as awaiting release
+in both cycles. Its own release model is delayed by a stage for the push, and
+the invariants read both stage registers and the push ranks and counts of
+nh_refcount through the hierarchy. Rename eliminates no move yet, so every
+release frees its register and an invariant checks that every reference
+count stays 0. The four register states with counts (design review row ME-3)
+are still to be written into the harness, once rename eliminates moves.
+
 ``reg_state`` holds for every trace of 16 cycles from reset only. The reset
 build of the free lists takes the first eight cycles, which leaves about seven
 cycles of renaming, commits and flushes, and this is the weakest of the six
 results.
+
+The push stage lies just past that depth. A cover run on a copy of the
+harness, kept outside the repository, first reached a release in the count
+stage at step 15 and a push in nh_refcount's push register at step 16. The
+BMC to depth 16 ends at step 15, so it checks a released register in the
+count stage in its last step only and never sees it in the push stage. Only
+the Verilator run checks the push stage. As a check, a copy of the harness
+that leaves the push stage out of the quota passed the BMC to depth 16,
+failed it at step 16 with depth 17, and stopped the Verilator run on seed 1
+with ``a_reg_state``. The unchanged harness at depth 17 had not finished step
+16 after 15 minutes of wall time and was stopped, so the depth stays 16.
 
 Two full laps of a free list need a much deeper run. In SMT2 each thread owns
 11 registers per class, so two laps of its list are 22 pops of one class, and
@@ -1271,16 +1296,21 @@ do theirs, which hold from the first cycle after reset:
   zero, and the rebuild runs as it does from reset. The lists take the SMT2
   geometry (11 slots per thread), and the walk has written register r at
   position r - 1 for every register it has passed.
-* The pushes and the advance pending in each list are exactly last cycle's
-  commits of that class, and the pending releases of our model are their
-  superseded registers.
+* The releases in each list's commit register and the advance pending in it
+  are exactly last cycle's commits of that class, and the pushes in
+  nh_refcount's push register, with their ranks and counts per thread, are
+  the releases of the cycle before. The releases of our model in both stages
+  are the superseded registers of those commits, and every reference count
+  is 0.
 * Each list's head, committed head and tail lie in its partition. The head is
   the committed head plus the pops in flight, the tail is the head plus the
   free count, and the free count, the pops in flight less the advance, the
-  pending pushes and the thread's committed mappings add up to 11. The kept
+  releases in the count stage, the pushes in the push stage and the thread's
+  committed mappings add up to 11. The kept
   read positions are the four slots from the head.
 * Per class, a register is held at most once by a committed mapping, a live
-  ROB entry, the D group, a pending push or a free slot of either list, and
+  ROB entry, the D group, a release in the count stage, a push in the push
+  stage or a free slot of either list, and
   each of them is a register from 1 to 23.
 * The undispatched entries of the ROB model are exactly the D group, a prefix
   of lanes of one thread in its youngest entries. The R2 group is a prefix of
@@ -1319,7 +1349,10 @@ and its run stays the BMC of ``reg_state`` to depth 16. By
 and 170 s of CPU time before these changes and 224 s and 270 s after them,
 both on the shared machine. The larger harness takes longer to read and to
 build for Verilator, and the BMC itself took 174 s of sby process time
-against 116 s.
+against 116 s. With the count and push stages in the harness, ``make formal
+PROP=reg_state`` took 103 s of wall time and 184 s of CPU time by the shell's
+``time``, beside four synthesis runs, and the BMC took 100 s of sby clock
+time.
 
 Writing the invariants exposed a flaw in the ROB model of the harness, which
 is fixed. It never cleared an entry's resolved flag when the entry was reused,
@@ -1892,7 +1925,7 @@ entering uops added with the wrong sign), killed by the chain test of
 ``draw.py --test tb_mdp --count 4 --seed mdp``, which gave m38 and m39
 (control) and m40 and m41 (data) from 115 candidate lines. Four rows match
 the even share of a 30-row draw over the eight testbenches. The table holds
-34 rows, 17 control and 17 data.
+33 rows, 17 control and 16 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
 the RTL with the predictor, killed 33 of the 34 rows, the four nh_mdp rows
@@ -1943,7 +1976,8 @@ Five rows had survived earlier runs, and a sixth (m32) survived its first run
 after the second draw. Four of them are now killed by checks added to the unit
 testbenches for the purpose, each failing with the message shown on the
 mutant, m15 is waived in ``dv/mutants/waivers``, and m21 left the table with
-its line.
+its line. m19 left the table because the reference counts changed its line,
+the start of the rebuild walk in nh_freelist.
 
 .. list-table::
    :header-rows: 1
