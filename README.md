@@ -12,11 +12,13 @@ order. Modes, caps and policies are set at run time over APB3.
 This is version 1.0 with the per-thread store-set predictor, the first item of
 the later work, added. Every feature of version 1.0 and the predictor are
 built and tested at the top level. The predictor is off after reset, and with
-every thread disabled the block behaves as version 1.0. The whole block now
-meets 360 MHz in synthesis, but the release misses its layout sign-off (most
-units have not been laid out to the end) and three unit synthesis runs fail
-on paths between their own ports. The Known issues table gives the best
-figures reached.
+every thread disabled the block behaves as version 1.0. Move elimination, the
+second item, is specified, and its reference counts are built into the free
+lists, so every release now reaches its free list one cycle later, but rename
+does not eliminate moves yet. The whole block met 360 MHz in the last
+whole-block synthesis, which predates this round's RTL changes, and the
+release still misses its layout sign-off (most units have not been laid out
+to the end). The Known issues table gives the best figures reached.
 
 ```
                  front end (groups of 4, per thread)
@@ -54,14 +56,14 @@ figures reached.
 | Area | What is built |
 |---|---|
 | Rename | 4-wide, per-thread speculative and committed maps, intra-group and back-to-back bypass, 16 shared checkpoints with per-thread quota |
-| Free lists | integer (288) and FP (224) lists split into per-thread partitions, reserve list, release at commit, rebuild from the committed maps |
+| Free lists | integer (288) and FP (224) lists split into per-thread partitions, reserve list, release at commit through a reference count per register (nh_refcount, one per class, ready for move elimination), rebuild from the committed maps |
 | ROB | 192 entries partitioned by mode, payload in banked RAM, commit of up to 4 uops per cycle across threads, precise exceptions |
 | Scheduler | two 32-entry halves with age matrices, seven ports, per-port result booking, variable-latency slot grants, thread-fair caps |
 | Replay | speculative load-hit wakeup, shadow bits, poison of the dependence chain only |
 | LQ and SQ | 64 and 48 entries, two load pipes, byte-granular forwarding, partial-overlap wait, violation check, invalidation and store snoop, stale miss returns, priority for each thread's oldest load in the re-send and wakeup picks |
 | Store buffer | 16 shared slots, per-thread region flag, STRICT, REGION and REGION_RETAIN drain, forwarding search |
 | Configuration | APB3 shadow registers, NH_COMMIT, reconfiguration with quiesce, drain, rebuild and restart |
-| Store-set predictor | per-thread store sets (nh_mdp): a 512-entry SSIT and 64 LFST ids split by mode, four lookups per cycle in R1 and R2, waits decided in D against the SQ's issued bits and held in the scheduler entries, training from the LQ's memory-order violations, NH_MDP_CTRL with per-thread enable and clear interval, per-thread wait and drop counters |
+| Store-set predictor | per-thread store sets (nh_mdp): a 512-entry SSIT and 64 LFST ids split by mode, four lookups per cycle in R1 and R2, waits decided in D against the SQ's issued bits and held in the scheduler entries, training from the LQ's memory-order violations, LFST entries of killed stores cleared by the branch flush, NH_MDP_CTRL with per-thread enable and clear interval, per-thread wait and drop counters |
 
 ## Layout
 
@@ -186,7 +188,43 @@ leaves out.
 
 ### Synthesis at 360 MHz, slow corner
 
-Figures from one `make synth` run on the final RTL, as it prints them. The
+`make synth` judges each unit run on its register-to-register,
+input-to-register and register-to-output paths, and prints its port-to-port
+path without judging it, because such a path lies between the flops of two
+other units. The joined block is judged on its worst slack, and the run
+prints each unit's worst port-to-port path with its slack in the joined
+netlist. A missing or unparsed report line fails the run. This verdict is
+new, and no whole-block run has been made with it. It was checked with
+`make synth UNIT=nh_replay`, and on small hand-made netlists for the
+joined-block part.
+
+This round changed nh_mdp (the LFST clear on a branch flush) and nh_freelist
+(the reference counts), and these unit runs were made on them, one at a time
+beside nothing but simulations. Slack is in picoseconds against the 2778 ps
+period.
+
+| Run | Cells | Area (um2) | Flops | WNS | Reg-to-reg | In-to-reg | Reg-to-out | Port-to-port |
+|---|---|---|---|---|---|---|---|---|
+| `make synth UNIT=nh_mdp` | 39684 | 5706 | 4910 | +136 | +760 | +136 | +1590 | none |
+| `make synth UNIT=nh_freelist` | 157850 | 18613 | 9382 | +156 | +987 | not split out | not split out | not split out |
+| `make synth UNIT=nh_lq` | 120585 | 14122 | 7693 | -17 | +916 | -17 | +166 | +83 |
+| `make synth UNIT=nh_replay` | 773 | 126 | 191 | +464 | +2290 | +1426 | +1343 | +464 |
+
+nh_mdp grew by 2,281 cells with the checkpoints' SQ tails and the clear's
+compares, and keeps +760 ps register to register. The reference counts add
+47,173 cells to nh_freelist (two nh_refcount instances, one with a count and
+a decode for each of 288 integer registers), and the free lists keep +987 ps
+register to register. The nh_freelist run was made before the path groups
+were added to the verdict, so it gives only the worst and register-to-register
+slack. nh_lq is the RTL of the last release, and its failing path is the
+input-to-register path from `flush_i` to `redo_snoop_o` that the last release
+listed. A split of nh_lq along its re-send and wakeup picks was tried this
+round and withdrawn, because the unit run then failed register to output by
+217.9 ps from `state_q` through the wakeup pick to `ld_wakeup_o`, with the
+pick synthesized apart from the logic around it.
+
+The table below is from one `make synth` run on the RTL of the last release,
+as it printed it. The
 nh_smt row is the joined netlist of the whole block and the other rows are the
 unit runs it joined. Slack is in picoseconds against the 2778 ps period. The
 run took 2 hours 11 minutes with `SYN_JOBS=3` on a machine shared with five
@@ -415,13 +453,14 @@ scheduler changes above.
 
 | Issue | Reason |
 |---|---|
-| Unit-level setup misses | `make synth` exits with an error because three unit runs fail on their own: `nh_rob` (-500 ps, `lq_redo_i` to `commit_o`), `nh_sched` (-361 ps, `rob_head_i` to `ld_select_o`) and `nh_lq` (-17 ps, `flush_i` to `redo_snoop_o`), all from unit ports, where the unit run charges 1000 ps at each end. In the joined block every endpoint meets 360 MHz (+42 ps at worst), so these paths do not fail there, but the unit rows fail as the target measures them. |
+| Unit-level setup misses | Under the new `make synth` verdict (see Synthesis at 360 MHz) only the unit runs' register and port-to-register paths are judged. `make synth UNIT=nh_lq` fails input to register by 16.7 ps (`flush_i` to `redo_snoop_o`), a path whose source in the block is nh_recover's flush register and which met timing in the last joined block. nh_rob (-500 ps, `lq_redo_i` to `commit_o`) and nh_sched (-361 ps, `rob_head_i` to `ld_select_o`) failed the last release's unit runs on port-to-port paths, which the new verdict reports without judging, but neither unit was run again with it. No whole-block `make synth` was made this round, so the joined-block figures and each unit's port-to-port slack in the joined block are those of the last release's RTL or not measured. |
 | Coverage exclusions | The coverage figures leave out the lines and branches that `dv/coverage/exclusions.txt` lists, each with its reason there and in the Coverage part of the Verification document. Five branches of the last release cannot be reached by design. The row functions of nh_rob_ptr, rewritten without a modulo, have case arms that return a row at every mode change, which Verilator does not count (six lines), and a clamp of a mode shift above the largest built one, which cannot happen (two branches). The new exclusions were checked on one seed of the ROB unit testbench with the coverage report of that file alone. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
-| Register-state proof bounded | `reg_state` holds to depth 16 only, about 7 cycles after the reset build, in SMT2. Two laps of every proof-size partition need a depth of about 28, which does not fit the CPU budget of `make formal`. This was the second attempt at an unbounded proof. The harness now carries strengthening invariants over the free lists, maps, checkpoints and program order, which hold in the Verilator runs of the harness, but one-step induction with them gave no answer in 16.5 CPU-minutes (yices) and abc pdr none in 10, so `make formal` does not assert them. The attempt found a fault in the harness's own ROB model (a reused entry kept its resolved flag, so branch flushes almost stopped), which is fixed, and every earlier result of this harness was taken with it. |
-| Layout of most units not finished | `make pnr` has laid out nh_replay, nh_regs, nh_reconfig and nh_recover at full size and nh_freelist at the proof size, clean at 360 MHz. nh_sq was laid out clean at the proof size before the predictor added a pc and an issued bit to its entries, and has not been laid out since. nh_sb (twice), nh_rob_proof and nh_lq_proof have not finished detailed route, and nh_rob_proof misses setup by 19 ps after global route. nh_rename_proof failed global route twice, at 40% and at 30% utilization, the second time after hold repair. nh_mdp, under 40,000 cells and so laid out at full size, stopped in global route with hold unrepaired (-275 ps). nh_sched, 63,279 cells even at the proof size, is laid out by its parts, of which only nh_sched_exec (clean) and nh_sched_bind (-317.7 ps, port to port) have been run. The parts leave out nh_sched's own logic (12,451 cells at full size) and nh_sched_room. Every registered input needs 100 to 130 ps of hold buffering, because the constraints give a 50 ps minimum input delay against an ideal clock while the capture flops see the propagated clock. See Layout at 360 MHz for the figures. |
-| Gate-level runs not on this release's netlist | No gate-level run was made on the netlist of this release's `make synth`, which is the first with nh_mdp, nh_lq_train and the room's parts of four. The gate-level build needs up to 6 GB a step and `make netlist-reset` about 11 GB in Icarus, and the synthesis finished too late in the round. On the netlist of the previous release `make netlist-regress` passed all 22 runs of `dv/netlist/tests.txt` (20 tests, random_smt4 on three seeds), with every unit behind a Verilator library wrapper, nh_lq included. nh_lq's old stale-load failure there came from the execution model's atomic write report, which was driven from state that the same clock edge updates and is now registered on the falling edge. The `make netlist-reset` step from X in Icarus last passed on the netlist of an earlier release. |
+| Register-state proof bounded | `reg_state` holds to depth 16 only, about 7 cycles after the reset build, in SMT2. Two laps of every proof-size partition need a depth of about 28, which does not fit the CPU budget of `make formal`. This was the second attempt at an unbounded proof. The harness now carries strengthening invariants over the free lists, maps, checkpoints and program order, which hold in the Verilator runs of the harness, but one-step induction with them gave no answer in 16.5 CPU-minutes (yices) and abc pdr none in 10, so `make formal` does not assert them. The attempt found a fault in the harness's own ROB model (a reused entry kept its resolved flag, so branch flushes almost stopped), which is fixed, and every earlier result of this harness was taken with it. With the reference counts a release reaches its free list through a count stage and a push stage, and the depth-16 run reaches the count stage only in its last step and never the push stage, so only the Verilator run of the harness checks a register in the push stage (a harness copy that left the push stage out of the quota passed the depth-16 run and failed at depth 17 and in Verilator). A depth-17 run gave no answer in 15 minutes. |
+| Layout of most units not finished | Clean at 360 MHz: nh_replay, nh_regs, nh_reconfig, nh_recover and nh_sb at full size, nh_freelist and nh_sq at the proof size on RTL that has changed since (nh_freelist gained the reference counts this round, nh_sq the predictor's pc and issued bits), and nh_sched_exec. nh_rob_proof (second attempt, the first stopped in detailed route) routes with no DRC but fails setup by 11.4 ps on its port-to-port path from `lq_redo_i` to `commit_tag_o`, while every path from or to a register meets timing. A port-to-port budget from the joined block (`syn/through_sdc.py`) needs a whole-block `make synth` on this RTL, which was not run. nh_sched_bind fails by 317.7 ps on a port-to-port path for the same reason. Not laid out on the current RTL: nh_lq_proof, nh_rename_proof (failed global route twice before the input clock latency), nh_mdp (stopped with hold unrepaired before the input clock latency), nh_sq_proof, nh_freelist_proof, the nh_sched halves and ready table, and nh_sched's own logic and nh_sched_room, which no part yet contains. The input clock latency (see Layout at 360 MHz) now removes about 60 ps of the hold buffering of each registered input, not all of it. |
+| Gate-level runs not on this release's netlist | No gate-level run was made on a netlist of this release. The last whole-block `make synth` netlist is that of the last release, and this round changed nh_mdp and nh_freelist after it. `make netlist-regress` last passed all 22 runs of `dv/netlist/tests.txt` on the netlist of the release before that, with every unit behind a Verilator library wrapper, and `make netlist-reset` from X in Icarus last passed on the netlist of an earlier release. The predictor tests `mdp_train_smt1` and `mdp_isolation_wait` are now in the list and have run on no netlist. The gate-level build needs up to 6 GB a step and `make netlist-reset` about 11 GB in Icarus. |
+| Move elimination not built | The second item of the later work is specified (the Move elimination section of the specification, registers NH_MOVE_CTRL and the move counters, review rows ME-1 to ME-5), and only its reference counts are built: nh_refcount, one per class, takes every release at commit and pushes it a cycle later than before, with every count at zero because rename eliminates nothing yet. Not built: the move flag in the uop and the front-end model, elimination in nh_rename, complete-at-D moves in nh_rob, NH_MOVE_CTRL and its counters (the addresses are reserved), the rebuild's quota by distinct registers, the four-state `reg_state` property, the move tests, cover points and mutants, and its timing and layouts. A rebuild that starts with a release still in the count or push stage is reached by unit-rename but by no top-level test. |
+| nh_lq not split | nh_lq has about 655 lines of logic, past the house limit of about 600. A split along the re-send and wakeup picks was built and proved equivalent, but was withdrawn because `make synth UNIT=nh_lq` then failed register to output by 217.9 ps through the wakeup pick, which the flow synthesized apart from the logic around it. A split along a boundary off the wakeup path (the snoop or the miss return) has not been tried. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
-| Store-set predictor open points | The predictor is connected and its tests pass, with these limits. The full-size layout of nh_mdp (`make pnr UNIT=nh_mdp`, 37,403 cells, 4,798 flops, WNS +158 ps and +764 ps register to register in `make synth UNIT=nh_mdp`) had not finished when these results were written, and after clock-tree synthesis it could not repair hold on every endpoint (worst -275 ps, at `mode_q` fed straight from `live_i`), so it has no row. The `_mdp` variants of the random and mode-change tests see few waits (1 to 5 loads in `random_smt1_mdp`, 0 to 2 in `random_smt2_mdp`, none in the SMT4 and mode-change variants), so they mainly show that enabling the predictor changes no result. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI), but only 4 of the 16 sets have any wait. A branch flush leaves the LFST as it is, as the specification says, so a killed wrong-path store can leave an entry that the age check then rejects for the correct-path store in the same SQ entry, which then waits on nothing and may take an order flush (9 to 23 per run of `mdp_lap_wrap` over 22 seeds, without a hang). The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
-| Back-to-back stores need an SB cap of 4 | With the registered store request a store is sent two cycles after it enters the SB, so a thread needs an SB cap of at least 4 to send hitting stores one per cycle (review row SR-5, stated in the specification). The default caps (16, 8 and 4) meet it. `store_stream` measures the rate in SMT1 only, and no test measures it in SMT4 at the default cap of 4. |
+| Store-set predictor open points | The LFST keeps only the youngest store of each set. In `mdp_lap_wrap`, whose hammock has a trained store on each side of a mispredicted branch, the wrong-path store displaces the older store of the set that is still waiting on a divide, the branch flush then clears the entry, and the correct-path store after the flush waits on nothing, so the load after the join passes the older store and flushes its thread. This gives about two thirds of the 10 to 22 order flushes per run (224 and 17 of 358 over 24 seeds, the rest being first trainings), and the branch-flush clear does not change it. Keeping one more store per set (about 512 flops) or a copy of the LFST per checkpoint (about 8,192) would remove it, and either needs a design review first. nh_mdp has no layout on its current RTL. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI, last run before this round), but only 4 of the 16 sets have any wait. The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
 | CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 51.4 minutes of wall time and 170 CPU-minutes (9782 s user and 445 s system, from `/usr/bin/time`) on 8 cores, shared for its first half with the whole-block synthesis, five layouts and other simulations. Spread evenly over 2 cores that would be about 85 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The CPU time rose from 153 minutes in the last release with the predictor's unit and top-level tests, its mutants and the scheduler and LSQ runs that the coverage and mutant builds now read from the unit makefiles. The heaviest parts are the mutants (35.6 CPU-minutes) and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
