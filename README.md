@@ -171,9 +171,9 @@ the limit.
 
 The random and mode-change tests now give every thread loops of store-load
 pairs whose store address comes from a divide, so their `_mdp` variants train
-and wait in every running thread (5 to 323 load waits per running thread and
-seed, the fewest in threads 2 and 3 of `mode_change_down_mdp`, which run only
-until the change, where before the 15 runs had 0 to 5 in all), and each fails
+and wait in every running thread (5 to 322 load waits per running thread and
+seed in `make test`, the fewest in threads 2 and 3 of `mode_change_down_mdp`,
+which run only until the change, where before the 15 runs had 0 to 5 in all), and each fails
 if a running thread has no load wait.
 
 The RV64 programs run on the design alone in SMT1 and in sets of two and four
