@@ -1732,18 +1732,13 @@ data, and a point with no data or no hit fails the target.
      - the walk starts while a kept register has a count, or while a
        register that is not kept has one
 
-``make coverage`` on the RTL with the predictor hit all 95 cover points, the 26
-``c_mdp`` points among them, with 2618 of 2618 lines and 946 of 946 branches
-(the CI run of that RTL). Before that run we built only the ``tb_mdp`` binary
-of the coverage build (``make build/coverage/unit/mdp/tb``) and ran it on seeds
-1 to 3 by hand, and each seed alone hit all 26 ``c_mdp`` points.
-
-The seven ``c_refcount`` points have not yet been through a whole ``make
-coverage`` run. We built only the ``tb_refcount`` binary of the coverage build
-(``make build/coverage/unit/refcount/tb``) against the first nh_refcount RTL and
-ran it on seed 1 by hand, and it hit all seven in both the integer and the FP
-instance. The fewest hits were the rebuilds, 5 that kept counts and 3 that
-cleared them in each class.
+``make coverage`` inside ``.ci/run`` on a clean clone of this release's RTL,
+with the branch-flush clear of the LFST and the reference counts, hit all 104
+cover points, the seven ``c_refcount`` points and the new ``c_mdp`` branch-clear
+points among them, with 2657 of 2657 lines and 960 of 960 branches after the
+exclusions. ``c_mdp_stale_rejected`` was dropped, because with the clear a
+valid LFST entry is never rejected by the age check, which ``a_lfst_entry_older``
+of nh_mdp asserts. The report counts nh_refcount's lines under "other".
 
 Snoop flushes came on all four threads in the top-level tests (25 on thread 2
 and 34 on thread 3, the most on threads 0 and 1 from ``snoop_windows``), and
@@ -1928,10 +1923,10 @@ the even share of a 30-row draw over the eight testbenches. The table holds
 33 rows, 17 control and 16 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
-the RTL with the predictor, killed 33 of the 34 rows, the four nh_mdp rows
-among them, and the one survivor (m15) is waived. It took 35.6 minutes of CPU
-time and 13.4 minutes of wall-clock time beside the other CI targets on an
-8-core machine. Before that the four nh_mdp rows had been run on their own
+this release's RTL, killed 32 of the 33 rows, and the one survivor (m15) is
+waived. It took 30.9 minutes of CPU time and 12.3 minutes of wall-clock time
+beside the other CI targets on an 8-core machine. No row has been drawn yet
+from nh_refcount or from the new lines of nh_mdp and nh_freelist. Before that the four nh_mdp rows had been run on their own
 with ``make mutants MUTANT=m38,m39,m40,m41``, which also killed all four on
 seed 1.
 

@@ -141,9 +141,9 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Memory-order flushes of the trained alias kernel, against the predictor off | at most 10% | 0 of 200 in SMT1, 0 of 400 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
 | Committed uops per cycle of the alias kernel, predictor on against off | higher | 1.678 against 0.154 in SMT1, 1.881 against 0.560 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
 | Renames and commits per cycle with the predictor enabled | 4 and 4 on one thread, at least 3.6 in SMT4 | 4.000 and 4.000, 4.000 in SMT4 | `make test TEST=mdp_throughput_smt1`, `mdp_throughput_smt4` |
-| RTL line and branch coverage | at least 90% each | 100.0% of lines (2618 of 2618), 100.0% of branches (946 of 946), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
-| Cover points | every point hit | 95 of 95 | `make coverage` |
-| Planted faults killed | every one, at most two waived | 33 of 34 killed, m15 waived | `make mutants` |
+| RTL line and branch coverage | at least 90% each | 100.0% of lines (2657 of 2657), 100.0% of branches (960 of 960), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
+| Cover points | every point hit | 104 of 104 | `make coverage` |
+| Planted faults killed | every one, at most two waived | 32 of 33 killed, m15 waived | `make mutants` |
 
 The alias kernel of the store-set predictor is a loop in which a store's
 address comes from a long divide and a later load reads the same address.
@@ -463,4 +463,4 @@ scheduler changes above.
 | nh_lq not split | nh_lq has about 655 lines of logic, past the house limit of about 600. A split along the re-send and wakeup picks was built and proved equivalent, but was withdrawn because `make synth UNIT=nh_lq` then failed register to output by 217.9 ps through the wakeup pick, which the flow synthesized apart from the logic around it. A split along a boundary off the wakeup path (the snoop or the miss return) has not been tried. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | Store-set predictor open points | The LFST keeps only the youngest store of each set. In `mdp_lap_wrap`, whose hammock has a trained store on each side of a mispredicted branch, the wrong-path store displaces the older store of the set that is still waiting on a divide, the branch flush then clears the entry, and the correct-path store after the flush waits on nothing, so the load after the join passes the older store and flushes its thread. This gives about two thirds of the 10 to 22 order flushes per run (224 and 17 of 358 over 24 seeds, the rest being first trainings), and the branch-flush clear does not change it. Keeping one more store per set (about 512 flops) or a copy of the LFST per checkpoint (about 8,192) would remove it, and either needs a design review first. nh_mdp has no layout on its current RTL. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI, last run before this round), but only 4 of the 16 sets have any wait. The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
-| CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 51.4 minutes of wall time and 170 CPU-minutes (9782 s user and 445 s system, from `/usr/bin/time`) on 8 cores, shared for its first half with the whole-block synthesis, five layouts and other simulations. Spread evenly over 2 cores that would be about 85 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The CPU time rose from 153 minutes in the last release with the predictor's unit and top-level tests, its mutants and the scheduler and LSQ runs that the coverage and mutant builds now read from the unit makefiles. The heaviest parts are the mutants (35.6 CPU-minutes) and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
+| CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 22.1 minutes of wall time and 147.5 CPU-minutes (8437 s user and 413 s system, from `/usr/bin/time`) on 8 cores, with nothing else running. Spread evenly over 2 cores that would be about 74 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (30.9 CPU-minutes) and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
