@@ -16,7 +16,7 @@ every thread disabled the block behaves as version 1.0. Move elimination, the
 second item, is specified, and its reference counts are built into the free
 lists, so every release now reaches its free list one cycle later, but rename
 does not eliminate moves yet. The whole block met 360 MHz in the last
-whole-block synthesis, which predates this round's RTL changes, and the
+whole-block synthesis, which predates this release's RTL changes, and the
 release still misses its layout sign-off (most units have not been laid out
 to the end). The Known issues table gives the best figures reached.
 
@@ -198,7 +198,7 @@ new, and no whole-block run has been made with it. It was checked with
 `make synth UNIT=nh_replay`, and on small hand-made netlists for the
 joined-block part.
 
-This round changed nh_mdp (the LFST clear on a branch flush) and nh_freelist
+This release changed nh_mdp (the LFST clear on a branch flush) and nh_freelist
 (the reference counts), and these unit runs were made on them, one at a time
 beside nothing but simulations. Slack is in picoseconds against the 2778 ps
 period.
@@ -218,8 +218,8 @@ register to register. The nh_freelist run was made before the path groups
 were added to the verdict, so it gives only the worst and register-to-register
 slack. nh_lq is the RTL of the last release, and its failing path is the
 input-to-register path from `flush_i` to `redo_snoop_o` that the last release
-listed. A split of nh_lq along its re-send and wakeup picks was tried this
-round and withdrawn, because the unit run then failed register to output by
+listed. A split of nh_lq along its re-send and wakeup picks was tried for
+this release and withdrawn, because the unit run then failed register to output by
 217.9 ps from `state_q` through the wakeup pick to `ld_wakeup_o`, with the
 pick synthesized apart from the logic around it.
 
@@ -389,7 +389,7 @@ step, with slack in picoseconds from `syn/timing.tcl`. `syn/syn.mk` has no
 proof-size target, so both proof-size runs call the flow's `synth` target and
 then `syn/timing.tcl` as `make synth UNIT=nh_sched` does, with the run named
 `nh_sched_proof` (which selects the proof-size configuration in
-`syn/config.mk`). They were made on the same machine in the same round, the
+`syn/config.mk`). They were made on the same machine one after the other, the
 first on the RTL before these changes.
 
 | Part of nh_sched at the proof size | Cells before | Cells after |
@@ -442,8 +442,8 @@ A run named `<unit>_proof` lays out that unit at the proof-size configuration
 from the same files. After synthesis these are 11,070 cells (nh_sq, before
 the predictor state), 18,667 (nh_lq), 16,923 (nh_rob), 18,571 (nh_rename) and
 19,208 (nh_freelist), and their layouts took one to two and a half hours
-each on a shared machine. The runs of this round for nh_rob, nh_lq and
-nh_rename are in the second table above. nh_lq_proof had 27,434 cells without
+each on a shared machine. nh_rob_proof of this release is in the first table
+above, and the earlier runs of nh_lq_proof and nh_rename_proof in the second. nh_lq_proof had 27,434 cells without
 taps and end caps after global route, 3,073 of them hold buffers, and its
 worst setup path was port to port (`alloc_i` to `alloc_lq_idx_o`, with +964 ps
 register to register). The proof-size whole block was 170,112 cells before the
