@@ -144,6 +144,18 @@ package nh_pkg;
     mdp_interval_t interval;
   } nh_mdp_ctrl_t;
 
+  // Move elimination controls, live from NH_COMMIT like the predictor's
+  typedef enum logic [1:0] {
+    MOVE_CLASS_BOTH = 2'd0,
+    MOVE_CLASS_INT  = 2'd1,
+    MOVE_CLASS_FP   = 2'd2
+  } move_class_e;
+
+  typedef struct packed {
+    logic [MaxThreads-1:0] enable;
+    move_class_e classes;
+  } nh_move_ctrl_t;
+
   // Register values as written by software. A cap of 0 selects the mode default.
   typedef struct packed {
     smt_mode_e smt_mode;
@@ -155,6 +167,7 @@ package nh_pkg;
     cap_t [MaxThreads-1:0] cap_sb;
     drain_e [MaxThreads-1:0] drain;
     nh_mdp_ctrl_t mdp;
+    nh_move_ctrl_t move;
   } nh_regcfg_t;
 
   // Live configuration driven by nh_reconfig. Caps are already clamped.
@@ -169,6 +182,7 @@ package nh_pkg;
     cap_t [MaxThreads-1:0] cap_sb;
     drain_e [MaxThreads-1:0] drain;
     nh_mdp_ctrl_t mdp;
+    nh_move_ctrl_t move;
   } nh_live_t;
 
   // Uop classes
@@ -254,6 +268,7 @@ package nh_pkg;
     size_e size;
     logic mem_unsigned;
     logic marker_begin;
+    logic is_move;
     logic fe_exc;
     cause_t fe_cause;
     pc_t pc;
@@ -274,6 +289,7 @@ package nh_pkg;
     size_e size;
     logic mem_unsigned;
     logic marker_begin;
+    logic move;
     logic fe_exc;
     cause_t fe_cause;
     pc_t pc;
@@ -381,6 +397,7 @@ package nh_pkg;
     lq_idx_t lq_idx;
     sq_idx_t sq_idx;
     logic marker_begin;
+    logic move;
   } nh_commit_t;
 
   typedef enum logic {
@@ -558,6 +575,8 @@ package nh_pkg;
   localparam apb_addr_t NH_CNT_COMMIT_OFS = 12'h000;
   localparam apb_addr_t NH_CNT_SB_STALL_OFS = 12'h004;
   localparam apb_addr_t NH_MDP_CTRL = 12'h010;
+  localparam apb_addr_t NH_MOVE_CTRL = 12'h014;
+  localparam apb_addr_t NH_CNT_MOVE_ELIM_OFS = 12'h008;
   localparam apb_addr_t NH_MDP_COUNTER_BASE = 12'h300;
   localparam apb_addr_t NH_CNT_MDP_LOAD_WAIT_OFS = 12'h000;
   localparam apb_addr_t NH_CNT_MDP_STORE_WAIT_OFS = 12'h004;
@@ -572,6 +591,10 @@ package nh_pkg;
   // NH_MDP_CTRL fields
   localparam int unsigned MdpCtrlEnableLsb = 0;
   localparam int unsigned MdpCtrlIntervalLsb = 8;
+
+  // NH_MOVE_CTRL fields
+  localparam int unsigned MoveCtrlEnableLsb = 0;
+  localparam int unsigned MoveCtrlClassLsb = 8;
 
   // Helpers on the live mode
   function automatic logic [MaxThreads-1:0] nh_active_mask(smt_mode_e mode);
