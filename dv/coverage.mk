@@ -12,7 +12,7 @@ COV_UNIT_FLAGS := $(UNIT_VFLAGS) $(COV_FLAGS) -Wno-MULTITOP
 COV_RENAME_SRCS := rtl/nh_pkg.sv rtl/nh_rename_map.sv rtl/nh_rename_group.sv rtl/nh_rename.sv \
 	rtl/nh_refcount.sv rtl/nh_freelist_walk.sv rtl/nh_freelist_class.sv rtl/nh_freelist.sv \
 	dv/unit/rename/tb_rename.sv
-COV_LSQ_SRCS := rtl/nh_pkg.sv rtl/nh_lq_ring.sv rtl/nh_lq_order.sv rtl/nh_lq_prio.sv rtl/nh_lq_pipe.sv rtl/nh_lq_train.sv rtl/nh_lq.sv \
+COV_LSQ_SRCS := rtl/nh_pkg.sv rtl/nh_lq_ring.sv rtl/nh_lq_order.sv rtl/nh_lq_prio.sv rtl/nh_lq_pipe.sv rtl/nh_lq_train.sv rtl/nh_lq_resend.sv rtl/nh_lq.sv \
 	rtl/nh_sq.sv dv/unit/lsq/nh_lsq_tb.sv
 COV_SB_SRCS := rtl/nh_pkg.sv rtl/nh_sb.sv dv/unit/sb/tb_sb.sv
 COV_RECONFIG_SRCS := rtl/nh_pkg.sv rtl/nh_regs.sv rtl/nh_reconfig.sv dv/unit/sb/tb_reconfig.sv

@@ -99,11 +99,6 @@ module nh_lq
     LD_DONE
   } ld_state_e;
 
-  typedef struct packed {
-    logic valid;
-    lq_idx_t idx;
-  } resend_slot_t;
-
   typedef logic [LqIdxW:0] lq_pos_t;
 
   typedef struct packed {
@@ -136,20 +131,11 @@ module nh_lq
     return vector;
   endfunction
 
-  // Lowest set bit through a log-depth prefix OR rather than an increment
-  function automatic entry_vec_t lowest_set(entry_vec_t vector);
-    entry_vec_t below;
-    below = vector << 1;
-    for (int unsigned shift = 1; shift < Entries; shift = shift << 1) begin
-      below = below | (below << shift);
-    end
-    return vector & ~below;
-  endfunction
-
-  // Entries above a one-hot entry
-  function automatic entry_vec_t above(entry_vec_t onehot);
+  // Entries above the lowest set entry, through a log-depth prefix OR rather
+  // than an increment
+  function automatic entry_vec_t above(entry_vec_t vector);
     entry_vec_t result;
-    result = onehot << 1;
+    result = vector << 1;
     for (int unsigned shift = 1; shift < Entries; shift = shift << 1) begin
       result = result | (result << shift);
     end
@@ -161,7 +147,7 @@ module nh_lq
   function automatic entry_vec_t first_from(entry_vec_t vector, entry_vec_t upper);
     entry_vec_t ahead;
     ahead = vector & upper;
-    return |ahead ? lowest_set(ahead) : lowest_set(vector);
+    return |ahead ? ahead & ~above(ahead) : vector & ~above(vector);
   endfunction
 
   function automatic lq_idx_t index_of(entry_vec_t onehot);
@@ -175,29 +161,17 @@ module nh_lq
 
   typedef logic [Threads-1:0] thread_vec_t;
 
-  function automatic thread_vec_t lowest_thread(thread_vec_t vector);
+  function automatic thread_vec_t threads_above(thread_vec_t vector);
     thread_vec_t result;
-    logic found;
     result = '0;
-    found  = 1'b0;
-    for (int unsigned t = 0; t < Threads; t++) begin
-      result[t] = vector[t] && !found;
-      found = found || vector[t];
-    end
+    for (int unsigned t = 1; t < Threads; t++) result[t] = result[t-1] || vector[t-1];
     return result;
   endfunction
 
   function automatic thread_vec_t first_thread_from(thread_vec_t vector, thread_vec_t upper);
     thread_vec_t ahead;
     ahead = vector & upper;
-    return |ahead ? lowest_thread(ahead) : lowest_thread(vector);
-  endfunction
-
-  function automatic thread_vec_t threads_above(thread_vec_t onehot);
-    thread_vec_t result;
-    result = '0;
-    for (int unsigned t = 1; t < Threads; t++) result[t] = result[t-1] || onehot[t-1];
-    return result;
+    return |ahead ? ahead & ~threads_above(ahead) : vector & ~threads_above(vector);
   endfunction
 
   // Entries
@@ -374,65 +348,29 @@ module nh_lq
       .resend_mask_o(resend_mask_q)
   );
 
-  // Re-send slots. A pick in cycle S reserves the pipe's cache request slot
-  // of cycle S+3, which the entry then enters through cycle 2 of the pipe.
-  // Two or more requests take both pipes in thread order. One request takes
-  // pipe 1 and leaves pipe 0 to the rotation, so that each pipe only selects
-  // between a registered pick and one rotation pick. The rotation takes the
-  // first ready entries without a request from the pointer, which moves past
-  // the later rotation pick taken.
-  entry_vec_t resend_ready;
-  thread_vec_t head_first;
-  thread_vec_t head_second;
-  entry_vec_t head_first_vec;
-  entry_vec_t head_second_vec;
-  entry_vec_t [NumLoadPipes-1:0] rotate_pick;
-  entry_vec_t [NumLoadPipes-1:0] resend_pick;
+  // Re-send picks and their slots to pipe cycle 2
   entry_vec_t resend_picked;
-  entry_vec_t resend_last;
-  entry_vec_t resend_upper_q;
-  resend_slot_t [NumLoadPipes-1:0] resend1_q;
-  resend_slot_t [NumLoadPipes-1:0] resend2_q;
+  logic [NumLoadPipes-1:0] resend_valid;
+  lq_idx_t [NumLoadPipes-1:0] resend_idx;
 
-  always_comb begin
-    entry_vec_t left;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      resend_ready[e] = state_q[e] == LD_RESEND && !stale_q[e];
-    end
-
-    // Registered picks
-    head_first = lowest_thread(prio_resend_q);
-    head_second = lowest_thread(prio_resend_q & ~head_first);
-    head_first_vec = '0;
-    head_second_vec = '0;
-    for (int unsigned t = 0; t < Threads; t++) begin
-      if (head_first[t]) head_first_vec = onehot_of(1'b1, prio_idx_q[t]);
-      if (head_second[t]) head_second_vec = onehot_of(1'b1, prio_idx_q[t]);
-    end
-
-    // Rotation picks
-    left = resend_ready & ~resend_mask_q;
-    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
-      rotate_pick[p] = first_from(left, resend_upper_q);
-      left = left & ~rotate_pick[p];
-    end
-
-    if (|head_second) begin
-      resend_pick[0] = head_first_vec;
-      resend_pick[1] = head_second_vec;
-      resend_last = '0;
-    end else if (|head_first) begin
-      resend_pick[0] = rotate_pick[0];
-      resend_pick[1] = head_first_vec;
-      resend_last = rotate_pick[0];
-    end else begin
-      resend_pick = rotate_pick;
-      resend_last = |rotate_pick[1] ? rotate_pick[1] : rotate_pick[0];
-    end
-    ld_reserve_o[0] = |head_second || |rotate_pick[0];
-    ld_reserve_o[1] = |head_first || |rotate_pick[1];
-    resend_picked   = resend_pick[0] | resend_pick[1];
-  end
+  nh_lq_resend #(
+      .Cfg        (Cfg),
+      .state_t    (ld_state_e),
+      .ResendState(LD_RESEND)
+  ) u_resend (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .state_i      (state_q),
+      .stale_i      (stale_q),
+      .kill_i       (kill),
+      .prio_idx_i   (prio_idx_q),
+      .prio_resend_i(prio_resend_q),
+      .resend_mask_i(resend_mask_q),
+      .reserve_o    (ld_reserve_o),
+      .picked_o     (resend_picked),
+      .slot_valid_o (resend_valid),
+      .slot_idx_o   (resend_idx)
+  );
 
   // Load pipes
   lq_idx_t [NumLoadPipes-1:0] stage2_idx;
@@ -460,10 +398,10 @@ module nh_lq
   end
 
   for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_pipe
-    assign stage2_idx[p] = addr_result_i[p].valid ? addr_result_i[p].lq_idx : resend2_q[p].idx;
+    assign stage2_idx[p] = addr_result_i[p].valid ? addr_result_i[p].lq_idx : resend_idx[p];
 
     // An address result owns cycle 2, so a re-send that meets one goes back
-    assign resend_bounce[p] = addr_result_i[p].valid && resend2_q[p].valid;
+    assign resend_bounce[p] = addr_result_i[p].valid && resend_valid[p];
 
     nh_lq_pipe #(
         .Cfg     (Cfg),
@@ -473,8 +411,8 @@ module nh_lq
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .addr_i          (addr_result_i[p]),
-        .resend_valid_i  (resend2_q[p].valid && !addr_result_i[p].valid),
-        .resend_idx_i    (resend2_q[p].idx),
+        .resend_valid_i  (resend_valid[p] && !addr_result_i[p].valid),
+        .resend_idx_i    (resend_idx[p]),
         .entry_thread_i  (thread_q[esel(stage2_idx[p])]),
         .entry_rob_idx_i (rob_idx_q[esel(stage2_idx[p])]),
         .entry_dst_i     (dst_q[esel(stage2_idx[p])]),
@@ -688,7 +626,7 @@ module nh_lq
     // Pipe events
     for (int unsigned p = 0; p < NumLoadPipes; p++) begin
       if (addr_result_i[p].valid) state_early[esel(addr_result_i[p].lq_idx)] = LD_PIPE;
-      if (resend_bounce[p]) state_early[esel(resend2_q[p].idx)] = LD_RESEND;
+      if (resend_bounce[p]) state_early[esel(resend_idx[p])] = LD_RESEND;
       if (s4_event[p]) begin
         if (s4_done[p]) state_early[esel(s4_idx[p])] = LD_DONE;
         if (s4_wake[p]) state_early[esel(s4_idx[p])] = LD_WAKE;
@@ -732,9 +670,6 @@ module nh_lq
       redo_q <= '0;
       snoop_q <= '0;
       stale_q <= '0;
-      resend1_q <= '0;
-      resend2_q <= '0;
-      resend_upper_q <= '1;
       wake_upper_q <= '1;
       wake_thread_upper_q <= '1;
       fill_q <= '0;
@@ -761,16 +696,8 @@ module nh_lq
       ) & ~ckpt_taken;
       fill_q.data <= ld_fill_i.data;
 
-      if (|resend_last) resend_upper_q <= above(resend_last);
       if (wake_head_out) wake_thread_upper_q <= threads_above(wake_head_pick);
       else if (wake_out) wake_upper_q <= above(wake_pick);
-
-      for (int unsigned p = 0; p < NumLoadPipes; p++) begin
-        resend1_q[p].valid <= ld_reserve_o[p] && !kill[esel(index_of(resend_pick[p]))];
-        resend1_q[p].idx   <= index_of(resend_pick[p]);
-        resend2_q[p].valid <= resend1_q[p].valid && !kill[esel(resend1_q[p].idx)];
-        resend2_q[p].idx   <= resend1_q[p].idx;
-      end
 
       redo_q  <= redo_q | redo_set;
 
@@ -935,37 +862,18 @@ module nh_lq
       wake_idx
   )]);
 
-  // Rotation bounds. Each rotation pick that passes a ready entry without a
-  // request lies between the pointer and that entry, and the pointer moves
-  // past it, so the entry is passed by at most Entries - 1 rotation picks in
-  // all. With no priority pick that is Entries/2 - 1 cycles. A waiting entry
-  // is passed for its wakeup in at most Entries - 1 cycles with the
-  // miss-return register empty and no wakeup request.
-  localparam int unsigned ResendPassMax = Entries - 1;
+  // Wakeup rotation bound. A waiting entry is passed for its wakeup in at most
+  // Entries - 1 cycles with the miss-return register empty and no wakeup
+  // request.
   localparam int unsigned WakeWaitMax = Entries - 1;
 
-  int unsigned resend_passed[Entries];
   int unsigned wake_wait[Entries];
-  int unsigned rotate_count;
-  entry_vec_t rotate_ready;
-
-  always_comb begin
-    rotate_ready = resend_ready & ~resend_mask_q;
-    rotate_count = 0;
-    if (!(|head_second)) rotate_count = 32'(|rotate_pick[0]);
-    if (!(|head_first)) rotate_count = rotate_count + 32'(|rotate_pick[1]);
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned e = 0; e < Entries; e++) begin
-        resend_passed[e] <= 0;
-        wake_wait[e] <= 0;
-      end
+      for (int unsigned e = 0; e < Entries; e++) wake_wait[e] <= 0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
-        if (!rotate_ready[e] || resend_picked[e]) resend_passed[e] <= 0;
-        else resend_passed[e] <= resend_passed[e] + rotate_count;
         if (!wake_ready[e] || wake_pick[e]) wake_wait[e] <= 0;
         else if (!fill_q.valid && !(|prio_wake_q)) wake_wait[e] <= wake_wait[e] + 1;
       end
@@ -973,10 +881,6 @@ module nh_lq
   end
 
   for (genvar e = 0; e < Entries; e++) begin : gen_pick_checks
-    a_resend_within_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rotate_ready[e] && !resend_picked[e] |-> resend_passed[e] + rotate_count <= ResendPassMax);
-
     a_wake_within_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       wake_ready[e] && !fill_q.valid && !(|prio_wake_q) && !wake_pick[e] |->
@@ -988,6 +892,7 @@ module nh_lq
   // load of the thread. A thread's head load, once it is ready or waiting,
   // is the entry its requests name.
   thread_vec_t flushed_q;
+  entry_vec_t resend_ready;
   entry_vec_t wake_requested;
   entry_vec_t [Threads-1:0] head_onehot;
 
@@ -1001,6 +906,12 @@ module nh_lq
           if (flush_i[f].valid && flush_i[f].thread == thread_t'(t)) flushed_q[t] <= 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      resend_ready[e] = state_q[e] == LD_RESEND && !stale_q[e];
     end
   end
 
@@ -1043,25 +954,14 @@ module nh_lq
       prio_valid_q[t] && prio_idx_q[t] == ring_head[t]);
   end
 
-  // Priority bounds. A re-send request is passed over only when more than two
-  // threads request, and never twice in a row. A wakeup request is passed
-  // over at most once for each other requesting thread.
-  thread_vec_t resend_served;
-  thread_vec_t resend_passed_q;
+  // Wakeup priority bound. A wakeup request is passed over at most once for
+  // each other requesting thread.
   thread_vec_t [Threads-1:0] wake_passed_by_q;
-
-  always_comb begin
-    for (int unsigned t = 0; t < Threads; t++) begin
-      resend_served[t] = |(resend_picked & onehot_of(1'b1, prio_idx_q[t]));
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      resend_passed_q  <= '0;
       wake_passed_by_q <= '0;
     end else begin
-      resend_passed_q <= prio_resend_q & ~resend_served;
       for (int unsigned t = 0; t < Threads; t++) begin
         if (!prio_wake_q[t] || (wake_head_out && wake_head_pick[t])) wake_passed_by_q[t] <= '0;
         else if (wake_head_out) wake_passed_by_q[t] <= wake_passed_by_q[t] | wake_head_pick;
@@ -1070,13 +970,6 @@ module nh_lq
   end
 
   for (genvar t = 0; t < Threads; t++) begin : gen_priority_checks
-    a_resend_request_first :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prio_resend_q[t] && !resend_served[t] |->
-      $countones(
-        prio_resend_q
-    ) > int'(NumLoadPipes) && !resend_passed_q[t]);
-
     a_wake_request_rotates :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       prio_wake_q[t] && wake_head_out && !wake_head_pick[t] |->
@@ -1086,14 +979,6 @@ module nh_lq
   a_wake_request_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     |prio_wake_q && !fill_q.valid |-> |(wake_pick & wake_requested));
-
-  a_resend_one_pipe_each :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (resend_pick[0] & resend_pick[1]) == '0);
-
-  // The registered picks are written out for two load pipes
-  if (NumLoadPipes != 2) begin : gen_pipe_count_check
-    $error("nh_lq re-send picks are built for two load pipes");
-  end
 `endif
 
 endmodule

@@ -30,6 +30,7 @@ rtl/nh_lq_order.sv
 rtl/nh_lq_prio.sv
 rtl/nh_lq_pipe.sv
 rtl/nh_lq_train.sv
+rtl/nh_lq_resend.sv
 rtl/nh_lq.sv
 rtl/nh_sq.sv
 rtl/nh_sb.sv

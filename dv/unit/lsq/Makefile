@@ -15,7 +15,7 @@ PROOF_CONFIGS ?= 1:8:20:random 2:4:20:random 2:4:0:fill \
 	1:4:0:wrap_load 2:4:0:wrap_load 1:4:0:wrap_branch 2:4:0:wrap_branch \
 	1:4:0:retry_storm 2:4:0:retry_storm
 VERILATOR ?= verilator
-RTL := $(addprefix $(ROOT)/rtl/,nh_pkg.sv nh_lq_ring.sv nh_lq_order.sv nh_lq_prio.sv nh_lq_pipe.sv nh_lq_train.sv nh_lq.sv nh_sq.sv)
+RTL := $(addprefix $(ROOT)/rtl/,nh_pkg.sv nh_lq_ring.sv nh_lq_order.sv nh_lq_prio.sv nh_lq_pipe.sv nh_lq_train.sv nh_lq_resend.sv nh_lq.sv nh_sq.sv)
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	-Wno-UNUSEDPARAM --x-assign unique --x-initial unique -O2 --top-module nh_lsq_tb
 
