@@ -78,8 +78,9 @@ export PRE_GLOBAL_ROUTE_TCL = $(NH_ROOT)/syn/pnr_repair.tcl
 # placement density of 0.55. The SB (twice) and the proof-size ROB left more
 # than 9,000 violations after the first detailed-route pass at those settings
 # and could not finish routing, so they are spread out the same way. nh_mdp,
-# with half again as many cells as the SB, is given the same settings.
-ifneq ($(filter nh_rename_proof nh_sb nh_rob_proof nh_mdp,$(DESIGN_NICKNAME)),)
+# with half again as many cells as the SB, is given the same settings, and so
+# is nh_lq_proof, which left 6,590 violations after its first pass at 40%.
+ifneq ($(filter nh_rename_proof nh_sb nh_rob_proof nh_mdp nh_lq_proof,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
