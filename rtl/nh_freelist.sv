@@ -2,9 +2,10 @@
 //
 // Each class lives in its own nh_freelist_class. This level runs the rebuild:
 // it reads the committed maps of the continuing threads through the RMT port
-// to mark the registers they keep, waits for the reference counts of both
-// classes to settle, then lets both classes walk their registers into the
-// new partitions, and pulses rebuild_done_o at the end.
+// to mark the registers they keep, waits for the last mark to be counted and
+// for the reference counts of both classes to settle, then lets both classes
+// walk their registers into the new partitions, and pulses rebuild_done_o at
+// the end.
 module nh_freelist
   import nh_pkg::*;
 #(
@@ -67,6 +68,9 @@ module nh_freelist
   logic counts_idle_int;
   logic counts_idle_fp;
   logic counts_idle;
+  logic mark_busy_int;
+  logic mark_busy_fp;
+  logic launch_ready;
   thread_t mark_thread;
   logic [GroupWidth-1:0] mark_areg_valid;
   logic mark_last_group;
@@ -79,8 +83,11 @@ module nh_freelist
   assign clear = rebuild_i.start;
   // The walk waits until no count decision or push of either class is in
   // flight, so a push from the last commits cannot land in a rebuilt list.
+  // The classes register the RMT entries before they count them, so the
+  // walk also waits for the last mark.
   assign counts_idle = counts_idle_int && counts_idle_fp;
-  assign walk_start = state_q == RB_LAUNCH && counts_idle;
+  assign launch_ready = counts_idle && !mark_busy_int && !mark_busy_fp;
+  assign walk_start = state_q == RB_LAUNCH && launch_ready;
   assign rebuild_done_o = state_q == RB_WALK && !walk_busy_int && !walk_busy_fp;
 
   // Lowest continuing thread still to be read
@@ -135,7 +142,7 @@ module nh_freelist
             if ((keep_q & ~(Threads'(1'b1) << mark_thread)) == '0) state_q <= RB_LAUNCH;
           end
         end
-        RB_LAUNCH: if (counts_idle) state_q <= RB_WALK;
+        RB_LAUNCH: if (launch_ready) state_q <= RB_WALK;
         RB_WALK: begin
           if (!walk_busy_int && !walk_busy_fp) begin
             state_q <= RB_IDLE;
@@ -174,6 +181,7 @@ module nh_freelist
       .mark_preg_i      (rmt_rd_preg_i),
       .walk_start_i     (walk_start),
       .walk_busy_o      (walk_busy_int),
+      .mark_busy_o      (mark_busy_int),
       .counts_idle_o    (counts_idle_int)
   );
 
@@ -204,6 +212,7 @@ module nh_freelist
       .mark_preg_i      (rmt_rd_preg_i),
       .walk_start_i     (walk_start),
       .walk_busy_o      (walk_busy_fp),
+      .mark_busy_o      (mark_busy_fp),
       .counts_idle_o    (counts_idle_fp)
   );
 

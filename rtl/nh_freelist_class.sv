@@ -43,6 +43,7 @@ module nh_freelist_class
     input  preg_t   [GroupWidth-1:0] mark_preg_i,
     input  logic                     walk_start_i,
     output logic                     walk_busy_o,
+    output logic                     mark_busy_o,
     output logic                     counts_idle_o
 );
 
@@ -127,16 +128,21 @@ module nh_freelist_class
         '0;
   end
 
-  // Commit releases and committed pops, captured
+  // Commit releases, increments and committed pops, captured. An eliminated
+  // move popped nothing, so it does not advance the committed head.
+  logic [CommitWidth-1:0] dst_slot;
   logic [CommitWidth-1:0] rel_slot;
+  logic [CommitWidth-1:0] inc_slot;
   logic [CommitWidth-1:0] adv_slot;
   logic [Threads-1:0][GroupCntW-1:0] adv_count;
   logic [Threads-1:0] thread_flush_now;
 
   always_comb begin
     for (int unsigned s = 0; s < CommitWidth; s++) begin
-      adv_slot[s] = commit_i[s].valid && commit_i[s].dst.valid && commit_i[s].dst.rclass == Class;
-      rel_slot[s] = adv_slot[s] && commit_i[s].old_dst != '0;
+      dst_slot[s] = commit_i[s].valid && commit_i[s].dst.valid && commit_i[s].dst.rclass == Class;
+      adv_slot[s] = dst_slot[s] && !commit_i[s].move;
+      rel_slot[s] = dst_slot[s] && commit_i[s].old_dst != '0;
+      inc_slot[s] = dst_slot[s] && commit_i[s].move && commit_i[s].dst.idx != '0;
     end
 
     adv_count = '0;
@@ -161,33 +167,40 @@ module nh_freelist_class
   // without these commits, so follow_q moves the pop head along with the
   // pending advance.
   logic [CommitWidth-1:0] rel_slot_q;
+  logic [CommitWidth-1:0] inc_slot_q;
   thread_t [CommitWidth-1:0] lane_thread_q;
   preg_t [CommitWidth-1:0] rel_preg_q;
+  preg_t [CommitWidth-1:0] inc_preg_q;
   logic [Threads-1:0][GroupCntW-1:0] adv_count_q;
   logic [Threads-1:0] follow_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_slot_q    <= '0;
+      inc_slot_q    <= '0;
       lane_thread_q <= '0;
       rel_preg_q    <= '0;
+      inc_preg_q    <= '0;
       adv_count_q   <= '0;
       follow_q      <= '0;
     end else begin
       rel_slot_q  <= rel_slot;
+      inc_slot_q  <= inc_slot;
       adv_count_q <= adv_count;
       follow_q    <= thread_flush_now;
       for (int unsigned s = 0; s < CommitWidth; s++) begin
         lane_thread_q[s] <= commit_i[s].thread;
         rel_preg_q[s]    <= commit_i[s].old_dst;
+        inc_preg_q[s]    <= commit_i[s].dst.idx;
       end
     end
   end
 
   // Reference counts. A release decides its push in the cycle after the
   // commit register and reaches the tail from the unit's push register, a
-  // cycle after the committed-head advance. The commit slot carries no move
-  // bit, so no lane increments a count.
+  // cycle after the committed-head advance. The counts run whatever the
+  // move enables are, because a committed map can share registers after its
+  // thread's enable is cleared.
   logic [CommitWidth-1:0] push;
   preg_t [CommitWidth-1:0] push_preg;
   thread_t [CommitWidth-1:0] push_thread;
@@ -204,8 +217,8 @@ module nh_freelist_class
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .lane_thread_i  (lane_thread_q),
-      .lane_inc_i     ('0),
-      .lane_inc_preg_i('0),
+      .lane_inc_i     (inc_slot_q),
+      .lane_inc_preg_i(inc_preg_q),
       .lane_rel_i     (rel_slot_q),
       .lane_rel_preg_i(rel_preg_q),
       .push_o         (push),
@@ -310,6 +323,7 @@ module nh_freelist_class
       .first_limit_i    (limit_q[0]),
       .part_i           (part_q),
       .walking_o        (walking),
+      .marking_o        (mark_busy_o),
       .walk_write_o     (walk_write),
       .walk_addr_o      (walk_addr),
       .walk_data_o      (walk_data),
@@ -521,8 +535,8 @@ module nh_freelist_class
     end
   end
 
-  // A release in the count stage is in no list position past the pending
-  // advance. Within the advance it can be, when the uop that mapped it
+  // A release or an increment in the count stage is in no list position
+  // past the pending advance. Within the advance it can be, when the uop that mapped it
   // commits in the same cycle as the uop that supersedes it. A push is a
   // cycle older, so the advance of its mapping uop has landed and the push
   // is in no list position at all.
@@ -542,6 +556,8 @@ module nh_freelist_class
           value = list_q[SlotIdxW'(position)];
           for (int unsigned s = 0; s < CommitWidth; s++) begin
             if (rel_slot_q[s] && i >= 32'(adv_count_q[t]) && value == rel_preg_q[s])
+              pending_outside = 1'b0;
+            if (inc_slot_q[s] && i >= 32'(adv_count_q[t]) && value == inc_preg_q[s])
               pending_outside = 1'b0;
             if (push[s] && value == push_preg[s]) pending_outside = 1'b0;
           end
@@ -599,7 +615,8 @@ module nh_freelist_class
 
   a_nothing_pending_at_walk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_start_i |-> rel_slot_q == '0 && push == '0 && adv_count_q == '0 && adv_slot == '0)
+      walk_start_i |-> rel_slot_q == '0 && inc_slot_q == '0 && push == '0 && adv_count_q == '0 &&
+      dst_slot == '0)
   else $error("commit pending when the rebuild walk starts");
 
   for (genvar k = 0; k < GroupWidth; k++) begin : g_walk_check
@@ -648,7 +665,84 @@ module nh_freelist_class
 
   a_no_commit_while_walking :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walking |-> adv_slot == '0 && adv_slot_q == '0 && !pop_valid_i);
+      walking |-> dst_slot == '0 && adv_slot_q == '0 && inc_slot_q == '0 && !pop_valid_i);
+
+  for (genvar s = 0; s < CommitWidth; s++) begin : g_move_check
+    a_move_has_dst :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_i[s].valid && commit_i[s].move |-> commit_i[s].dst.valid)
+    else $error("eliminated move without a destination on commit slot %0d", s);
+  end
+
+  // The kept count of a continuing thread is a count of distinct registers.
+  // It must equal the thread's non-zero RMT entries less the stored counts
+  // of the registers they hold, which are settled when the walk starts.
+  logic [Threads-1:0][31:0] kept_entries_q;
+  logic [NumRegs-1:0] kept_seen_q;
+  tidx_t [NumRegs-1:0] kept_owner_q;
+  logic [31:0] mark_entries;
+  logic kept_one_thread;
+  logic kept_distinct;
+
+  always_comb begin
+    mark_entries = '0;
+    for (int unsigned k = 0; k < GroupWidth; k++)
+    mark_entries += 32'(mark_areg_valid_i[k] && mark_preg_i[k] != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_entries_q <= '0;
+      kept_seen_q    <= '0;
+      kept_owner_q   <= '0;
+    end else if (clear_i) begin
+      kept_entries_q <= '0;
+      kept_seen_q    <= '0;
+    end else if (mark_valid_i) begin
+      for (int unsigned k = 0; k < GroupWidth; k++) begin
+        if (mark_areg_valid_i[k] && mark_preg_i[k] != '0 && 32'(mark_preg_i[k]) < NumRegs) begin
+          kept_seen_q[mark_preg_i[k][$clog2(NumRegs)-1:0]]  <= 1'b1;
+          kept_owner_q[mark_preg_i[k][$clog2(NumRegs)-1:0]] <= mark_thread_i[ThreadIdxW-1:0];
+        end
+      end
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (mark_thread_i == thread_t'(t)) kept_entries_q[t] <= kept_entries_q[t] + mark_entries;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [Threads-1:0][31:0] held_refs;
+    kept_one_thread = 1'b1;
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      if (mark_valid_i && mark_areg_valid_i[k] && mark_preg_i[k] != '0 &&
+          32'(mark_preg_i[k]) < NumRegs && kept_seen_q[mark_preg_i[k][$clog2(
+              NumRegs
+          )-1:0]] && kept_owner_q[mark_preg_i[k][$clog2(
+              NumRegs
+          )-1:0]] != mark_thread_i[ThreadIdxW-1:0])
+        kept_one_thread = 1'b0;
+    end
+
+    held_refs = '0;
+    kept_distinct = 1'b1;
+    if (walk_start_i) begin
+      for (int unsigned r = 1; r < NumRegs; r++) begin
+        if (kept_seen_q[r]) held_refs[kept_owner_q[r]] += 32'(ref_count[r]);
+      end
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (32'(owned_count[t]) + held_refs[t] != kept_entries_q[t]) kept_distinct = 1'b0;
+      end
+    end
+  end
+
+  a_kept_one_thread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_one_thread)
+  else $error("register kept by the RMTs of two threads");
+
+  a_kept_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_distinct)
+  else $error("kept count is not the RMT entries less the reference counts");
 
   a_write_ports_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

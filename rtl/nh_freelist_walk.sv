@@ -1,9 +1,10 @@
 // Rebuild mark and walk of one register class
 //
 // The mark records the registers that the committed maps of continuing
-// threads keep, and counts them per thread. The walk then steps through the
-// registers four per cycle and writes every one that is not kept into the
-// list of the partition being filled, just past that thread's kept count.
+// threads keep, and counts them per thread. A register that several map
+// entries share is counted once. The walk then steps through the registers
+// four per cycle and writes every one that is not kept into the list of the
+// partition being filled, just past that thread's kept count.
 module nh_freelist_walk
   import nh_pkg::*;
 #(
@@ -25,6 +26,7 @@ module nh_freelist_walk
     input logic  [Cfg.threads-1:0] part_i,
 
     output logic                               walking_o,
+    output logic                               marking_o,
     output logic  [ GroupWidth-1:0]            walk_write_o,
     output preg_t [ GroupWidth-1:0]            walk_addr_o,
     output preg_t [ GroupWidth-1:0]            walk_data_o,
@@ -115,12 +117,51 @@ module nh_freelist_walk
     end
   end
 
-  // Registers kept mapped by continuing threads
-  logic [GroupWidth-1:0] mark_mapped;
+  // Registers kept mapped by continuing threads. The RMT entries are
+  // registered before the mark, because the owned-bit read and the compares
+  // with the lower entries would otherwise follow the RMT read in one cycle.
+  logic mark_valid_q;
+  thread_t mark_thread_q;
+  logic [GroupWidth-1:0] mark_mapped_q;
+  preg_t [GroupWidth-1:0] mark_preg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_q  <= 1'b0;
+      mark_thread_q <= '0;
+      mark_mapped_q <= '0;
+      mark_preg_q   <= '0;
+    end else begin
+      mark_valid_q  <= mark_valid_i && !clear_i;
+      mark_thread_q <= mark_thread_i;
+      for (int unsigned k = 0; k < GroupWidth; k++) begin
+        mark_mapped_q[k] <= mark_valid_i && mark_areg_valid_i[k] && mark_preg_i[k] != '0;
+        mark_preg_q[k]   <= mark_preg_i[k];
+      end
+    end
+  end
+
+  // An entry adds to the kept count only when its register is not kept yet
+  // and no lower entry of the same read holds it
+  logic [GroupWidth-1:0] mark_held;
+  logic [GroupWidth-1:0] mark_new;
+  logic [NumRegs-1:0] owned_d;
 
   always_comb begin
-    for (int unsigned k = 0; k < GroupWidth; k++)
-    mark_mapped[k] = mark_areg_valid_i[k] && mark_preg_i[k] != '0;
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      mark_held[k] = owned_q[mark_preg_q[k][$clog2(NumRegs)-1:0]];
+      for (int unsigned j = 0; j < k; j++) begin
+        if (mark_mapped_q[j] && mark_preg_q[j] == mark_preg_q[k]) mark_held[k] = 1'b1;
+      end
+      mark_new[k] = mark_mapped_q[k] && !mark_held[k];
+    end
+
+    owned_d = owned_q;
+    for (int unsigned r = 1; r < NumRegs; r++) begin
+      for (int unsigned k = 0; k < GroupWidth; k++) begin
+        if (mark_mapped_q[k] && mark_preg_q[k] == preg_t'(r)) owned_d[r] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,15 +171,11 @@ module nh_freelist_walk
     end else if (clear_i) begin
       owned_q       <= '0;
       owned_count_q <= '0;
-    end else if (mark_valid_i) begin
-      for (int unsigned r = 1; r < NumRegs; r++) begin
-        for (int unsigned k = 0; k < GroupWidth; k++) begin
-          if (mark_areg_valid_i[k] && mark_preg_i[k] == preg_t'(r)) owned_q[r] <= 1'b1;
-        end
-      end
+    end else if (mark_valid_q) begin
+      owned_q <= owned_d;
       for (int unsigned t = 0; t < Threads; t++) begin
-        if (mark_thread_i == thread_t'(t))
-          owned_count_q[t] <= owned_count_q[t] + PregW'(nh_group_count(mark_mapped));
+        if (mark_thread_q == thread_t'(t))
+          owned_count_q[t] <= owned_count_q[t] + PregW'(nh_group_count(mark_new));
       end
     end else if (walking_q) begin
       owned_q <= owned_q >> GroupWidth;
@@ -146,6 +183,7 @@ module nh_freelist_walk
   end
 
   assign walking_o     = walking_q;
+  assign marking_o     = mark_valid_q;
   assign owned_o       = owned_q;
   assign owned_count_o = owned_count_q;
 
@@ -153,19 +191,27 @@ module nh_freelist_walk
   a_walk_fills_every_list :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(walking_q) |-> !filling_q);
 
+  // Each newly kept register is counted exactly once, however many entries
+  // hold it
   a_mark_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_valid_q && !clear_i |-> $countones(
+      owned_d & ~owned_q
+  ) == 32'(nh_group_count(
+      mark_new
+  )))
+  else $error("kept register counted other than once");
+
+  a_mark_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mark_valid_i |-> (mark_areg_valid_i & {
-    mark_preg_i[3] != '0 && owned_q[mark_preg_i[3][$clog2(
-      NumRegs
-  )-1:0]], mark_preg_i[2] != '0 && owned_q[mark_preg_i[2][$clog2(
-      NumRegs
-  )-1:0]], mark_preg_i[1] != '0 && owned_q[mark_preg_i[1][$clog2(
-      NumRegs
-  )-1:0]], mark_preg_i[0] != '0 && owned_q[mark_preg_i[0][$clog2(
-      NumRegs
-  )-1:0]]}) == '0)
-  else $error("register mapped twice by the kept committed maps");
+      mark_valid_q |-> (mark_mapped_q[0] -> 32'(mark_preg_q[0]) < NumRegs) &&
+      (mark_mapped_q[1] -> 32'(mark_preg_q[1]) < NumRegs) &&
+      (mark_mapped_q[2] -> 32'(mark_preg_q[2]) < NumRegs) &&
+      (mark_mapped_q[3] -> 32'(mark_preg_q[3]) < NumRegs))
+  else $error("kept register out of range");
+
+  a_walk_after_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start_i |-> !mark_valid_q)
+  else $error("rebuild walk started before the last mark was counted");
 `endif
 
 endmodule
