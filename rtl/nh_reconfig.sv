@@ -103,6 +103,7 @@ module nh_reconfig
     live.active = nh_active_mask(regs.smt_mode) & ThreadMask;
     live.sched_policy = regs.sched_policy;
     live.mdp = regs.mdp;
+    live.move = regs.move;
     for (int unsigned t = 0; t < MaxThreads; t++) begin
       live.drain[t] = DRAIN_STRICT;
     end
@@ -260,6 +261,7 @@ module nh_reconfig
             // Policies apply at once, and caps of threads left running
             live_q.sched_policy <= request.sched_policy;
             live_q.mdp <= request.mdp;
+            live_q.move <= request.move;
             live_q.drain <= request.drain;
             for (int unsigned t = 0; t < Threads; t++) begin
               if (!affected[t] && !mode_change) begin
@@ -372,6 +374,18 @@ module nh_reconfig
 
   a_busy_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy_o && done_o));
+
+  // NH_MOVE_CTRL applies at the accepted NH_COMMIT, with no quiesce
+  a_move_at_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == ST_IDLE && cfg_commit_i |=> live_q.move == $past(
+      request.move
+  ));
+
+  for (genvar t = Threads; t < MaxThreads; t++) begin : g_move_enable_checks
+    a_move_enable_built :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !live_q.move.enable[t]);
+  end
 
   // Past the flush point a thread holds nothing in the ROB, LQ or SQ, whether
   // it was flushed or had drained before the flush was due

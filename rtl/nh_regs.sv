@@ -27,14 +27,18 @@ module nh_regs
     output logic       commit_o,
 
     // Status and counter sources
-    input logic                                      busy_i,
-    input logic                                      done_i,
+    input logic                                        busy_i,
+    input logic                                        done_i,
     // Only the live mode is shown in NH_STATUS
     /* verilator lint_off UNUSEDSIGNAL */
-    input nh_live_t                                  live_i,
+    input nh_live_t                                    live_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [Cfg.threads-1:0][GroupCntW-1:0] commit_count_i,
-    input logic     [Cfg.threads-1:0]                sb_stall_i,
+    input logic       [Cfg.threads-1:0][GroupCntW-1:0] commit_count_i,
+    input logic       [Cfg.threads-1:0]                sb_stall_i,
+    // Only the thread and move bit of each commit slot are counted
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nh_commit_t [CommitWidth-1:0]                commit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Predictor counters from nh_mdp
     input mdp_cnt_t [Cfg.threads-1:0] cnt_load_wait_i,
@@ -70,6 +74,7 @@ module nh_regs
   logic commit_q;
   word_t [Threads-1:0] commit_counter_q;
   word_t [Threads-1:0] stall_counter_q;
+  word_t [Threads-1:0] move_counter_q;
 
   // Address decode
   logic access;
@@ -78,9 +83,11 @@ module nh_regs
   logic hit_commit;
   logic hit_status;
   logic hit_mdp;
+  logic hit_move;
   logic [Threads-1:0][ThreadFields-1:0] hit_thread;
   logic [Threads-1:0] hit_commit_counter;
   logic [Threads-1:0] hit_stall_counter;
+  logic [Threads-1:0] hit_move_counter;
   logic [Threads-1:0] hit_load_wait;
   logic [Threads-1:0] hit_store_wait;
   logic [Threads-1:0] hit_train_drop;
@@ -94,6 +101,7 @@ module nh_regs
     hit_commit = paddr_i == NH_COMMIT;
     hit_status = paddr_i == NH_STATUS;
     hit_mdp = paddr_i == NH_MDP_CTRL;
+    hit_move = paddr_i == NH_MOVE_CTRL;
     for (int unsigned t = 0; t < Threads; t++) begin
       for (int unsigned f = 0; f < ThreadFields; f++) begin
         hit_thread[t][f] = paddr_i ==
@@ -103,6 +111,8 @@ module nh_regs
           NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_COMMIT_OFS;
       hit_stall_counter[t] = paddr_i ==
           NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_SB_STALL_OFS;
+      hit_move_counter[t] = paddr_i ==
+          NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_MOVE_ELIM_OFS;
       hit_load_wait[t] = paddr_i ==
           NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_MDP_LOAD_WAIT_OFS;
       hit_store_wait[t] = paddr_i ==
@@ -110,15 +120,17 @@ module nh_regs
       hit_train_drop[t] = paddr_i ==
           NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_MDP_TRAIN_DROP_OFS;
     end
-    read_only = hit_status || |hit_commit_counter || |hit_stall_counter || |hit_load_wait
-        || |hit_store_wait || |hit_train_drop;
-    mapped = hit_mode || hit_policy || hit_commit || hit_mdp || read_only || |hit_thread;
+    read_only = hit_status || |hit_commit_counter || |hit_stall_counter || |hit_move_counter
+        || |hit_load_wait || |hit_store_wait || |hit_train_drop;
+    mapped = hit_mode || hit_policy || hit_commit || hit_mdp || hit_move || read_only ||
+        |hit_thread;
   end
 
   // Write checks
   logic mode_legal;
   logic drain_legal;
   logic interval_legal;
+  logic move_class_legal;
   logic refused;
   logic write_ok;
   logic commit_accept;
@@ -131,6 +143,7 @@ module nh_regs
     endcase
     drain_legal = pwdata_i[1:0] != 2'd3;
     interval_legal = nh_mdp_interval_legal(pwdata_i[MdpCtrlIntervalLsb+:MdpIntervalW]);
+    move_class_legal = pwdata_i[MoveCtrlClassLsb+:$bits(move_class_e)] != 2'd3;
 
     refused = !mapped;
     if (pwrite_i) begin
@@ -138,6 +151,7 @@ module nh_regs
       if (hit_mode && !mode_legal) refused = 1'b1;
       if (hit_commit && busy_i) refused = 1'b1;
       if (hit_mdp && !interval_legal) refused = 1'b1;
+      if (hit_move && !move_class_legal) refused = 1'b1;
       for (int unsigned t = 0; t < Threads; t++) begin
         if (hit_thread[t][FIELD_DRAIN] && !drain_legal) refused = 1'b1;
       end
@@ -149,6 +163,7 @@ module nh_regs
   // Read data
   word_t status;
   word_t mdp_ctrl;
+  word_t move_ctrl;
   word_t read_data;
 
   always_comb begin
@@ -162,11 +177,16 @@ module nh_regs
     mdp_ctrl[MdpCtrlEnableLsb+:MaxThreads] = shadow_q.mdp.enable;
     mdp_ctrl[MdpCtrlIntervalLsb+:MdpIntervalW] = shadow_q.mdp.interval;
 
+    move_ctrl = '0;
+    move_ctrl[MoveCtrlEnableLsb+:MaxThreads] = shadow_q.move.enable;
+    move_ctrl[MoveCtrlClassLsb+:$bits(move_class_e)] = shadow_q.move.classes;
+
     read_data = '0;
     if (hit_mode) read_data = word_t'(shadow_q.smt_mode);
     if (hit_policy) read_data = word_t'(shadow_q.sched_policy);
     if (hit_status) read_data = status;
     if (hit_mdp) read_data = mdp_ctrl;
+    if (hit_move) read_data = move_ctrl;
     for (int unsigned t = 0; t < Threads; t++) begin
       if (hit_thread[t][FIELD_CAP_ROB]) read_data = word_t'(shadow_q.cap_rob[t]);
       if (hit_thread[t][FIELD_CAP_LQ]) read_data = word_t'(shadow_q.cap_lq[t]);
@@ -176,6 +196,7 @@ module nh_regs
       if (hit_thread[t][FIELD_DRAIN]) read_data = word_t'(shadow_q.drain[t]);
       if (hit_commit_counter[t]) read_data = commit_counter_q[t];
       if (hit_stall_counter[t]) read_data = stall_counter_q[t];
+      if (hit_move_counter[t]) read_data = move_counter_q[t];
       if (hit_load_wait[t]) read_data = cnt_load_wait_i[t];
       if (hit_store_wait[t]) read_data = cnt_store_wait_i[t];
       if (hit_train_drop[t]) read_data = cnt_train_drop_i[t];
@@ -209,6 +230,10 @@ module nh_regs
           shadow_q.mdp.enable[Threads-1:0] <= pwdata_i[MdpCtrlEnableLsb+:Threads];
           shadow_q.mdp.interval <= pwdata_i[MdpCtrlIntervalLsb+:MdpIntervalW];
         end
+        if (hit_move) begin
+          shadow_q.move.enable[Threads-1:0] <= pwdata_i[MoveCtrlEnableLsb+:Threads];
+          shadow_q.move.classes <= move_class_e'(pwdata_i[MoveCtrlClassLsb+:$bits(move_class_e)]);
+        end
         for (int unsigned t = 0; t < Threads; t++) begin
           if (hit_thread[t][FIELD_CAP_ROB]) shadow_q.cap_rob[t] <= pwdata_i[CapW-1:0];
           if (hit_thread[t][FIELD_CAP_LQ]) shadow_q.cap_lq[t] <= pwdata_i[CapW-1:0];
@@ -221,15 +246,30 @@ module nh_regs
     end
   end
 
+  // Eliminated moves committed per thread
+  logic [Threads-1:0][GroupCntW-1:0] move_count;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      move_count[t] = '0;
+      for (int unsigned s = 0; s < CommitWidth; s++) begin
+        move_count[t] = move_count[t] + GroupCntW'(
+            commit_i[s].valid && commit_i[s].move && commit_i[s].thread == thread_t'(t));
+      end
+    end
+  end
+
   // Event counters, wrapping
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_counter_q <= '0;
       stall_counter_q  <= '0;
+      move_counter_q   <= '0;
     end else begin
       for (int unsigned t = 0; t < Threads; t++) begin
         commit_counter_q[t] <= commit_counter_q[t] + word_t'(commit_count_i[t]);
         stall_counter_q[t]  <= stall_counter_q[t] + word_t'(sb_stall_i[t]);
+        move_counter_q[t]   <= move_counter_q[t] + word_t'(move_count[t]);
       end
     end
   end
@@ -272,6 +312,20 @@ module nh_regs
   for (genvar t = Threads; t < MaxThreads; t++) begin : gen_mdp_enable_checks
     a_mdp_enable_built :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !shadow_q.mdp.enable[t]);
+  end
+
+  a_move_class_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_q.move.classes != move_class_e'(3));
+
+  for (genvar t = Threads; t < MaxThreads; t++) begin : gen_move_enable_checks
+    a_move_enable_built :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !shadow_q.move.enable[t]);
+  end
+
+  // Eliminated moves are among the commits that NH_CNT_COMMIT counts
+  for (genvar t = 0; t < Threads; t++) begin : gen_move_count_checks
+    a_move_count_in_commits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) move_count[t] <= commit_count_i[t]);
   end
 
   for (genvar t = 0; t < MaxThreads; t++) begin : gen_drain_checks

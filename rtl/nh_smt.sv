@@ -244,6 +244,7 @@ module nh_smt
       .live_i          (live),
       .commit_count_i  (commit_count),
       .sb_stall_i      (sb_stall),
+      .commit_i        (commit),
       .cnt_load_wait_i (mdp_load_wait),
       .cnt_store_wait_i(mdp_store_wait),
       .cnt_train_drop_i(mdp_train_drop)
