@@ -197,6 +197,9 @@ package nh_tb_pkg;
   function automatic apb_addr_t NH_CNT_SB_STALL(int t);
     return NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_SB_STALL_OFS;
   endfunction
+  function automatic apb_addr_t NH_CNT_MOVE_ELIM(int t);
+    return NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_MOVE_ELIM_OFS;
+  endfunction
 
   // Predictor control and counters, typed in from the register map rather than taken
   // from the design package, so a wrong address in the package shows up as a refusal

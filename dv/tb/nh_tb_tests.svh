@@ -188,6 +188,12 @@ task automatic run_regs_header();
       "NH_MDP_CTRL": expected = int'(NH_MDP_CTRL);
       "NH_MDP_ENABLE(0)": expected = 1 << MdpCtrlEnableLsb;
       "NH_MDP_INTERVAL(24)": expected = 24 << MdpCtrlIntervalLsb;
+      "NH_MOVE_CTRL": expected = int'(NH_MOVE_CTRL);
+      "NH_MOVE_ENABLE(0)": expected = 1 << MoveCtrlEnableLsb;
+      "NH_MOVE_CLASS(MOVE_CLASS_FP)": expected = int'(MOVE_CLASS_FP) << MoveCtrlClassLsb;
+      "MOVE_CLASS_BOTH": expected = int'(MOVE_CLASS_BOTH);
+      "MOVE_CLASS_INT": expected = int'(MOVE_CLASS_INT);
+      "MOVE_CLASS_FP": expected = int'(MOVE_CLASS_FP);
       "SMT1": expected = int'(SMT1);
       "SMT2": expected = int'(SMT2);
       "SMT4": expected = int'(SMT4);
@@ -206,6 +212,7 @@ task automatic run_regs_header();
           if (name == $sformatf("NH_DRAIN(%0d)", t)) expected = int'(NH_DRAIN(t));
           if (name == $sformatf("NH_CNT_COMMIT(%0d)", t)) expected = int'(NH_CNT_COMMIT(t));
           if (name == $sformatf("NH_CNT_SB_STALL(%0d)", t)) expected = int'(NH_CNT_SB_STALL(t));
+          if (name == $sformatf("NH_CNT_MOVE_ELIM(%0d)", t)) expected = int'(NH_CNT_MOVE_ELIM(t));
           if (name == $sformatf("NH_CNT_MDP_LOAD_WAIT(%0d)", t))
             expected = int'(apb_addr_t'(NH_MDP_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE +
                                         NH_CNT_MDP_LOAD_WAIT_OFS));

@@ -8,6 +8,7 @@
 #define NH_COMMIT       0x008u
 #define NH_STATUS       0x00Cu
 #define NH_MDP_CTRL     0x010u
+#define NH_MOVE_CTRL    0x014u
 
 /* Per-thread shadow registers */
 #define NH_THREAD_BASE   0x100u
@@ -30,11 +31,13 @@
 /* Per-thread event counters, read only */
 #define NH_COUNTER_BASE     0x200u
 #define NH_COUNTER_STRIDE   0x010u
-#define NH_CNT_COMMIT_OFS   0x000u
-#define NH_CNT_SB_STALL_OFS 0x004u
+#define NH_CNT_COMMIT_OFS    0x000u
+#define NH_CNT_SB_STALL_OFS  0x004u
+#define NH_CNT_MOVE_ELIM_OFS 0x008u
 
-#define NH_CNT_COMMIT(t)   (NH_COUNTER_BASE + (unsigned)(t) * NH_COUNTER_STRIDE + NH_CNT_COMMIT_OFS)
-#define NH_CNT_SB_STALL(t) (NH_COUNTER_BASE + (unsigned)(t) * NH_COUNTER_STRIDE + NH_CNT_SB_STALL_OFS)
+#define NH_CNT_COMMIT(t)    (NH_COUNTER_BASE + (unsigned)(t) * NH_COUNTER_STRIDE + NH_CNT_COMMIT_OFS)
+#define NH_CNT_SB_STALL(t)  (NH_COUNTER_BASE + (unsigned)(t) * NH_COUNTER_STRIDE + NH_CNT_SB_STALL_OFS)
+#define NH_CNT_MOVE_ELIM(t) (NH_COUNTER_BASE + (unsigned)(t) * NH_COUNTER_STRIDE + NH_CNT_MOVE_ELIM_OFS)
 
 /* Per-thread predictor counters, read only, with the same stride */
 #define NH_MDP_COUNTER_BASE       0x300u
@@ -69,6 +72,18 @@
 #define NH_MDP_INTERVAL_NEVER  0u
 #define NH_MDP_INTERVAL_MIN    8u
 #define NH_MDP_INTERVAL_MAX    24u
+
+/* NH_MOVE_CTRL fields. Class 3 is refused. */
+#define NH_MOVE_ENABLE_MASK 0xFu
+#define NH_MOVE_ENABLE(t)   (1u << (unsigned)(t))
+#define NH_MOVE_CLASS_SHIFT 8u
+#define NH_MOVE_CLASS_MASK  (0x3u << NH_MOVE_CLASS_SHIFT)
+#define NH_MOVE_CLASS(c)    (((unsigned)(c) << NH_MOVE_CLASS_SHIFT) & NH_MOVE_CLASS_MASK)
+
+/* NH_MOVE_CTRL class values */
+#define MOVE_CLASS_BOTH 0u
+#define MOVE_CLASS_INT  1u
+#define MOVE_CLASS_FP   2u
 
 /* NH_SMT_MODE values */
 #define SMT1 1u

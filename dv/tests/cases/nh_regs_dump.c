@@ -13,6 +13,12 @@ int main(void)
     SHOW(NH_MDP_CTRL);
     SHOW(NH_MDP_ENABLE(0));
     SHOW(NH_MDP_INTERVAL(24));
+    SHOW(NH_MOVE_CTRL);
+    SHOW(NH_MOVE_ENABLE(0));
+    SHOW(NH_MOVE_CLASS(MOVE_CLASS_FP));
+    SHOW(MOVE_CLASS_BOTH);
+    SHOW(MOVE_CLASS_INT);
+    SHOW(MOVE_CLASS_FP);
     SHOW(SMT1);
     SHOW(SMT2);
     SHOW(SMT4);
@@ -30,6 +36,7 @@ int main(void)
         printf("NH_DRAIN(%u) %x\n", t, (unsigned)NH_DRAIN(t));
         printf("NH_CNT_COMMIT(%u) %x\n", t, (unsigned)NH_CNT_COMMIT(t));
         printf("NH_CNT_SB_STALL(%u) %x\n", t, (unsigned)NH_CNT_SB_STALL(t));
+        printf("NH_CNT_MOVE_ELIM(%u) %x\n", t, (unsigned)NH_CNT_MOVE_ELIM(t));
         printf("NH_CNT_MDP_LOAD_WAIT(%u) %x\n", t, (unsigned)NH_CNT_MDP_LOAD_WAIT(t));
         printf("NH_CNT_MDP_STORE_WAIT(%u) %x\n", t, (unsigned)NH_CNT_MDP_STORE_WAIT(t));
         printf("NH_CNT_MDP_TRAIN_DROP(%u) %x\n", t, (unsigned)NH_CNT_MDP_TRAIN_DROP(t));
