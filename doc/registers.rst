@@ -49,6 +49,12 @@ are unmapped.
      - 0
      - bits 3:0, predictor enable of threads 0 to 3. Bits 12:8, clear
        interval N
+   * - NH_MOVE_CTRL
+     - 0x014
+     - RW
+     - 0
+     - bits 3:0, move elimination enable of threads 0 to 3. Bits 9:8,
+       classes: 0 (integer and FP), 1 (integer only), 2 (FP only)
    * - NH_CAP_ROB(t)
      - 0x100 + 0x20 t
      - RW
@@ -90,6 +96,11 @@ are unmapped.
      - 0
      - cycles in which the thread's commit stalled on a full SB, 32 bits,
        wrapping
+   * - NH_CNT_MOVE_ELIM(t)
+     - 0x208 + 0x10 t
+     - R
+     - 0
+     - eliminated moves committed by the thread, 32 bits, wrapping
    * - NH_CNT_MDP_LOAD_WAIT(t)
      - 0x300 + 0x10 t
      - R
@@ -141,30 +152,6 @@ specification* describes the tables, the clears and the counters.
 NH_MOVE_CTRL and the move counters
 ----------------------------------
 
-These registers come with move elimination, which is not yet in the RTL.
-Until it is built, their addresses are unmapped and answered with PSLVERR.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 16 8 12 42
-
-   * - Name
-     - Address
-     - Access
-     - Reset
-     - Content
-   * - NH_MOVE_CTRL
-     - 0x014
-     - RW
-     - 0
-     - bits 3:0, move elimination enable of threads 0 to 3. Bits 9:8,
-       classes: 0 (integer and FP), 1 (integer only), 2 (FP only)
-   * - NH_CNT_MOVE_ELIM(t)
-     - 0x208 + 0x10 t
-     - R
-     - 0
-     - eliminated moves committed by the thread, 32 bits, wrapping
-
 Like NH_MDP_CTRL, NH_MOVE_CTRL is applied at NH_COMMIT without stopping any
 thread. With a thread's bit set, rename eliminates the thread's marked moves
 of the selected classes, and with it clear they execute as ordinary uops. The
@@ -175,7 +162,9 @@ threads above the configured thread count read as 0 and are ignored on write.
 A class field of 3 is reserved, and a write of it is refused with PSLVERR.
 For example, 0x0000_0103 enables integer moves on threads 0 and 1.
 
-The counter counts at the commit edge, like NH_CNT_COMMIT. The Move
+NH_CNT_MOVE_ELIM(t) adds the thread's commit slots that have ``move`` set at
+the commit edge, like NH_CNT_COMMIT. A marked move that rename did not
+eliminate commits with ``move`` clear, so only NH_CNT_COMMIT counts it. The Move
 elimination section of *Newhaven-SMT microarchitecture specification*
 describes which uops are moves and how the shared registers are counted.
 
@@ -217,8 +206,8 @@ unchanged and set NH_STATUS.error:
 * a write to NH_STATUS or a counter;
 * a write of a reserved value: NH_SMT_MODE other than 1, 2 or 4 (or 4 when the
   block is built with fewer than four threads), NH_DRAIN(t) = 3, or an
-  NH_MDP_CTRL interval of 1 to 7 or 25 to 31 (and, once move elimination is
-  built, an NH_MOVE_CTRL class field of 3);
+  NH_MDP_CTRL interval of 1 to 7 or 25 to 31, or an NH_MOVE_CTRL class field
+  of 3;
 * a write to NH_COMMIT while NH_STATUS.busy is set. The change in progress
   continues.
 
@@ -234,6 +223,7 @@ Software sequence
    nh_cfg_write(NH_DRAIN(1), DRAIN_REGION_RETAIN);
    nh_cfg_write(NH_SCHED_POLICY, OCCUPANCY);
    nh_cfg_write(NH_MDP_CTRL, NH_MDP_ENABLE(0) | NH_MDP_INTERVAL(12));
+   nh_cfg_write(NH_MOVE_CTRL, NH_MOVE_ENABLE(0) | NH_MOVE_CLASS(MOVE_CLASS_BOTH));
    nh_cfg_write(NH_COMMIT, NH_COMMIT_GO);
    while (!(nh_cfg_read(NH_STATUS) & NH_STATUS_DONE))
      ;

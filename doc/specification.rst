@@ -1179,15 +1179,15 @@ the D stage's report of the waits it kept.
 Move elimination
 ----------------
 
-This section describes move elimination. Its counts are in the RTL: each
-nh_freelist_class holds an nh_refcount, and every release goes through its
-count and push stages. Elimination itself is not yet built. The front end
-marks no move, rename eliminates none and the commit slot has no ``move``
-bit, so no lane increments a count and every count stays zero. The rebuild's
-mark still counts kept mappings rather than distinct kept registers, which
-is the same number while no register is shared. The other sections describe
-the block as it is, and the paragraphs in them that begin "With move
-elimination" give what will change.
+This section describes move elimination. The free-list side is in the RTL.
+Each nh_freelist_class holds an nh_refcount, every release goes through its
+count and push stages, a commit slot with ``move`` set increments the count
+of its ``dst``, and the rebuild's mark counts distinct kept registers.
+NH_MOVE_CTRL and NH_CNT_MOVE_ELIM(t) are in nh_regs. Elimination itself is
+not yet built. The front end marks no move and rename eliminates none, so no
+commit slot has ``move`` set and every count stays zero. The other sections
+describe the block as it is, and the paragraphs in them that begin "With
+move elimination" give what will change.
 
 A register copy is renamed rather than executed. Rename points the copy's
 destination at its source's physical register, so the copy takes no register,
@@ -1538,16 +1538,26 @@ after the rebuild has started moves only the old tail and free count, which
 the walk resets. It writes no list entry, because the new partitions no longer
 fit the old tails and the walk lists the register anyway. No thread commits
 during a mode change, so the wait is at most two cycles after the last commit.
-When a thread continues there is no wait at all, because the mark alone takes
-16 cycles per continuing thread.
+When a thread continues the counts are idle long before the mark ends, which
+takes 16 cycles per continuing thread. The walk also waits for the last RMT
+read to be counted (see below), so it starts at the earliest in the second
+cycle after that read.
 
-The mark reads the continuing RMTs as today. A register held by several
-entries of one thread is marked once and counted once among the registers
-that the thread keeps, so the thread's kept count is a count of distinct
-registers. The walk frees a register only when no
-continuing RMT entry holds it, clears the count of every register it puts
-into a free list, and keeps the counts of the registers that a continuing RMT
-holds. A started thread's maps go back to register 0, so every register it
+The mark reads the continuing RMTs four entries per cycle and registers each
+read before counting it, because the count would otherwise follow the RMT
+read in the same cycle with a read of the kept bits and the compares between
+the four entries. A register held by several entries of one thread is marked
+once and counted once among the registers that the thread keeps. An entry is
+counted when its register is not kept yet and no lower entry of the same read
+holds it, so the thread's kept count is a count of distinct registers. For
+example, a read of ``x8`` to ``x11`` that finds P, Q, P and a register kept
+in an earlier read counts 2. ``a_mark_once`` of nh_freelist_walk checks that
+the registers newly kept in a cycle equal the entries counted, and
+``a_kept_distinct`` of nh_freelist_class checks at the walk start that each
+thread's kept count equals its non-zero RMT entries less the counts of the
+registers they hold. The walk frees a register only when no continuing RMT
+entry holds it, clears the count of every register it puts into a free list,
+and keeps the counts of the registers that a continuing RMT holds. A started thread's maps go back to register 0, so every register it
 held, shared or not, is freed and counted zero.
 
 The quota counts distinct registers. A thread owns exactly its quota of
@@ -1968,7 +1978,8 @@ throughout. NH_STATUS shows busy from NH_COMMIT until the restart, then done.
 
 The walk waits until the reference counts of both classes have no decision or
 push in flight, which is at most two cycles after the last commit and is over
-before the mark ends whenever a thread continues.
+before the mark ends whenever a thread continues. It also waits for the last
+RMT read of the mark to be counted, one cycle after the read.
 
 With move elimination, a continuing thread's new list holds its quota less the
 distinct registers its RMT holds (see Move elimination). NH_MOVE_CTRL applies
