@@ -11,6 +11,8 @@ UNIT_SCHED_SRCS := rtl/nh_pkg.sv rtl/nh_ram_1r1w.sv rtl/nh_age_matrix.sv rtl/nh_
 UNIT_MDP_SRCS := rtl/nh_pkg.sv rtl/nh_mdp_train.sv rtl/nh_mdp.sv dv/unit/mdp/tb_mdp.sv
 UNIT_REFCOUNT_SRCS := rtl/nh_pkg.sv rtl/nh_refcount.sv dv/unit/refcount/tb_refcount_pkg.sv \
 	dv/unit/refcount/tb_refcount.sv
+UNIT_FL_MOVE_SRCS := rtl/nh_pkg.sv rtl/nh_refcount.sv rtl/nh_freelist_walk.sv \
+	rtl/nh_freelist_class.sv rtl/nh_freelist.sv dv/unit/refcount/tb_freelist_move.sv
 UNIT_SEEDS ?= 1 2 3
 UNIT_SCHED_TESTS := chain stream random muldiv flush room wait wait_thread
 
@@ -73,9 +75,17 @@ $(UNIT_DIR)/refcount/tb: $(UNIT_REFCOUNT_SRCS)
 	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_refcount -Mdir $(@D) $^ -o tb >$(@D)/build.log 2>&1 \
 		|| { tail -30 $(@D)/build.log; exit 1; }
 
-unit-refcount: $(UNIT_DIR)/refcount/tb
+$(UNIT_DIR)/refcount/freelist/tb: $(UNIT_FL_MOVE_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_freelist_move -Mdir $(@D) $^ -o tb >$(@D)/build.log 2>&1 \
+		|| { tail -30 $(@D)/build.log; exit 1; }
+
+unit-refcount: $(UNIT_DIR)/refcount/tb $(UNIT_DIR)/refcount/freelist/tb
 	@for seed in $(UNIT_SEEDS); do \
 	  $(UNIT_DIR)/refcount/tb +SEED=$$seed >$(UNIT_DIR)/refcount/$$seed.log 2>&1; \
 	  grep -q "^PASS" $(UNIT_DIR)/refcount/$$seed.log || { echo "FAIL unit refcount seed $$seed"; exit 1; }; \
 	  echo "PASS unit refcount seed $$seed"; \
+	  $(UNIT_DIR)/refcount/freelist/tb +SEED=$$seed >$(UNIT_DIR)/refcount/freelist/$$seed.log 2>&1; \
+	  grep -q "^PASS" $(UNIT_DIR)/refcount/freelist/$$seed.log || { echo "FAIL unit refcount free lists seed $$seed"; exit 1; }; \
+	  echo "PASS unit refcount free lists seed $$seed"; \
 	done
