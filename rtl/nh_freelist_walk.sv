@@ -193,10 +193,12 @@ module nh_freelist_walk
 
   // Each newly kept register is counted exactly once, however many entries
   // hold it
+  int newly_kept;
+  assign newly_kept = $countones(owned_d & ~owned_q);
+
   a_mark_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_valid_q && !clear_i |-> $countones(
-      owned_d & ~owned_q
-  ) == 32'(nh_group_count(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_valid_q && !clear_i |-> newly_kept == int'(nh_group_count(
       mark_new
   )))
   else $error("kept register counted other than once");
