@@ -3,8 +3,9 @@
 // The class keeps one array cut into a circular list per thread partition.
 // Rename pops from the head of one thread, and a committed head follows the
 // pops that have committed so a thread flush can give back the rest. Commit
-// releases superseded mappings to the reference counts, whose pushes of the
-// freed registers go to the tail of each thread. A branch checkpoint saves
+// releases superseded mappings to the reference counts and adds the shares
+// of eliminated moves, and the pushes of the freed registers go to the tail
+// of each thread. A branch checkpoint saves
 // the head, and the rebuild refills the lists from the registers that no
 // continuing thread keeps mapped.
 module nh_freelist_class
@@ -536,10 +537,10 @@ module nh_freelist_class
   end
 
   // A release or an increment in the count stage is in no list position
-  // past the pending advance. Within the advance it can be, when the uop that mapped it
-  // commits in the same cycle as the uop that supersedes it. A push is a
-  // cycle older, so the advance of its mapping uop has landed and the push
-  // is in no list position at all.
+  // past the pending advance. Within the advance it can be, when the uop
+  // that mapped it commits in the same cycle as the uop that supersedes or
+  // shares it. A push is a cycle older, so the advance of its mapping uop has
+  // landed and the push is in no list position at all.
   logic pending_outside;
 
   always_comb begin
