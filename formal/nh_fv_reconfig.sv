@@ -188,6 +188,7 @@ module nh_fv_reconfig
       .busy_i          (busy),
       .done_i          (done),
       .live_i          (live),
+      .commit_i        ('0),
       .commit_count_i  ('0),
       .sb_stall_i      ('0),
       .cnt_load_wait_i ('0),

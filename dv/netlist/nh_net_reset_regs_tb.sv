@@ -34,6 +34,7 @@ module nh_net_reset_regs_tb;
       .busy_i          (1'b0),
       .done_i          (1'b0),
       .live_i          ('0),
+      .commit_i        ('0),
       .commit_count_i  ('0),
       .sb_stall_i      ('0),
       .cnt_load_wait_i ('0),

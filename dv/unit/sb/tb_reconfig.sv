@@ -60,6 +60,7 @@ module tb_reconfig;
       .busy_i          (busy),
       .done_i          (done),
       .live_i          (live),
+      .commit_i        ('0),
       .commit_count_i  (commit_count),
       .sb_stall_i      (sb_stall),
       .cnt_load_wait_i (cnt_load_wait),
@@ -354,7 +355,7 @@ module tb_reconfig;
     write_refused(NH_STATUS, 0);
     write_refused(thread_reg(1, NH_DRAIN_OFS), 3);
     write_refused(NH_COUNTER_BASE, 5);
-    write_refused(12'h014, 1);
+    write_refused(NH_MOVE_CTRL, 32'h0000_0300);
     write_refused(NH_MDP_CTRL, 32'h0000_0701);
     write_refused(mdp_counter(0, NH_CNT_MDP_LOAD_WAIT_OFS), 1);
     write_refused(mdp_counter(Threads - 1, NH_CNT_MDP_TRAIN_DROP_OFS), 1);
