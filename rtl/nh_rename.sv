@@ -16,7 +16,7 @@ module nh_rename
     input logic rst_ni,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Rename uses the mode, policy, active mask and ROB caps only
+    // Rename uses the mode, policy, active mask, ROB caps and move controls only
     input nh_live_t                   live_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     [Cfg.threads-1:0] thread_stop_i,
@@ -96,13 +96,13 @@ module nh_rename
     return op == OP_STORE && !fe_exc;
   endfunction
 
-  // Markers and front-end exceptions complete in the ROB at dispatch
-  function automatic logic uop_to_sched(op_e op, logic fe_exc);
-    return op != OP_MARKER && !fe_exc;
+  // Markers, front-end exceptions and eliminated moves complete in the ROB at dispatch
+  function automatic logic uop_to_sched(op_e op, logic fe_exc, logic move);
+    return op != OP_MARKER && !fe_exc && !move;
   endfunction
 
-  function automatic logic uop_half_a(op_e op, logic fe_exc, port_class_e port);
-    return uop_to_sched(op, fe_exc) &&
+  function automatic logic uop_half_a(op_e op, logic fe_exc, logic move, port_class_e port);
+    return uop_to_sched(op, fe_exc, move) &&
         (port == PORT_BRANCH || port == PORT_STORE || op == OP_FENCE);
   endfunction
 
@@ -248,6 +248,7 @@ module nh_rename
   logic [Threads-1:0][GroupCntW-1:0] take_count;
   logic [Threads-1:0] grp_ckpt;
   logic [Threads-1:0][1:0] grp_ckpt_slot;
+  logic [Threads-1:0][GroupWidth-1:0] grp_elim;
   logic [Threads-1:0][GroupWidth-1:0] grp_pop_int;
   logic [Threads-1:0][GroupWidth-1:0] grp_pop_fp;
   logic [Threads-1:0][GroupWidth-1:0][1:0] grp_int_rank;
@@ -259,6 +260,7 @@ module nh_rename
   ) u_group (
       .uop_i           (fe_uop_i),
       .offered_i       (offered),
+      .move_i          (live_i.move),
       .rob_avail_i     (rob_avail_i),
       .lq_avail_i      (lq_avail_i),
       .sq_avail_i      (sq_avail_i),
@@ -276,6 +278,7 @@ module nh_rename
       .take_count_o    (take_count),
       .ckpt_o          (grp_ckpt),
       .ckpt_slot_o     (grp_ckpt_slot),
+      .elim_o          (grp_elim),
       .pop_int_o       (grp_pop_int),
       .pop_fp_o        (grp_pop_fp),
       .int_rank_o      (grp_int_rank),
@@ -393,6 +396,7 @@ module nh_rename
   logic r2_ckpt_valid_q;
   ckpt_t r2_ckpt_q;
   logic [1:0] r2_ckpt_slot_q;
+  logic [GroupWidth-1:0] r2_elim_q;
   logic [GroupWidth-1:0] r2_pop_int_q;
   logic [GroupWidth-1:0] r2_pop_fp_q;
   logic [GroupWidth-1:0][1:0] r2_int_rank_q;
@@ -408,6 +412,7 @@ module nh_rename
       r2_ckpt_valid_q <= 1'b0;
       r2_ckpt_q       <= '0;
       r2_ckpt_slot_q  <= '0;
+      r2_elim_q       <= '0;
       r2_pop_int_q    <= '0;
       r2_pop_fp_q     <= '0;
       r2_int_rank_q   <= '0;
@@ -425,6 +430,7 @@ module nh_rename
         r2_ckpt_valid_q <= grp_ckpt[take_thread];
         r2_ckpt_q       <= ckpt_free_id;
         r2_ckpt_slot_q  <= grp_ckpt_slot[take_thread];
+        r2_elim_q       <= grp_elim[take_thread];
         r2_pop_int_q    <= grp_pop_int[take_thread];
         r2_pop_fp_q     <= grp_pop_fp[take_thread];
         r2_int_rank_q   <= grp_int_rank[take_thread];
@@ -449,7 +455,9 @@ module nh_rename
   logic [GroupWidth-1:0] r2_take;
   logic [GroupWidth-1:0] pop_int;
   logic [GroupWidth-1:0] pop_fp;
+  logic [GroupWidth-1:0] elim;
   logic [GroupWidth-1:0] dst_valid;
+  preg_t [GroupWidth-1:0] pop_preg;
   preg_t [GroupWidth-1:0] dst_preg;
   br_mask_t [GroupWidth-1:0] uop_mask;
   areg_ref_t [GroupWidth-1:0] src1_areg;
@@ -471,10 +479,11 @@ module nh_rename
       r2_take[j] = r2_valid_q && r2_uop_q[j].valid;
       pop_int[j] = r2_valid_q && r2_pop_int_q[j];
       pop_fp[j] = r2_valid_q && r2_pop_fp_q[j];
-      dst_valid[j] = pop_int[j] || pop_fp[j];
-      dst_preg[j] = '0;
-      if (r2_pop_int_q[j]) dst_preg[j] = fl_free_int_i[r2_int_rank_q[j]];
-      if (r2_pop_fp_q[j]) dst_preg[j] = fl_free_fp_i[r2_fp_rank_q[j]];
+      elim[j] = r2_valid_q && r2_elim_q[j];
+      dst_valid[j] = pop_int[j] || pop_fp[j] || elim[j];
+      pop_preg[j] = '0;
+      if (r2_pop_int_q[j]) pop_preg[j] = fl_free_int_i[r2_int_rank_q[j]];
+      if (r2_pop_fp_q[j]) pop_preg[j] = fl_free_fp_i[r2_fp_rank_q[j]];
       src1_bypass[j] = r2_bypass_q[j][FieldSrc1];
       src2_bypass[j] = r2_bypass_q[j][FieldSrc2];
       dst_bypass[j] = r2_bypass_q[j][FieldDst];
@@ -509,9 +518,10 @@ module nh_rename
       alloc_o.uop_taken[j] = r2_take[j];
       alloc_o.is_load[j] = r2_take[j] && uop_is_load(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
       alloc_o.is_store[j] = r2_take[j] && uop_is_store(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
-      alloc_o.to_sched[j] = r2_take[j] && uop_to_sched(r2_uop_q[j].op, r2_uop_q[j].fe_exc);
+      alloc_o.to_sched[j] = r2_take[j] &&
+          uop_to_sched(r2_uop_q[j].op, r2_uop_q[j].fe_exc, r2_elim_q[j]);
       alloc_o.half_a_only[j] = r2_take[j] &&
-          uop_half_a(r2_uop_q[j].op, r2_uop_q[j].fe_exc, r2_uop_q[j].port);
+          uop_half_a(r2_uop_q[j].op, r2_uop_q[j].fe_exc, r2_elim_q[j], r2_uop_q[j].port);
     end
   end
 
@@ -527,7 +537,8 @@ module nh_rename
       .grp_src2_i       (src2_areg),
       .grp_dst_i        (dst_areg),
       .grp_dst_valid_i  (dst_valid),
-      .grp_dst_preg_i   (dst_preg),
+      .grp_elim_i       (elim),
+      .grp_pop_preg_i   (pop_preg),
       .grp_src1_bypass_i(src1_bypass),
       .grp_src2_bypass_i(src2_bypass),
       .grp_dst_bypass_i (dst_bypass),
@@ -537,6 +548,7 @@ module nh_rename
       .src1_preg_o      (src1_preg),
       .src2_preg_o      (src2_preg),
       .old_dst_o        (old_dst),
+      .dst_preg_o       (dst_preg),
       .commit_i         (commit_i),
       .flush_i          (flush_i),
       .rmt_rd_thread_i  (rmt_rd_thread_i),
@@ -576,6 +588,7 @@ module nh_rename
           disp_q[j].size         <= r2_uop_q[j].size;
           disp_q[j].mem_unsigned <= r2_uop_q[j].mem_unsigned;
           disp_q[j].marker_begin <= r2_uop_q[j].marker_begin;
+          disp_q[j].move         <= r2_elim_q[j];
           disp_q[j].fe_exc       <= r2_uop_q[j].fe_exc;
           disp_q[j].fe_cause     <= r2_uop_q[j].fe_cause;
           disp_q[j].pc           <= r2_uop_q[j].pc;
@@ -694,9 +707,44 @@ module nh_rename
 
   a_dst_not_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (dst_valid & {dst_preg[3] == '0, dst_preg[2] == '0, dst_preg[1] == '0, dst_preg[0] == '0})
-      == '0 || !r2_live)
+      ((pop_int | pop_fp) & {
+    pop_preg[3] == '0, pop_preg[2] == '0, pop_preg[1] == '0, pop_preg[0] == '0
+  }) == '0 || !r2_live)
   else $error("register 0 handed out as a destination");
+
+  // Eliminated moves
+  a_elim_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (elim & ~{r2_uop_q[3].is_move, r2_uop_q[2].is_move, r2_uop_q[1].is_move, r2_uop_q[0].is_move})
+      == '0)
+  else $error("uop eliminated without the move flag");
+
+  a_elim_no_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (elim & (fl_pop_int_o | fl_pop_fp_o)) == '0 && (elim & r2_take) == elim)
+  else $error("eliminated move pops a register");
+
+  a_elim_not_scheduled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (elim & (alloc_o.to_sched | alloc_o.half_a_only | alloc_o.is_load | alloc_o.is_store)) == '0)
+  else $error("eliminated move takes a scheduler or LSQ entry");
+
+  a_elim_dst_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r2_live |-> (elim & {
+    dst_preg[3] != src1_preg[3],
+    dst_preg[2] != src1_preg[2],
+    dst_preg[1] != src1_preg[1],
+    dst_preg[0] != src1_preg[0]
+  }) == '0)
+  else $error("eliminated move's destination differs from its source's mapping");
+
+  for (genvar j = 0; j < GroupWidth; j++) begin : g_move_checks
+    a_disp_move_dst :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        disp_q[j].valid && disp_q[j].move |-> disp_q[j].dst.valid)
+    else $error("dispatched move has no destination");
+  end
 
   a_r2_kill_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r2_live == (r2_valid_q && !flushed(

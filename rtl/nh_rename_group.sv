@@ -4,8 +4,8 @@
 // check the fit of every prefix of the group (first one, two, three or four
 // lanes) against the free counts in parallel with the cut, so the cut only picks
 // one prefix answer. The preferred eligible thread is then taken. We also work
-// out the free-list ranks and intra-group bypass of every thread so that R2
-// only has to mux.
+// out the eliminated moves, free-list ranks and intra-group bypass of every
+// thread so that R2 only has to mux.
 //
 // The module is kept as its own hierarchy in synthesis. The take is a
 // port-to-port path with a short budget, and inside this module it is the
@@ -18,8 +18,9 @@ module nh_rename_group
     parameter  int unsigned Threads = MaxThreads,
     localparam int unsigned Fields  = 3
 ) (
-    input nh_uop_t [Threads-1:0][GroupWidth-1:0] uop_i,
-    input logic    [Threads-1:0]                 offered_i,
+    input nh_uop_t       [Threads-1:0][GroupWidth-1:0] uop_i,
+    input logic          [Threads-1:0]                 offered_i,
+    input nh_move_ctrl_t                               move_i,
 
     input cap_t [Threads-1:0]                 rob_avail_i,
     input cap_t [Threads-1:0]                 lq_avail_i,
@@ -45,6 +46,7 @@ module nh_rename_group
     output logic [Threads-1:0][ GroupCntW-1:0]                             take_count_o,
     output logic [Threads-1:0]                                             ckpt_o,
     output logic [Threads-1:0][           1:0]                             ckpt_slot_o,
+    output logic [Threads-1:0][GroupWidth-1:0]                             elim_o,
     output logic [Threads-1:0][GroupWidth-1:0]                             pop_int_o,
     output logic [Threads-1:0][GroupWidth-1:0]                             pop_fp_o,
     output logic [Threads-1:0][GroupWidth-1:0][       1:0]                 int_rank_o,
@@ -89,6 +91,7 @@ module nh_rename_group
   lanes_t [Threads-1:0] lane_int;
   lanes_t [Threads-1:0] lane_fp;
   lanes_t [Threads-1:0] lane_ckpt;
+  lanes_t [Threads-1:0] lane_move;
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
@@ -101,11 +104,18 @@ module nh_rename_group
         lane_int[t][j] = uop_i[t][j].dst.valid && uop_i[t][j].dst.rclass == RC_INT && uop_i[t][j].dst.idx != '0;
         lane_fp[t][j] = uop_i[t][j].dst.valid && uop_i[t][j].dst.rclass == RC_FP;
         lane_ckpt[t][j] = uop_i[t][j].needs_ckpt;
+        lane_move[t][j] = uop_i[t][j].is_move && !uop_i[t][j].fe_exc && move_i.enable[t] &&
+            (move_i.classes == MOVE_CLASS_BOTH ||
+             (move_i.classes == MOVE_CLASS_INT && uop_i[t][j].dst.rclass == RC_INT) ||
+             (move_i.classes == MOVE_CLASS_FP && uop_i[t][j].dst.rclass == RC_FP));
       end
     end
   end
 
-  // Cut before a second checkpoint or at the first empty slot
+  // Cut before a second checkpoint or at the first empty slot. Every taken
+  // lane with a destination writes the map, by a pop or as an eliminated move.
+  lanes_t [Threads-1:0] write;
+
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       logic open;
@@ -121,8 +131,7 @@ module nh_rename_group
         end
       end
       take_count_o[t] = nh_group_count(take_o[t]);
-      pop_int_o[t] = take_o[t] & lane_int[t];
-      pop_fp_o[t] = take_o[t] & lane_fp[t];
+      write[t] = take_o[t] & (lane_int[t] | lane_fp[t]);
     end
   end
 
@@ -196,7 +205,44 @@ module nh_rename_group
     end
   end
 
-  // Free-list ranks and bypass selects
+  // Bypass selects name the youngest older lane that writes the field
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        areg_ref_t field[Fields];
+        field[FieldSrc1] = uop_i[t][j].src1;
+        field[FieldSrc2] = uop_i[t][j].src2;
+        field[FieldDst]  = uop_i[t][j].dst;
+        for (int unsigned f = 0; f < Fields; f++) begin
+          bypass_o[t][j][f] = '0;
+          for (int unsigned i = 0; i < j; i++) begin
+            if (write[t][i] && same_areg(field[f], uop_i[t][i].dst)) begin
+              bypass_o[t][j][f] = GroupWidth'(1'b1) << i;
+            end
+          end
+        end
+        if (!write[t][j]) bypass_o[t][j][FieldDst] = '0;
+      end
+    end
+  end
+
+  // Eliminated moves, decided in lane order. A move whose source comes from
+  // an older eliminated move of the group is executed instead, so that R2
+  // never has to chain two eliminations through its bypass.
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      lanes_t elim;
+      elim = '0;
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        elim[j] = write[t][j] && lane_move[t][j] && (bypass_o[t][j][FieldSrc1] & elim) == '0;
+      end
+      elim_o[t] = elim;
+      pop_int_o[t] = take_o[t] & lane_int[t] & ~elim;
+      pop_fp_o[t] = take_o[t] & lane_fp[t] & ~elim;
+    end
+  end
+
+  // Free-list ranks count the real pops only
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       logic [GroupCntW-1:0] int_rank;
@@ -208,21 +254,6 @@ module nh_rename_group
         fp_rank_o[t][j] = fp_rank[1:0];
         int_rank = int_rank + GroupCntW'(pop_int_o[t][j]);
         fp_rank = fp_rank + GroupCntW'(pop_fp_o[t][j]);
-      end
-      for (int unsigned j = 0; j < GroupWidth; j++) begin
-        areg_ref_t field[Fields];
-        field[FieldSrc1] = uop_i[t][j].src1;
-        field[FieldSrc2] = uop_i[t][j].src2;
-        field[FieldDst]  = uop_i[t][j].dst;
-        for (int unsigned f = 0; f < Fields; f++) begin
-          bypass_o[t][j][f] = '0;
-          for (int unsigned i = 0; i < j; i++) begin
-            if ((pop_int_o[t][i] || pop_fp_o[t][i]) && same_areg(field[f], uop_i[t][i].dst)) begin
-              bypass_o[t][j][f] = GroupWidth'(1'b1) << i;
-            end
-          end
-        end
-        if (!(pop_int_o[t][j] || pop_fp_o[t][j])) bypass_o[t][j][FieldDst] = '0;
       end
     end
   end
@@ -245,8 +276,8 @@ module nh_rename_group
           32'(nh_group_count(take_o[t] & lane_store[t])) <= 32'(sq_avail_i[t]);
       sched = sched_a <= 32'(nh_group_count(sched_room_a_i[t])) &&
           sched_all <= 32'(nh_group_count(sched_room_i[t]));
-      regs = 32'(nh_group_count(pop_int_o[t])) <= 32'(fl_avail_int_i[t]) &&
-          32'(nh_group_count(pop_fp_o[t])) <= 32'(fl_avail_fp_i[t]);
+      regs = 32'(nh_group_count(take_o[t] & lane_int[t])) <= 32'(fl_avail_int_i[t]) &&
+          32'(nh_group_count(take_o[t] & lane_fp[t])) <= 32'(fl_avail_fp_i[t]);
       fits_plain[t] = queues && sched && regs && (!ckpt_o[t] || ckpt_ok_i[t]);
     end
   end
@@ -256,6 +287,25 @@ module nh_rename_group
 
   a_select_one :
   assert final ($onehot0(select_o) && (|select_o) == fe_take_valid_o);
+
+  // Eliminated moves
+  logic elim_legal;
+
+  always_comb begin
+    elim_legal = 1'b1;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if ((elim_o[t] & ~write[t]) != '0 || ((pop_int_o[t] | pop_fp_o[t]) & elim_o[t]) != '0)
+        elim_legal = 1'b0;
+      for (int unsigned j = 0; j < GroupWidth; j++) begin
+        if (elim_o[t][j] && (!uop_i[t][j].is_move || uop_i[t][j].fe_exc || !move_i.enable[t] ||
+                             (bypass_o[t][j][FieldSrc1] & elim_o[t]) != '0))
+          elim_legal = 1'b0;
+      end
+    end
+  end
+
+  a_elim_legal :
+  assert final (elim_legal);
 `endif
 
 endmodule

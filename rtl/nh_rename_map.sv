@@ -1,7 +1,8 @@
 // Speculative and committed map tables, with the checkpointed maps
 //
 // The R2 group reads the map of its thread and bypasses from the older uops
-// of its own group, as named by the bypass selects worked out in R1. The
+// of its own group, as named by the bypass selects worked out in R1. An
+// eliminated move takes its source's mapping as its destination. The
 // previous group wrote the map at the end of the last cycle, so no bypass
 // between groups is needed. A branch flush loads the
 // checkpointed map, a thread flush loads the committed map as it stands
@@ -23,7 +24,8 @@ module nh_rename_map
     input  areg_ref_t [GroupWidth-1:0]                 grp_src2_i,
     input  areg_ref_t [GroupWidth-1:0]                 grp_dst_i,
     input  logic      [GroupWidth-1:0]                 grp_dst_valid_i,
-    input  preg_t     [GroupWidth-1:0]                 grp_dst_preg_i,
+    input  logic      [GroupWidth-1:0]                 grp_elim_i,
+    input  preg_t     [GroupWidth-1:0]                 grp_pop_preg_i,
     input  logic      [GroupWidth-1:0][GroupWidth-1:0] grp_src1_bypass_i,
     input  logic      [GroupWidth-1:0][GroupWidth-1:0] grp_src2_bypass_i,
     input  logic      [GroupWidth-1:0][GroupWidth-1:0] grp_dst_bypass_i,
@@ -33,6 +35,7 @@ module nh_rename_map
     output preg_t     [GroupWidth-1:0]                 src1_preg_o,
     output preg_t     [GroupWidth-1:0]                 src2_preg_o,
     output preg_t     [GroupWidth-1:0]                 old_dst_o,
+    output preg_t     [GroupWidth-1:0]                 dst_preg_o,
 
     input nh_commit_t [CommitWidth-1:0] commit_i,
     input nh_flush_t  [ NumFlushes-1:0] flush_i,
@@ -98,14 +101,31 @@ module nh_rename_map
     return picked;
   endfunction
 
+  // Destinations. R1 never eliminates a move whose source comes from another
+  // eliminated move, so a move's source needs the popped registers only, and
+  // the bypass below gains this one level.
+  preg_t [GroupWidth-1:0] grp_dst_preg;
+
+  always_comb begin
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      grp_dst_preg[j] = grp_pop_preg_i[j];
+      if (grp_elim_i[j]) begin
+        grp_dst_preg[j] = bypass_pick(grp_src1_bypass_i[j], grp_pop_preg_i,
+                                      map_read(grp_map_int, grp_map_fp, grp_src1_i[j]));
+      end
+    end
+  end
+
+  assign dst_preg_o = grp_dst_preg;
+
   // Map read with intra-group bypass
   always_comb begin
     for (int unsigned j = 0; j < GroupWidth; j++) begin
-      src1_preg_o[j] = bypass_pick(grp_src1_bypass_i[j], grp_dst_preg_i,
+      src1_preg_o[j] = bypass_pick(grp_src1_bypass_i[j], grp_dst_preg,
                                    map_read(grp_map_int, grp_map_fp, grp_src1_i[j]));
-      src2_preg_o[j] = bypass_pick(grp_src2_bypass_i[j], grp_dst_preg_i,
+      src2_preg_o[j] = bypass_pick(grp_src2_bypass_i[j], grp_dst_preg,
                                    map_read(grp_map_int, grp_map_fp, grp_src2_i[j]));
-      old_dst_o[j] = bypass_pick(grp_dst_bypass_i[j], grp_dst_preg_i,
+      old_dst_o[j] = bypass_pick(grp_dst_bypass_i[j], grp_dst_preg,
                                  map_read(grp_map_int, grp_map_fp, grp_dst_i[j]));
       if (!grp_dst_valid_i[j]) old_dst_o[j] = '0;
     end
@@ -117,9 +137,8 @@ module nh_rename_map
     save_fp  = grp_map_fp;
     for (int unsigned j = 0; j < GroupWidth; j++) begin
       if (grp_dst_valid_i[j] && j <= 32'(grp_ckpt_slot_i)) begin
-        if (grp_dst_i[j].rclass == RC_INT)
-          save_int[IntAregW'(grp_dst_i[j].idx)] = grp_dst_preg_i[j];
-        else save_fp[FpAregW'(grp_dst_i[j].idx)] = grp_dst_preg_i[j];
+        if (grp_dst_i[j].rclass == RC_INT) save_int[IntAregW'(grp_dst_i[j].idx)] = grp_dst_preg[j];
+        else save_fp[FpAregW'(grp_dst_i[j].idx)] = grp_dst_preg[j];
       end
     end
   end
@@ -177,8 +196,8 @@ module nh_rename_map
         for (int unsigned j = 0; j < GroupWidth; j++) begin
           if (grp_dst_valid_i[j]) begin
             if (grp_dst_i[j].rclass == RC_INT)
-              map_int_d[t][IntAregW'(grp_dst_i[j].idx)] = grp_dst_preg_i[j];
-            else map_fp_d[t][FpAregW'(grp_dst_i[j].idx)] = grp_dst_preg_i[j];
+              map_int_d[t][IntAregW'(grp_dst_i[j].idx)] = grp_dst_preg[j];
+            else map_fp_d[t][FpAregW'(grp_dst_i[j].idx)] = grp_dst_preg[j];
           end
         end
       end
@@ -279,6 +298,22 @@ module nh_rename_map
         bypass_agrees = 1'b0;
     end
   end
+
+  // An eliminated move writes the mapping its own source reads
+  logic elim_agrees;
+  always_comb begin
+    elim_agrees = 1'b1;
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      if (grp_elim_i[j] && (!grp_dst_valid_i[j] || (grp_src1_bypass_i[j] & grp_elim_i) != '0 ||
+                            grp_dst_preg[j] != src1_preg_o[j]))
+        elim_agrees = 1'b0;
+      if (!grp_elim_i[j] && grp_dst_preg[j] != grp_pop_preg_i[j]) elim_agrees = 1'b0;
+    end
+  end
+
+  a_elim_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grp_write_i |-> elim_agrees)
+  else $error("eliminated move does not take its source's mapping");
 
   a_bypass_agrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grp_write_i |-> bypass_agrees)

@@ -89,6 +89,7 @@ module nh_rob
     lq_idx_t lq_idx;
     sq_idx_t sq_idx;
     logic marker_begin;
+    logic move;
   } payload_t;
 
   function automatic logic is_serial(op_e op);
@@ -232,6 +233,7 @@ module nh_rob
         bank_wdata[bank].lq_idx = disp_uop_i[k].lq_idx;
         bank_wdata[bank].sq_idx = disp_uop_i[k].sq_idx;
         bank_wdata[bank].marker_begin = disp_uop_i[k].marker_begin;
+        bank_wdata[bank].move = disp_uop_i[k].move;
       end
     end
   end
@@ -396,6 +398,7 @@ module nh_rob
       commit_o[s].lq_idx = payload.lq_idx;
       commit_o[s].sq_idx = payload.sq_idx;
       commit_o[s].marker_begin = payload.marker_begin;
+      commit_o[s].move = payload.move;
       commit_tag_o[s] = payload.tag;
     end
   end
@@ -613,6 +616,15 @@ module nh_rob
     a_commit_active :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         commit_o[s].valid |-> thread_active[commit_o[s].thread[ThreadIdxW-1:0]]);
+  end
+
+  // A committed move shares a register and has no scheduler-side work
+  for (genvar s = 0; s < CommitWidth; s++) begin : g_move_commit_checks
+    a_commit_move_dst :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_o[s].valid && commit_o[s].move |-> commit_o[s].dst.valid && !commit_o[s].is_load &&
+        !commit_o[s].is_store && commit_o[s].op != OP_MARKER)
+    else $error("committed move without a destination or with a memory op");
   end
 
   // A thread flush request holds its thread's commit until the flush

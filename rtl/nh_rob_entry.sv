@@ -122,7 +122,7 @@ module nh_rob_entry
       end
     end
 
-    // Dispatch: markers and front-end exceptions complete here
+    // Dispatch: markers, front-end exceptions and eliminated moves complete here
     for (int unsigned k = 0; k < GroupWidth; k++) begin
       automatic op_e op = disp_uop_i[k].op;
       automatic logic [EntryW-1:0] entry = disp_uop_i[k].rob_idx[EntryW-1:0];
@@ -131,7 +131,7 @@ module nh_rob_entry
         ordered_next[entry] = op == OP_LOAD || op == OP_FENCE || op == OP_AMO || op == OP_LR ||
             op == OP_SC;
         store_like_next[entry] = op == OP_STORE || op == OP_AMO || op == OP_SC;
-        if (op == OP_MARKER || disp_uop_i[k].fe_exc) begin
+        if (op == OP_MARKER || disp_uop_i[k].fe_exc || disp_uop_i[k].move) begin
           done_next[entry] = 1'b1;
         end
         if (disp_uop_i[k].fe_exc) begin
@@ -252,6 +252,16 @@ module nh_rob_entry
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           (alloc_valid_i[k] && alloc_valid_i[m]) |-> alloc_idx_i[k] != alloc_idx_i[m]);
     end
+  end
+
+  // An eliminated move is complete from dispatch
+  for (genvar k = 0; k < GroupWidth; k++) begin : g_move_checks
+    a_move_done_at_dispatch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        disp_uop_i[k].valid && disp_uop_i[k].move &&
+        !flush_any_i[disp_uop_i[k].thread[ThreadIdxW-1:0]] |->
+        done_next[disp_uop_i[k].rob_idx[EntryW-1:0]])
+    else $error("eliminated move not complete at dispatch");
   end
 `endif
 

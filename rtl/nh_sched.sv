@@ -205,7 +205,7 @@ module nh_sched
     for (int unsigned u = 0; u < GroupWidth; u++) begin
       read_ref[2*u] = disp_uop_i[u].src1;
       read_ref[2*u+1] = disp_uop_i[u].src2;
-      alloc_dst[u] = disp_raw_valid_i[u] ? disp_uop_i[u].dst : '0;
+      alloc_dst[u] = (disp_raw_valid_i[u] && !disp_uop_i[u].move) ? disp_uop_i[u].dst : '0;
     end
   end
 
@@ -240,10 +240,13 @@ module nh_sched
           write_ready[u][s]  = read_ready[2*u+s];
           write_shadow[u][s] = read_shadow[2*u+s];
         end
-        // A source written by an older uop of the same group is not ready
+        // A source written by an older uop of the same group is not ready. An
+        // eliminated move writes nothing, so a reader of its shared register
+        // keeps the table's bit, or the bit of the older uop that pops it.
         for (int unsigned v = 0; v < u; v++) begin
-          if (disp_raw_valid_i[v] && disp_uop_i[v].dst.valid && source.valid &&
-              disp_uop_i[v].dst.rclass == source.rclass && disp_uop_i[v].dst.idx == source.idx) begin
+          if (disp_raw_valid_i[v] && disp_uop_i[v].dst.valid && !disp_uop_i[v].move &&
+              source.valid && disp_uop_i[v].dst.rclass == source.rclass &&
+              disp_uop_i[v].dst.idx == source.idx) begin
             write_ready[u][s]  = 1'b0;
             write_shadow[u][s] = '0;
           end
@@ -700,7 +703,7 @@ module nh_sched
   always_comb begin
     for (int unsigned u = 0; u < GroupWidth; u++) begin
       check_enters[u] = disp_uop_i[u].valid && !disp_uop_i[u].fe_exc &&
-          disp_uop_i[u].op != OP_MARKER;
+          disp_uop_i[u].op != OP_MARKER && !disp_uop_i[u].move;
       check_a_only[u] = check_enters[u] && (disp_uop_i[u].op == OP_FENCE ||
           disp_uop_i[u].port == PORT_BRANCH || disp_uop_i[u].port == PORT_STORE);
     end
@@ -773,7 +776,7 @@ module nh_sched
         logic enters;
         logic a_only;
         enters = disp_raw_valid_i[u] && disp_uop_i[u].thread == thread_t'(t) &&
-            !disp_uop_i[u].fe_exc && disp_uop_i[u].op != OP_MARKER;
+            !disp_uop_i[u].fe_exc && disp_uop_i[u].op != OP_MARKER && !disp_uop_i[u].move;
         a_only = disp_uop_i[u].op == OP_FENCE || disp_uop_i[u].port == PORT_BRANCH ||
             disp_uop_i[u].port == PORT_STORE;
         d_all += int'(enters);
@@ -805,8 +808,11 @@ module nh_sched
 
   a_room_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &room_exact)
-  else $error("scheduler room of threads %b differs from the entries and groups of this cycle",
-              ~room_exact);
+  else
+    $error(
+        "scheduler room of threads %b differs from the entries and groups of this cycle",
+        ~room_exact
+    );
 
   // Threads left out by a repartition hold no entries
   logic [Threads-1:0] thread_present;

@@ -80,7 +80,7 @@ module nh_sched_bind
     end
     for (int unsigned u = 0; u < GroupWidth; u++) begin
       disp_enters[u] = disp_uop_i[u].valid && !disp_uop_i[u].fe_exc &&
-          disp_uop_i[u].op != OP_MARKER;
+          disp_uop_i[u].op != OP_MARKER && !disp_uop_i[u].move;
       is_branch[u] = disp_uop_i[u].op == OP_FENCE || disp_uop_i[u].port == PORT_BRANCH;
       is_store[u] = !is_branch[u] && disp_uop_i[u].port == PORT_STORE;
       is_muldiv[u] = !is_branch[u] && disp_uop_i[u].port == PORT_MULDIV;
