@@ -125,6 +125,7 @@ module tb_rob;
     lq_idx_t lq_idx;
     sq_idx_t sq_idx;
     logic marker_begin;
+    logic move;
     logic fe_exc;
     cause_t fe_cause;
     logic dispatched;
@@ -174,6 +175,8 @@ module tb_rob;
   int unsigned flushes_thread[5];
   int unsigned cover_pending3 = 0;
   int unsigned cover_full = 0;
+  int unsigned moves_committed = 0;
+  int unsigned moves_behind_work = 0;
   int unsigned cover_branch_and_order = 0;
   int unsigned stuck[Threads];
   int unsigned committed_now[Threads];
@@ -224,6 +227,7 @@ module tb_rob;
     u.lq_idx = '0;
     u.sq_idx = '0;
     u.marker_begin = 1'b0;
+    u.move = 1'b0;
     u.fe_exc = 1'b0;
     u.fe_cause = '0;
     u.dispatched = 1'b0;
@@ -408,7 +412,7 @@ module tb_rob;
       check(
           commit[s].op == u.op && commit[s].dst == u.dst && commit[s].old_dst == u.old_dst &&
                 commit[s].dst_areg == u.dst_areg && commit[s].sq_idx == u.sq_idx &&
-                commit[s].marker_begin == u.marker_begin &&
+                commit[s].marker_begin == u.marker_begin && commit[s].move == u.move &&
                 commit[s].is_store == (u.op == OP_STORE) &&
                 commit[s].is_load == (u.op == OP_LOAD) &&
                 (u.op != OP_LOAD || commit[s].lq_idx == u.lq_idx),
@@ -426,6 +430,7 @@ module tb_rob;
         check(sb_can_accept[t], "store committed while the SB cannot accept");
       end
       if (u.op == OP_MARKER) markers++;
+      if (u.move) moves_committed++;
       if (u.op == OP_LOAD) begin
         lq_busy[u.lq_idx] = 1'b0;
         redo_model[u.lq_idx] = 1'b0;
@@ -583,7 +588,9 @@ module tb_rob;
       if (pos < 0) continue;
       model[t][pos].dispatched = 1'b1;
       model[t][pos].disp_cycle = cycle;
-      if (model[t][pos].op == OP_MARKER || model[t][pos].fe_exc) begin
+      if (model[t][pos].op == OP_MARKER || model[t][pos].fe_exc || model[t][pos].move) begin
+        // A move that waits behind an older uop still in execution
+        if (model[t][pos].move && pos > 0 && !model[t][pos-1].done) moves_behind_work++;
         model[t][pos].done  = 1'b1;
         model[t][pos].exc   = model[t][pos].fe_exc;
         model[t][pos].cause = model[t][pos].fe_cause;
@@ -657,6 +664,7 @@ module tb_rob;
         disp_next[k].lq_idx = u.lq_idx;
         disp_next[k].sq_idx = u.sq_idx;
         disp_next[k].marker_begin = u.marker_begin;
+        disp_next[k].move = u.move;
         disp_next[k].fe_exc = u.fe_exc;
         disp_next[k].fe_cause = u.fe_cause;
         disp_next[k].rob_idx = u.idx;
@@ -700,6 +708,14 @@ module tb_rob;
     u.sq_idx = sq_idx_t'($urandom);
     u.marker_begin = u.op == OP_MARKER && $urandom_range(0, 1) == 1;
     u.fe_exc = !perf_mode && u.op != OP_MARKER && $urandom_range(0, 199) == 0;
+    // Eliminated moves: an integer op with a destination that rename has
+    // already completed, so no execution result is ever sent for it. The fill
+    // phase has none, because a move at the head commits with completions held.
+    if (u.op == OP_ALU && !u.fe_exc && !hold_mode && $urandom_range(0, 3) == 0) begin
+      u.move = 1'b1;
+      u.dst_areg.valid = 1'b1;
+      u.dst.valid = 1'b1;
+    end
     u.fe_cause = cause_t'($urandom);
     u.ckpt = ckpt_t'($urandom);
     u.target = {$urandom, $urandom};
@@ -1030,6 +1046,9 @@ module tb_rob;
     $display("cover: three or more pending flushes %0d cycles, branch and order flush together %0d",
              cover_pending3, cover_branch_and_order);
     $display("cover: full partition %0d cycles", cover_full);
+    $display("cover: eliminated moves committed %0d, dispatched behind unfinished work %0d",
+             moves_committed, moves_behind_work);
+    check(moves_committed > 100 && moves_behind_work > 10, "too few eliminated moves");
     check(commits_total > 1000, "too few commits");
     check(cover_full > 0, "no partition was ever full");
     // The meeting cases are only frequent enough to require at full size
