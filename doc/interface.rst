@@ -784,10 +784,10 @@ issues two cycles after that store at the earliest.
 Move elimination
 ----------------
 
-The changes below come with move elimination, which is not yet in the RTL, so
-none of them is in the current ports or types. The feature is described in
-the Move elimination section of *Newhaven-SMT microarchitecture
-specification*.
+Move elimination, described in the Move elimination section of
+*Newhaven-SMT microarchitecture specification*, adds the fields and behaviour
+below. Reset clears every enable in NH_MOVE_CTRL, so the ports behave as
+without elimination until software enables it.
 
 .. list-table::
    :header-rows: 1
@@ -796,13 +796,13 @@ specification*.
    * - Port or type
      - Change
    * - ``nh_uop_t``
-     - gains ``is_move`` (1), set by the front end on an RV64 register copy
+     - ``is_move`` (1) is set by the front end on an RV64 register copy
        (``addi rd, rs, 0``, ``add`` or ``or`` with ``x0`` as the other source,
        ``fsgnj.d rd, rs, rs``). The uop keeps the op, latency and port of the
        plain instruction and has its source in ``src1``. A copy to integer
        ``x0`` must not be marked
    * - ``nh_commit_t``, ``commit_o``
-     - gains ``move`` (1), set when the committed uop was eliminated. Its
+     - ``move`` (1) is set when the committed uop was eliminated. Its
        ``dst`` is then the physical register it shares with its source, and
        ``old_dst`` the previous mapping of its destination, as for any uop.
        A marked move that was not eliminated has ``move`` clear and its own

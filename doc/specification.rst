@@ -1179,15 +1179,15 @@ the D stage's report of the waits it kept.
 Move elimination
 ----------------
 
-This section describes move elimination. The free-list side is in the RTL.
-Each nh_freelist_class holds an nh_refcount, every release goes through its
-count and push stages, a commit slot with ``move`` set increments the count
-of its ``dst``, and the rebuild's mark counts distinct kept registers.
-NH_MOVE_CTRL and NH_CNT_MOVE_ELIM(t) are in nh_regs. Elimination itself is
-not yet built. The front end marks no move and rename eliminates none, so no
-commit slot has ``move`` set and every count stays zero. The other sections
-describe the block as it is, and the paragraphs in them that begin "With
-move elimination" give what will change.
+This section describes move elimination, which is in the RTL. Rename
+eliminates marked moves and the ROB completes them at D. Each
+nh_freelist_class holds an nh_refcount, every release goes through its count
+and push stages, a commit slot with ``move`` set increments the count of its
+``dst``, and the rebuild's mark counts distinct kept registers. NH_MOVE_CTRL
+and NH_CNT_MOVE_ELIM(t) are in nh_regs. Reset clears every enable, so nothing
+is eliminated until software sets NH_MOVE_CTRL. The paragraphs in the other
+sections that begin "With move elimination" give what elimination changes
+there.
 
 A register copy is renamed rather than executed. Rename points the copy's
 destination at its source's physical register, so the copy takes no register,
@@ -1196,7 +1196,8 @@ register directly. Several architectural registers of one thread can then
 hold one physical register, and a count of references per register decides
 whether a release at commit really frees it. The counts live in a new unit,
 nh_refcount, with one instance per register class beside each
-nh_freelist_class. Elimination itself is in nh_rename.
+nh_freelist_class. Elimination itself is in rename, with the decision in
+nh_rename_group and the shared destination in nh_rename_map.
 
 What is a move
 ~~~~~~~~~~~~~~
@@ -1249,6 +1250,11 @@ lanes in order, which is a chain of three gates, and registers the result with
 the group. The enable is read in R1, so a group already in R2 when it changes
 is renamed as R1 decided.
 
+In the RTL, nh_rename_group works out ``elim_o`` for every offered group
+beside its bypass selects, and nh_rename registers the taken thread's bits
+with the group. A lane is eliminated only when it writes a register, so a
+marked move whose destination is integer ``x0`` would simply execute.
+
 In R2 an eliminated move takes its source's mapping after the group bypass as
 its physical destination, and writes it into the map as its destination's
 mapping. It pops no register, and its ROB entry is written complete at D, as a
@@ -1260,11 +1266,22 @@ source is integer ``x0``, or maps to register 0, points its destination at
 register 0, which is never counted or freed, so ``mv a0, zero`` is eliminated
 too.
 
+nh_rename_map forms each lane's destination first. A popped lane takes its
+free-list entry, and an eliminated lane takes its source's map entry or the
+free-list entry that its source bypass names. The sources and old
+destinations of the younger lanes then pick from these destinations, as they
+picked from the free-list entries before. The destination also feeds the map
+write and the checkpoint save. The D-stage uop carries ``move``, and its
+``dst`` is valid and names the shared register.
+
 The scheduler's ready table is not touched by an eliminated move. Its
 destination is not marked not ready at D, and a younger uop of the same group
 that reads it takes the ready bit of the shared register from the table,
 rather than the rule that a source written by an older uop of the group is
-not ready.
+not ready. When the shared register was popped by an older uop of the same
+group, the rule still applies through that uop, so the reader waits for it.
+nh_sched_bind keeps a uop with ``move`` set out of the scheduler, and
+nh_sched leaves it out of the ready-table writes and of the in-group rule.
 
 R1's room and resource checks may count a move as a scheduler uop and a pop,
 which is conservative. Everything that moves a pointer counts only what was
