@@ -891,10 +891,19 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        while the last releases are still in the reference counts' count and
        push stages. The predictor's select ``r1_select_o`` must name exactly
        the taken thread, and R2 must allocate only for the thread selected
-       in the cycle before
+       in the cycle before. About a fifth of the uops are marked integer or
+       FP copies, under move controls that change at random. The model
+       decides each elimination from the taken group and the live controls,
+       and checks the ``move`` bit, the shared destination, the pop bits and
+       ``to_sched`` of every lane, and that a release frees a register only
+       when no committed mapping of its thread holds it. Eliminations from
+       ``x0``, moves left to execute behind an eliminated source, readers in
+       the same group and releases of still shared registers must each occur
    * - unit-rob
      - nh_rob with nh_recover: commit order and rate, precise exceptions,
-       three and more pending flushes, SMT1, SMT2 and SMT4 phases
+       three and more pending flushes, SMT1, SMT2 and SMT4 phases. A quarter
+       of the integer uops outside the fill phase are eliminated moves, which
+       get no execution result and must commit with ``move`` set
    * - unit-sched
      - nh_sched with nh_replay: no source read before it is written, one
        result per port, dependent chains back to back, 4 issues per cycle,

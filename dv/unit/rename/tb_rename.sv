@@ -5,6 +5,8 @@
 // the reconfiguration handshake. Its own model renames every dispatched uop in
 // program order and tracks the state of every physical register, so sources,
 // old destinations, branch masks and register ownership are checked against it.
+// It also decides on its own which marked moves are eliminated, and checks
+// their shared destinations, the pop bits and the scheduler bits.
 module tb_rename
   import nh_pkg::*;
 #(
@@ -29,6 +31,14 @@ module tb_rename
     int thread;
     nh_uop_t uop;
   } fe_entry_t;
+
+  // Expected R2 allocation of one taken group
+  typedef struct {
+    int thread;
+    int count;
+    nh_uop_t uop[GroupWidth];
+    bit elim[GroupWidth];
+  } group_t;
 
   typedef struct {
     int unsigned id;
@@ -219,6 +229,17 @@ module tb_rename
   int unsigned held_walk_cycles = 0;
   int unsigned stall_pct = 10;
   logic running = 1'b0;
+  bit expect_elim[int unsigned];
+  group_t r1_group;
+  bit r1_group_valid = 0;
+  int unsigned moves_marked = 0;
+  int unsigned moves_eliminated = 0;
+  int unsigned moves_chained = 0;
+  int unsigned moves_from_x0 = 0;
+  int unsigned moves_fed_by_pop = 0;
+  int unsigned moves_read_in_group = 0;
+  int unsigned moves_committed = 0;
+  int unsigned shared_releases = 0;
 
   function automatic int unsigned quota_int();
     return (Cfg.int_pregs - 1) >> nh_mode_shift(live.smt_mode);
@@ -259,6 +280,27 @@ module tb_rename
     uop.valid = 1'b1;
     pick = $urandom % 100;
     uop.lat = LAT_1;
+    // Register copies, as the front end marks them
+    if ($urandom % 100 < 20) begin
+      rclass_e rclass;
+      rclass = ($urandom % 3 == 0) ? RC_FP : RC_INT;
+      uop.op = (rclass == RC_FP) ? OP_FP : OP_ALU;
+      uop.port = (rclass == RC_FP) ? PORT_FP : PORT_INT;
+      uop.is_move = 1'b1;
+      uop.src1 = rand_areg(rclass, 1);
+      if (rclass == RC_INT && $urandom % 8 == 0) uop.src1.idx = '0;
+      uop.dst = rand_areg(rclass, 1);
+      if (rclass == RC_INT && uop.dst.idx == '0)
+        uop.dst.idx = areg_t'(1 + $urandom % (Cfg.int_aregs - 1));
+      // A few registers make chains of copies inside a group
+      if ($urandom % 2 == 0) uop.dst.idx = (rclass == RC_INT) ? 1 + $urandom % 3 : $urandom % 4;
+      if ($urandom % 2 == 0) uop.src1.idx = (rclass == RC_INT) ? 1 + $urandom % 3 : $urandom % 4;
+      if ($urandom % 16 == 0) begin
+        uop.fe_exc = 1'b1;
+        uop.fe_cause = cause_t'($urandom);
+      end
+      return uop;
+    end
     if (pick < 45) begin
       uop.op = OP_ALU;
       uop.port = PORT_INT;
@@ -294,6 +336,19 @@ module tb_rename
       uop.marker_begin = $urandom % 2 == 1;
     end
     return uop;
+  endfunction
+
+  // Elimination controls: most threads enabled, any class selection
+  function automatic nh_move_ctrl_t rand_move_ctrl();
+    nh_move_ctrl_t ctrl;
+    ctrl = '0;
+    for (int t = 0; t < Threads; t++) ctrl.enable[t] = $urandom % 4 != 0;
+    case ($urandom % 4)
+      0: ctrl.classes = MOVE_CLASS_INT;
+      1: ctrl.classes = MOVE_CLASS_FP;
+      default: ctrl.classes = MOVE_CLASS_BOTH;
+    endcase
+    return ctrl;
   endfunction
 
   function automatic void fe_refill(int t);
@@ -357,7 +412,7 @@ module tb_rename
       branches += uop.needs_ckpt;
       loads += uop.op == OP_LOAD;
       stores += uop.op == OP_STORE;
-      sched += uop.op != OP_MARKER;
+      sched += uop.op != OP_MARKER && !uop.fe_exc;
       half_a += uop.port == PORT_BRANCH || uop.port == PORT_STORE;
       dst_int += uop.dst.valid && uop.dst.rclass == RC_INT && uop.dst.idx != 0;
       dst_fp += uop.dst.valid && uop.dst.rclass == RC_FP;
@@ -418,8 +473,94 @@ module tb_rename
     else state_fp[idx] = REG_FREE;
   endfunction
 
+  // A superseded mapping is free only when no committed mapping of its
+  // thread still holds it
+  function automatic void release_mapping(int t, rclass_e rclass, preg_t idx);
+    bit held;
+    held = 0;
+    for (int a = 0; a < 32; a++) begin
+      if (rclass == RC_INT && a != 0 && comm_int[t][a] == idx) held = 1;
+      if (rclass == RC_FP && comm_fp[t][a] == idx) held = 1;
+    end
+    if (held && idx != 0) shared_releases++;
+    if (!held) release_register(rclass, idx);
+  endfunction
+
+  // A killed eliminated move gives back nothing, its register belongs to its source
   function automatic void kill_entry(rob_entry_t entry);
-    if (entry.ren.dst.valid) release_register(entry.ren.dst.rclass, entry.ren.dst.idx);
+    if (entry.ren.dst.valid && !entry.ren.move)
+      release_register(entry.ren.dst.rclass, entry.ren.dst.idx);
+  endfunction
+
+  // Elimination decision of every lane of a taken group, made from the group
+  // and the live controls alone
+  function automatic void decide_moves(int t, int count, ref group_t group);
+    group.thread = t;
+    group.count  = count;
+    for (int j = 0; j < GroupWidth; j++) begin
+      nh_uop_t uop;
+      bit class_on;
+      bit writes;
+      int source;
+      uop = fe_uop[t][j];
+      group.uop[j] = uop;
+      group.elim[j] = 0;
+      if (j >= count) continue;
+      writes = uop.dst.valid && !(uop.dst.rclass == RC_INT && uop.dst.idx == 0);
+      class_on = live.move.classes == MOVE_CLASS_BOTH ||
+          (live.move.classes == MOVE_CLASS_INT && uop.dst.rclass == RC_INT) ||
+          (live.move.classes == MOVE_CLASS_FP && uop.dst.rclass == RC_FP);
+      source = -1;
+      for (int i = 0; i < j; i++) begin
+        nh_uop_t older;
+        older = fe_uop[t][i];
+        if (older.dst.valid && !(older.dst.rclass == RC_INT && older.dst.idx == 0) &&
+            uop.src1.valid && older.dst.rclass == uop.src1.rclass && older.dst.idx == uop.src1.idx)
+          source = i;
+      end
+      if (uop.is_move) moves_marked++;
+      if (uop.is_move && !uop.fe_exc && live.move.enable[t] && class_on && writes) begin
+        if (source >= 0 && group.elim[source]) moves_chained++;
+        else group.elim[j] = 1;
+      end
+      if (group.elim[j]) begin
+        moves_eliminated++;
+        if (source >= 0) moves_fed_by_pop++;
+        if (uop.src1.rclass == RC_INT && uop.src1.idx == 0) moves_from_x0++;
+      end
+      for (int i = 0; i < j; i++) begin
+        if (group.elim[i] && ((uop.src1.valid && uop.src1 == group.uop[i].dst) ||
+                              (uop.src2.valid && uop.src2 == group.uop[i].dst)))
+          moves_read_in_group++;
+      end
+    end
+  endfunction
+
+  // R2 allocation of the group taken in the cycle before
+  function automatic void check_alloc_bits(group_t group);
+    logic [GroupWidth-1:0] want_int;
+    logic [GroupWidth-1:0] want_fp;
+    logic [GroupWidth-1:0] want_sched;
+    logic [GroupWidth-1:0] want_taken;
+    want_int = '0;
+    want_fp = '0;
+    want_sched = '0;
+    want_taken = '0;
+    for (int j = 0; j < group.count; j++) begin
+      nh_uop_t uop;
+      uop = group.uop[j];
+      want_taken[j] = 1;
+      want_int[j] = uop.dst.valid && uop.dst.rclass == RC_INT && uop.dst.idx != 0 && !group.elim[j];
+      want_fp[j] = uop.dst.valid && uop.dst.rclass == RC_FP && !group.elim[j];
+      want_sched[j] = uop.op != OP_MARKER && !uop.fe_exc && !group.elim[j];
+    end
+    if (int'(alloc.thread) != group.thread || alloc.uop_taken != want_taken)
+      fail("R2 allocation is not the group taken");
+    if (fl_pop_thread != alloc.thread || fl_pop_int != want_int || fl_pop_fp != want_fp)
+      fail($sformatf("pop bits int %b fp %b, model int %b fp %b", fl_pop_int, fl_pop_fp, want_int,
+                     want_fp));
+    if (alloc.to_sched != want_sched)
+      fail($sformatf("scheduler bits %b, model %b", alloc.to_sched, want_sched));
   endfunction
 
   // D stage check against the model
@@ -458,17 +599,39 @@ module tb_rename
       if (ren.src2.idx != model_preg || !ren.src2.valid)
         fail($sformatf("uop %0d src2 p%0d, model p%0d", id, ren.src2.idx, model_preg));
     end
+    if (!expect_elim.exists(id)) begin
+      fail($sformatf("uop %0d dispatched without a take", id));
+    end else begin
+      if (ren.move != expect_elim[id])
+        fail($sformatf("uop %0d move %0b, model %0b", id, ren.move, expect_elim[id]));
+      expect_elim.delete(id);
+    end
     if (info.uop.dst.valid && !(info.uop.dst.rclass == RC_INT && info.uop.dst.idx == 0)) begin
       if (!ren.dst.valid || ren.dst.rclass != info.uop.dst.rclass) fail("destination missing");
       model_preg = (info.uop.dst.rclass == RC_INT) ? spec_int[t][info.uop.dst.idx] :
           spec_fp[t][info.uop.dst.idx];
       if (ren.old_dst != model_preg)
         fail($sformatf("uop %0d old_dst p%0d, model p%0d", id, ren.old_dst, model_preg));
-      take_register(t, ren.dst);
+      if (ren.move) begin
+        // The destination is the source's register, which is already held
+        model_preg = (info.uop.src1.rclass == RC_INT) ? spec_int[t][info.uop.src1.idx] :
+            spec_fp[t][info.uop.src1.idx];
+        if (!info.uop.src1.valid) model_preg = '0;
+        if (ren.dst.idx != model_preg)
+          fail($sformatf("move %0d dst p%0d, source maps to p%0d", id, ren.dst.idx, model_preg));
+        if (model_preg != 0 && ((ren.dst.rclass == RC_INT && (state_int[model_preg] == REG_FREE ||
+            owner_int[model_preg] != t)) || (ren.dst.rclass == RC_FP &&
+            (state_fp[model_preg] == REG_FREE || owner_fp[model_preg] != t))))
+          fail($sformatf("move %0d shares p%0d, which its thread does not hold", id, model_preg));
+      end else begin
+        take_register(t, ren.dst);
+      end
       if (info.uop.dst.rclass == RC_INT) spec_int[t][info.uop.dst.idx] = ren.dst.idx;
       else spec_fp[t][info.uop.dst.idx] = ren.dst.idx;
     end else if (ren.dst.valid) begin
       fail("destination given to a uop without one");
+    end else if (ren.move) begin
+      fail("move bit on a uop without a destination");
     end
 
     // Branch mask holds exactly the live older checkpoints of the thread
@@ -526,12 +689,19 @@ module tb_rename
         half_a > int'(sched_avail_a[t]) || sched > int'(sched_avail_a[t]) + int'(sched_avail_b[t]) ||
         dst_int > int'(fl_avail_int[t]) || dst_fp > int'(fl_avail_fp[t]))
       fail("group taken without room");
-    for (int j = 0; j < count; j++) taken[t].push_back(fe_queue[t][j].id);
+    decide_moves(t, count, r1_group);
+    r1_group_valid = 1;
+    for (int j = 0; j < count; j++) begin
+      taken[t].push_back(fe_queue[t][j].id);
+      expect_elim[fe_queue[t][j].id] = r1_group.elim[j];
+    end
     for (int j = 0; j < count; j++) void'(fe_queue[t].pop_front());
   endfunction
 
   // Front end, room and commit drivers
   task automatic drive_inputs();
+    // The controls change under a running group now and then, as at NH_COMMIT
+    if ($urandom % 300 == 0) live.move <= rand_move_ctrl();
     for (int t = 0; t < Threads; t++) begin
       fe_refill(t);
       fe_valid[t] <= running && live.active[t] && ($urandom % 100 < 85);
@@ -595,15 +765,17 @@ module tb_rename
         slots[slot].dst_areg = head.ren.dst_areg;
         slots[slot].dst = head.ren.dst;
         slots[slot].old_dst = head.ren.old_dst;
+        slots[slot].move = head.ren.move;
+        moves_committed += head.ren.move;
         if (head.ren.dst.valid) begin
           if (head.ren.dst.rclass == RC_INT) begin
             comm_int[t][head.ren.dst_areg.idx] = head.ren.dst.idx;
-            state_int[head.ren.dst.idx] = REG_MAPPED;
+            if (head.ren.dst.idx != 0) state_int[head.ren.dst.idx] = REG_MAPPED;
           end else begin
             comm_fp[t][head.ren.dst_areg.idx] = head.ren.dst.idx;
-            state_fp[head.ren.dst.idx] = REG_MAPPED;
+            if (head.ren.dst.idx != 0) state_fp[head.ren.dst.idx] = REG_MAPPED;
           end
-          release_register(head.ren.dst.rclass, head.ren.old_dst);
+          release_mapping(t, head.ren.dst.rclass, head.ren.old_dst);
         end
         void'(rob[t].pop_front());
         slot++;
@@ -704,7 +876,16 @@ module tb_rename
   endfunction
 
   task automatic sample_outputs();
+    group_t r2_group;
+    bit r2_group_valid;
+    r2_group = r1_group;
+    r2_group_valid = r1_group_valid;
+    r1_group_valid = 0;
     for (int j = 0; j < GroupWidth; j++) if (disp_uop[j].valid) check_dispatch(j);
+    if (alloc.valid) begin
+      if (!r2_group_valid) fail("R2 allocation without a take");
+      else check_alloc_bits(r2_group);
+    end
     check_no_stall();
     check_select();
     if (fe_take_valid) check_take();
@@ -788,6 +969,7 @@ module tb_rename
     live.smt_mode <= mode;
     live.active <= new_active;
     live.sched_policy <= policy;
+    live.move <= rand_move_ctrl();
     rebuild.start <= 1'b1;
     rebuild.keep <= keep;
     for (int t = 0; t < Threads; t++) restart[t] <= new_active[t] && !keep[t];
@@ -868,6 +1050,15 @@ module tb_rename
              dispatched, commits, resolves, branch_flushes, thread_flushes);
     $display("rebuild cycles with releases in flight %0d, walk held %0d", late_release_cycles,
              held_walk_cycles);
+    $display("moves marked %0d eliminated %0d committed %0d, from x0 %0d, fed by a pop %0d",
+             moves_marked, moves_eliminated, moves_committed, moves_from_x0, moves_fed_by_pop);
+    $display("moves left to execute after an eliminated source %0d, read in group %0d",
+             moves_chained, moves_read_in_group);
+    $display("releases of a register still shared %0d", shared_releases);
+    if (moves_eliminated < 500 || moves_committed < 200 || moves_chained < 10 ||
+        moves_from_x0 < 10 || moves_fed_by_pop < 10 || moves_read_in_group < 10 ||
+        shared_releases < 50)
+      fail("too few eliminated moves of some kind");
     if (commits < 5000) fail("too little progress");
     if (branch_flushes < 20 || thread_flushes < 3) fail("too few flushes exercised");
     if (kept_rebuilds == 0) fail("no rebuild kept a committed map");
