@@ -1066,5 +1066,316 @@ package nh_ref_pkg;
     endfunction
   endclass
 
+
+  // Physical registers as the commit reports show them. A committed uop with a
+  // destination releases the old mapping of its register, and an eliminated move
+  // shares its source's register, so we count the committed map entries that hold
+  // each register and free it when the count reaches zero. A thread's free list is a
+  // FIFO: every register a committed uop took was read from its list in commit
+  // order, and every freed register is written at the tail, in the order of the
+  // lowest commit lane that released it. After a rebuild the order of the list is
+  // the walk's, which we do not model, so the first entries of each list are taken
+  // on trust and every later one must be the register we freed. A leaked register
+  // or one freed twice then shows as a register out of its place.
+  localparam int MaxRefPregs = 512;
+  localparam int RefClasses = 2;
+
+  typedef struct {
+    int thread;
+    int rclass;
+    int preg;
+    int lane;
+  } nh_ref_push_t;
+
+  class nh_ref_regmap;
+    int threads;
+    int num_regs[RefClasses];
+    int quota[RefClasses];
+    int map[MaxRefThreads][RefClasses][32];
+    int holders[RefClasses][MaxRefPregs];
+    int owner[RefClasses][MaxRefPregs];
+    bit in_list[RefClasses][MaxRefPregs];
+    int first_release[RefClasses][MaxRefPregs];
+    int list[MaxRefThreads][RefClasses][$];
+    int unlisted[MaxRefThreads][RefClasses];
+    logic [MaxRefThreads-1:0] active;
+    nh_ref_push_t pushes[$];
+    int released[$];
+    longint unsigned moves[MaxRefThreads];
+    longint unsigned order_checks[MaxRefThreads];
+    longint unsigned shared_peak[RefClasses];
+    longint unsigned cycle;
+    int error_count;
+
+    function new(int thread_count, int int_regs, int fp_regs);
+      threads = thread_count;
+      num_regs[0] = int_regs;
+      num_regs[1] = fp_regs;
+      error_count = 0;
+      cycle = 0;
+      reset();
+    endfunction
+
+    function void error(string msg);
+      error_count++;
+      if (error_count <= MaxReported) $display("REGS ERROR @%0d: %s", cycle, msg);
+      else if (error_count == MaxReported + 1) $display("REGS: further errors are counted only");
+    endfunction
+
+    function int errors();
+      return error_count;
+    endfunction
+
+    static function string reg_name(int rclass, int areg);
+      return $sformatf("%s%0d", rclass == 1 ? "f" : "x", areg);
+    endfunction
+
+    // Every map back to register 0, as after reset and before its build
+    function void reset();
+      for (int t = 0; t < MaxRefThreads; t++) begin
+        moves[t] = 0;
+        order_checks[t] = 0;
+        for (int c = 0; c < RefClasses; c++) begin
+          for (int a = 0; a < 32; a++) map[t][c][a] = 0;
+          list[t][c].delete();
+          unlisted[t][c] = 0;
+        end
+      end
+      for (int c = 0; c < RefClasses; c++) begin
+        shared_peak[c] = 0;
+        for (int p = 0; p < MaxRefPregs; p++) begin
+          holders[c][p] = 0;
+          owner[c][p] = -1;
+          in_list[c][p] = 0;
+          first_release[c][p] = -1;
+        end
+      end
+      active = '0;
+      pushes.delete();
+      released.delete();
+    endfunction
+
+    function int distinct_held(int thread, int rclass);
+      int count;
+      count = 0;
+      for (int p = 1; p < num_regs[rclass]; p++)
+        if (holders[rclass][p] > 0 && owner[rclass][p] == thread) count++;
+      return count;
+    endfunction
+
+    function void release_reg(int thread, int rclass, int preg, int lane);
+      if (preg == 0) return;
+      if (holders[rclass][preg] <= 0) begin
+        error($sformatf("register %0d/%0d released by thread %0d with no committed holder",
+                        rclass, preg, thread));
+        return;
+      end
+      if (first_release[rclass][preg] < 0) begin
+        first_release[rclass][preg] = lane;
+        released.push_back(rclass * MaxRefPregs + preg);
+      end
+      holders[rclass][preg]--;
+      if (holders[rclass][preg] == 0) begin
+        pushes.push_back('{thread: thread, rclass: rclass, preg: preg, lane: lane});
+        owner[rclass][preg] = -1;
+      end
+    endfunction
+
+    // New free lists from the surviving maps. A thread that leaves the mode loses its
+    // maps, and a thread that is active in both keeps them.
+    function void rebuild(logic [MaxRefThreads-1:0] new_active);
+      int count;
+      count = 0;
+      for (int t = 0; t < threads; t++) if (new_active[t]) count++;
+      if (count == 0) return;
+      if (pushes.size() != 0) end_cycle();
+      for (int c = 0; c < RefClasses; c++) begin
+        quota[c] = (num_regs[c] - 1) / count;
+        for (int p = 0; p < MaxRefPregs; p++) in_list[c][p] = 0;
+      end
+      for (int t = 0; t < threads; t++) begin
+        for (int c = 0; c < RefClasses; c++) begin
+          list[t][c].delete();
+          if (!new_active[t]) begin
+            for (int a = 0; a < 32; a++) begin
+              if (map[t][c][a] != 0) begin
+                holders[c][map[t][c][a]]--;
+                if (holders[c][map[t][c][a]] == 0) owner[c][map[t][c][a]] = -1;
+              end
+              map[t][c][a] = 0;
+            end
+          end
+        end
+      end
+      for (int t = 0; t < threads; t++)
+        for (int c = 0; c < RefClasses; c++)
+          unlisted[t][c] = new_active[t] ? quota[c] - distinct_held(t, c) : 0;
+      pushes.delete();
+      active = new_active;
+    endfunction
+
+    // A register a committed uop took from its thread's list
+    function void take_from_list(int thread, int rclass, int preg, longint unsigned tag);
+      if (unlisted[thread][rclass] > 0) begin
+        if (in_list[rclass][preg])
+          error($sformatf("thread %0d pc %h took register %0d/%0d ahead of its place in the list",
+                          thread, tag, rclass, preg));
+        unlisted[thread][rclass]--;
+        return;
+      end
+      order_checks[thread]++;
+      if (list[thread][rclass].size() == 0) begin
+        error($sformatf("thread %0d pc %h took register %0d/%0d from an empty list",
+                        thread, tag, rclass, preg));
+        return;
+      end
+      if (list[thread][rclass][0] != preg) begin
+        error($sformatf(
+              "thread %0d pc %h took register %0d/%0d, the list has %0d next (%0d entries)",
+              thread, tag, rclass, preg, list[thread][rclass][0], list[thread][rclass].size()));
+        // Step past the register taken, so that one fault is reported once
+        foreach (list[thread][rclass][k]) begin
+          if (list[thread][rclass][k] == preg) begin
+            list[thread][rclass].delete(k);
+            in_list[rclass][preg] = 0;
+            return;
+          end
+        end
+        return;
+      end
+      void'(list[thread][rclass].pop_front());
+      in_list[rclass][preg] = 0;
+    endfunction
+
+    // One commit slot with a destination. src_valid clear means a move from x0.
+    function void commit(int lane, int thread, longint unsigned tag, int rclass, int areg,
+                         int dst, int old_dst, bit move, bit marked, bit src_valid, int src_areg);
+      int expected;
+      if (active == '0) error($sformatf("thread %0d pc %h committed before any build", thread, tag));
+      if (dst < 0 || dst >= num_regs[rclass]) begin
+        error($sformatf("thread %0d pc %h: register %0d/%0d out of range", thread, tag, rclass, dst));
+        return;
+      end
+      if (old_dst != map[thread][rclass][areg])
+        error($sformatf("thread %0d pc %h releases register %0d/%0d, %s was mapped to %0d",
+                        thread, tag, rclass, old_dst, reg_name(rclass, areg),
+                        map[thread][rclass][areg]));
+
+      if (move) begin
+        moves[thread]++;
+        expected = src_valid ? map[thread][rclass][src_areg] : 0;
+        if (!marked)
+          error($sformatf("thread %0d pc %h: commit slot has move set on an unmarked uop",
+                          thread, tag));
+        else if (dst != expected)
+          error($sformatf("thread %0d pc %h: move shares register %0d/%0d, %s holds %0d",
+                          thread, tag, rclass, dst,
+                          src_valid ? reg_name(rclass, src_areg) : "x0", expected));
+        if (dst != 0) begin
+          if (holders[rclass][dst] == 0 || owner[rclass][dst] != thread)
+            error($sformatf("thread %0d pc %h: move shares register %0d/%0d, which no map of the thread holds",
+                            thread, tag, rclass, dst));
+          holders[rclass][dst]++;
+          owner[rclass][dst] = thread;
+          if (longint'(holders[rclass][dst]) > shared_peak[rclass])
+            shared_peak[rclass] = longint'(holders[rclass][dst]);
+        end
+      end else begin
+        if (dst == 0)
+          error($sformatf("thread %0d pc %h maps register 0 without a move", thread, tag));
+        else if (holders[rclass][dst] > 0)
+          error($sformatf("thread %0d pc %h took register %0d/%0d, held by %0d maps of thread %0d",
+                          thread, tag, rclass, dst, holders[rclass][dst], owner[rclass][dst]));
+        else if (first_release[rclass][dst] >= 0)
+          error($sformatf("thread %0d pc %h took register %0d/%0d, released in the same cycle",
+                          thread, tag, rclass, dst));
+        if (dst != 0) begin
+          take_from_list(thread, rclass, dst, tag);
+          holders[rclass][dst] = 1;
+          owner[rclass][dst] = thread;
+        end
+      end
+
+      release_reg(thread, rclass, map[thread][rclass][areg], lane);
+      map[thread][rclass][areg] = dst;
+    endfunction
+
+    // Pushes of the cycle's commits, each at the lowest lane that released its register
+    function void end_cycle();
+      for (int lane = 0; lane < 4; lane++) begin
+        foreach (pushes[k]) begin
+          nh_ref_push_t push;
+          push = pushes[k];
+          if (first_release[push.rclass][push.preg] != lane) continue;
+          if (holders[push.rclass][push.preg] != 0) continue;
+          list[push.thread][push.rclass].push_back(push.preg);
+          in_list[push.rclass][push.preg] = 1;
+        end
+      end
+      foreach (released[k]) first_release[released[k] / MaxRefPregs][released[k] % MaxRefPregs] = -1;
+      released.delete();
+      pushes.delete();
+    endfunction
+
+    // Every register other than 0 is in one list, held by the maps of one thread, or
+    // among the entries the walk placed, and each thread owns its quota
+    function void final_check();
+      int count[RefClasses][MaxRefPregs];
+      int first_owner[RefClasses][MaxRefPregs];
+      int seen[RefClasses][MaxRefPregs];
+      if (pushes.size() != 0) end_cycle();
+      if (active == '0) return;
+      for (int c = 0; c < RefClasses; c++) begin
+        for (int p = 0; p < MaxRefPregs; p++) begin
+          count[c][p] = 0;
+          first_owner[c][p] = -1;
+          seen[c][p] = 0;
+        end
+      end
+      for (int t = 0; t < threads; t++) begin
+        for (int c = 0; c < RefClasses; c++) begin
+          for (int a = 0; a < 32; a++) begin
+            int p;
+            p = map[t][c][a];
+            if (p == 0) continue;
+            count[c][p]++;
+            if (first_owner[c][p] < 0) first_owner[c][p] = t;
+            else if (first_owner[c][p] != t)
+              error($sformatf("register %0d/%0d is held by threads %0d and %0d", c, p,
+                              first_owner[c][p], t));
+          end
+          foreach (list[t][c][k]) seen[c][list[t][c][k]]++;
+        end
+      end
+      for (int c = 0; c < RefClasses; c++) begin
+        for (int p = 1; p < num_regs[c]; p++) begin
+          if (count[c][p] != holders[c][p])
+            error($sformatf("register %0d/%0d has %0d holders, %0d map entries hold it", c, p,
+                            holders[c][p], count[c][p]));
+          if (seen[c][p] > 1 || (seen[c][p] == 1 && count[c][p] > 0))
+            error($sformatf("register %0d/%0d is listed %0d times and held %0d times", c, p,
+                            seen[c][p], count[c][p]));
+        end
+      end
+      for (int t = 0; t < threads; t++) begin
+        if (!active[t]) continue;
+        for (int c = 0; c < RefClasses; c++) begin
+          int owned;
+          owned = unlisted[t][c] + list[t][c].size() + distinct_held(t, c);
+          if (owned != quota[c])
+            error($sformatf("thread %0d owns %0d registers of class %0d, quota %0d", t, owned, c,
+                            quota[c]));
+        end
+      end
+      for (int t = 0; t < threads; t++)
+        if (active[t])
+          $display("REGS: thread %0d moves %0d, list order checks %0d, lists %0d/%0d untaken walk entries %0d/%0d",
+                   t, moves[t], order_checks[t], list[t][0].size(), list[t][1].size(),
+                   unlisted[t][0], unlisted[t][1]);
+      $display("REGS: most maps on one register %0d integer, %0d FP; %0d errors", shared_peak[0],
+               shared_peak[1], error_count);
+    endfunction
+  endclass
+
 endpackage
 /* verilator lint_on UNUSEDSIGNAL */

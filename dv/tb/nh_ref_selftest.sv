@@ -3,6 +3,7 @@
 // +HEX=<image> +START=<pc> +LOG=<commit log> [+THREAD=<t>]
 // [+MUTATE=value|pc|cause|drop_store|delay_store +AT=<n>] [+EXPECT_FAIL]
 // or +HEX=<image> +START=<pc> +HEX2=<image> +START2=<pc>
+// or +REGMAP
 //
 // Run on a Spike log, this checks the model against Spike. With a fault
 // injected, it checks that the model reports it. With two images, the model
@@ -51,10 +52,57 @@ module nh_ref_selftest;
     else $display("nh_ref_selftest: PASS %s with %s", first_hex, second_hex);
   endfunction
 
+  // Register accounting on a short commit sequence of one thread with 8 registers per
+  // class, clean and with one fault each. The clean run shares P1 between x1 and x2,
+  // frees it and P3 in that order, and takes P1 again once the walk's entries are used.
+  function automatic int regmap_sequence(string fault);
+    nh_ref_regmap regs;
+    regs = new(1, 8, 8);
+    regs.rebuild(4'b0001);
+    regs.commit(0, 0, 'h100, 0, 1, 1, 0, 0, 0, 0, 0);
+    regs.commit(1, 0, 'h104, 0, 2, fault == "move_dst" ? 2 : 1, 0, 1, 1, 1, 1);
+    regs.commit(2, 0, 'h108, 0, 1, fault == "double_take" ? 1 : 2, fault == "old_dst" ? 0 : 1, 0,
+                0, 0, 0);
+    regs.end_cycle();
+    regs.commit(0, 0, 'h10c, 0, 3, 3, 0, 0, 0, 0, 0);
+    regs.commit(1, 0, 'h110, 0, 2, 4, 1, 0, 0, 0, 0);
+    regs.end_cycle();
+    regs.commit(0, 0, 'h114, 0, 3, 5, 3, 0, 0, 0, 0);
+    regs.end_cycle();
+    if (fault == "ahead") regs.commit(0, 0, 'h118, 0, 4, 1, 0, 0, 0, 0, 0);
+    else regs.commit(0, 0, 'h118, 0, 4, 6, 0, 0, 0, 0, 0);
+    regs.commit(1, 0, 'h11c, 0, 5, 7, 0, 0, 0, 0, 0);
+    regs.end_cycle();
+    regs.commit(0, 0, 'h120, 0, 6, fault == "leak" ? 3 : 1, 0, 0, 0, 0, 0);
+    regs.end_cycle();
+    regs.final_check();
+    return regs.errors();
+  endfunction
+
+  function automatic void run_regmap_cases();
+    string faults[6] = '{"", "move_dst", "double_take", "old_dst", "ahead", "leak"};
+    int failed;
+    failed = 0;
+    foreach (faults[k]) begin
+      int errors;
+      errors = regmap_sequence(faults[k]);
+      if ((errors != 0) != (faults[k] != "")) begin
+        $display("nh_ref_selftest: register accounting %s gave %0d errors",
+                 faults[k] == "" ? "without a fault" : faults[k], errors);
+        failed++;
+      end
+    end
+    if (failed != 0) $fatal(1, "nh_ref_selftest: FAIL register accounting");
+    $display("nh_ref_selftest: PASS register accounting, clean and 5 faults");
+  endfunction
+
   initial begin
     string log_file;
 
-    if ($value$plusargs("HEX2=%s", log_file)) begin
+    if ($test$plusargs("REGMAP")) begin
+      run_regmap_cases();
+      $finish;
+    end else if ($value$plusargs("HEX2=%s", log_file)) begin
       run_pair(log_file);
       $finish;
     end else begin

@@ -79,6 +79,7 @@ package nh_tb_gen_pkg;
     K_LRSC,
     K_MARKER,
     K_EXC,
+    K_MOVE,
     K_COUNT
   } kind_e;
 
@@ -362,6 +363,106 @@ package nh_tb_gen_pkg;
       endcase
     endfunction
 
+    // Register copies in every form the front end marks
+    function void emit_move(int rd, int rs);
+      int form;
+      form = rand_range(0, 4);
+      unique case (form)
+        0: emit(enc_i(0, rs, 0, rd, 'h13));
+        1: emit(enc_r(0, 0, rs, 0, rd, 'h33));
+        2: emit(enc_r(0, rs, 0, 0, rd, 'h33));
+        3: emit(enc_r(0, 0, rs, 6, rd, 'h33));
+        default: emit(enc_r(0, rs, 0, 6, rd, 'h33));
+      endcase
+    endfunction
+
+    function void emit_fp_move(int fd, int fs);
+      emit(enc_r('h11, fs, fs, 0, fd, 'h53));
+    endfunction
+
+    function void gen_move();
+      int pattern;
+      int first;
+      int second;
+      int third;
+      int links;
+      pattern = rand_range(0, 11);
+      first = operand_dst();
+      second = operand_dst();
+      third = operand_dst();
+      unique case (pattern)
+        // single copy, now and then of a base or the loop counter
+        0, 1: emit_move(first, rand_range(0, 3) == 0 ? rand_range(0, 31) : operand_src());
+
+        // chain of copies and a reader at its end
+        2: begin
+          links = rand_range(2, 5);
+          emit_move(first, operand_src());
+          repeat (links - 1) begin
+            second = operand_dst();
+            emit_move(second, first);
+            first = second;
+          end
+          emit(enc_r(0, operand_src(), first, 0, third, 'h33));
+        end
+
+        // from x0, and from a register that x0 was copied into
+        3: emit_move(first, 0);
+        4: begin
+          emit_move(first, 0);
+          emit_move(second, first);
+          emit(enc_r(0, second, second, 0, third, 'h33));
+        end
+
+        // source still in flight behind a divide, a multiply or a load
+        5: begin
+          if (rand_range(0, 1) != 0) emit(enc_r(1, operand_src(), operand_src(), 4, first, 'h33));
+          else emit(enc_r(1, operand_src(), operand_src(), 0, first, 'h33));
+          emit_move(second, first);
+          emit(enc_i(1, second, 0, third, 'h13));
+        end
+        6: begin
+          emit(enc_i(mem_offset(3), mem_base(), 3, first, 'h03));
+          emit_move(second, first);
+          emit(enc_r(0, second, operand_src(), 0, third, 'h33));
+        end
+
+        // several copies of one source, and several onto one destination
+        7: begin
+          links = rand_range(2, 6);
+          second = operand_src();
+          repeat (links) emit_move(operand_dst(), second);
+        end
+        8: begin
+          emit_move(first, operand_src());
+          emit_move(first, operand_src());
+          emit(enc_r(0, first, first, 0, second, 'h33));
+        end
+
+        // copy back and forth, and a copy onto itself
+        9: begin
+          emit_move(first, second);
+          emit_move(second, first);
+          if (rand_range(0, 1) != 0) emit_move(third, third);
+        end
+
+        // FP copies: single, chained, and many registers on one
+        default: begin
+          if (!use_fp) begin
+            emit_move(first, operand_src());
+          end else if (pattern == 10) begin
+            first = rand_range(0, 31);
+            emit_fp_move(first, rand_range(0, 31));
+            if (rand_range(0, 1) != 0) emit_fp_move(rand_range(0, 31), first);
+          end else begin
+            first = rand_range(0, 31);
+            links = rand_range(0, 3) == 0 ? 31 : rand_range(2, 8);
+            repeat (links) emit_fp_move(rand_range(0, 31), first);
+          end
+        end
+      endcase
+    endfunction
+
     function void gen_item(kind_e kind);
       item_start();
       unique case (kind)
@@ -377,6 +478,7 @@ package nh_tb_gen_pkg;
         K_LRSC: gen_lrsc();
         K_MARKER: gen_marker();
         K_EXC: gen_exc();
+        K_MOVE: gen_move();
         default: gen_alu();
       endcase
     endfunction

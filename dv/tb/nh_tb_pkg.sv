@@ -233,6 +233,20 @@ package nh_tb_pkg;
     return (written & enable_mask & 32'hF) | (written & (32'h1F << TbMdpIntervalLsb));
   endfunction
 
+  // Move elimination control and counter, typed in from the register map like the
+  // predictor's
+  localparam apb_addr_t TbMoveCtrlAddr = 12'h014;
+  localparam apb_addr_t TbMoveCounterBase = 12'h208;
+  localparam int TbMoveClassLsb = 8;
+
+  function automatic apb_addr_t move_elim_addr(int t);
+    return TbMoveCounterBase + apb_addr_t'(t) * 12'h010;
+  endfunction
+
+  function automatic logic [31:0] move_ctrl_value(logic [3:0] enable, move_class_e classes);
+    return 32'(enable) | (32'(classes) << TbMoveClassLsb);
+  endfunction
+
   // Instruction fields
   function automatic logic [4:0] insn_rd(logic [31:0] insn);
     return insn[11:7];
@@ -362,6 +376,7 @@ package nh_tb_pkg;
           return uop_illegal(CauseIllegal);
         uop.src1 = aref(1, RC_INT, rs1);
         uop.dst  = aref(1, RC_INT, rd);
+        uop.is_move = insn[6:0] == 7'h13 && funct3 == 3'd0 && insn[31:20] == 12'd0 && rd != 5'd0;
       end
 
       7'h33, 7'h3B: begin
@@ -380,6 +395,11 @@ package nh_tb_pkg;
           end
         end else if (funct7 != 7'h00 && funct7 != 7'h20) begin
           return uop_illegal(CauseIllegal);
+        end else if (insn[6:0] == 7'h33 && funct7 == 7'h00 && funct3 inside {3'd0, 3'd6} &&
+                     (rs1 == 5'd0 || rs2 == 5'd0) && rd != 5'd0) begin
+          uop.is_move = 1'b1;
+          uop.src1 = aref(1, RC_INT, rs1 == 5'd0 ? rs2 : rs1);
+          uop.src2 = aref(0, RC_INT, 5'd0);
         end
       end
 
@@ -441,6 +461,10 @@ package nh_tb_pkg;
             uop.src1 = aref(1, RC_FP, rs1);
             uop.src2 = aref(1, RC_FP, rs2);
             uop.dst  = aref(1, RC_FP, rd);
+            if (funct3 == 3'd0 && rs1 == rs2) begin
+              uop.is_move = 1'b1;
+              uop.src2 = aref(0, RC_FP, 5'd0);
+            end
           end
           7'h61: begin
             if (rs2 > 5'd3) return uop_illegal(CauseIllegal);
@@ -697,8 +721,9 @@ package nh_tb_pkg;
           7'h09:   result = fp_canon($bitstoreal(a) * $bitstoreal(b));
           7'h0D:   result = fp_canon($bitstoreal(a) / $bitstoreal(b));
           7'h11: begin
+            // A move's uop names its source once, so b reads 0 there
             unique case (funct3)
-              3'd0: result = {b[63], a[62:0]};
+              3'd0: result = insn[19:15] == insn[24:20] ? a : {b[63], a[62:0]};
               3'd1: result = {~b[63], a[62:0]};
               default: result = {a[63] ^ b[63], a[62:0]};
             endcase

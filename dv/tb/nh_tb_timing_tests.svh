@@ -15,6 +15,7 @@ typedef struct {
   longint unsigned take_cycle;
   longint unsigned flush_cycle;
   preg_ref_t dst;
+  bit pops;
 } track_entry_t;
 
 typedef enum byte {
@@ -39,6 +40,7 @@ int track_quota[2];
 
 // Register ownership, as far as the ports show it
 preg_state_e preg_state[2][TrackRegs];
+int preg_holders[2][TrackRegs];
 int preg_thread[2][TrackRegs];
 int preg_rob[2][TrackRegs];
 preg_t track_committed_map[Threads][2][32];
@@ -114,6 +116,7 @@ function automatic void track_start(smt_mode_e mode, int rob_cap[Threads], int s
   for (int c = 0; c < 2; c++) begin
     for (int p = 0; p < TrackRegs; p++) begin
       preg_state[c][p]  = PREG_FREE;
+      preg_holders[c][p] = 0;
       preg_thread[c][p] = -1;
       preg_rob[c][p]    = -1;
     end
@@ -158,7 +161,7 @@ endfunction
 
 function automatic void track_kill(int thread, int index);
   track_unwait(index);
-  if (track_writes(track_rob[index].uop)) track_inflight[thread][track_rob[index].uop.dst.rclass]--;
+  if (track_rob[index].pops) track_inflight[thread][track_rob[index].uop.dst.rclass]--;
   if (track_rob[index].issued && track_rob[index].dst.valid) begin
     preg_ref_t dst;
     dst = track_rob[index].dst;
@@ -286,7 +289,7 @@ function automatic void track_commit(int slot);
     preg_t old;
     c = int'(track_rob[i].uop.dst.rclass);
     a = int'(track_rob[i].uop.dst.idx);
-    track_inflight[t][c]--;
+    if (track_rob[i].pops) track_inflight[t][c]--;
     if (!report.dst_areg.valid || report.dst_areg != track_rob[i].uop.dst || !report.dst.valid ||
         report.dst.rclass != track_rob[i].uop.dst.rclass)
       nh_tb_log::error(
@@ -312,13 +315,34 @@ function automatic void track_commit(int slot);
                          a,
                          track_committed_map[t][c][a]
                          ));
-      if (track_committed_map[t][c][a] != 0) begin
-        preg_state[c][track_committed_map[t][c][a]] = PREG_FREE;
-        track_mapped[t][c]--;
+      // An eliminated move shares its source's register, register 0 included
+      if (report.move) begin
+        areg_ref_t source;
+        preg_t shared;
+        source = track_rob[i].uop.src1;
+        shared = source.valid ? track_committed_map[t][c][source.idx] : '0;
+        if (report.dst.idx != shared)
+          nh_tb_log::error($sformatf(
+                           "thread %0d move %h shares register %0d/%0d, its source holds %0d",
+                           t,
+                           commit_tag[slot],
+                           c,
+                           report.dst.idx,
+                           shared
+                           ));
+        if (report.dst.idx != 0) preg_holders[c][report.dst.idx]++;
       end
-      if (report.dst.idx == 0)
+      if (track_committed_map[t][c][a] != 0) begin
+        preg_holders[c][track_committed_map[t][c][a]]--;
+        if (preg_holders[c][track_committed_map[t][c][a]] <= 0) begin
+          preg_holders[c][track_committed_map[t][c][a]] = 0;
+          preg_state[c][track_committed_map[t][c][a]] = PREG_FREE;
+          track_mapped[t][c]--;
+        end
+      end
+      if (!report.move && report.dst.idx == 0)
         nh_tb_log::error($sformatf("thread %0d commit of %h maps register 0", t, commit_tag[slot]));
-      else begin
+      else if (!report.move) begin
         if (preg_state[c][report.dst.idx] == PREG_MAPPED)
           nh_tb_log::error($sformatf(
                            "thread %0d commit of %h maps register %0d/%0d, already mapped to x%0d of thread %0d",
@@ -330,6 +354,7 @@ function automatic void track_commit(int slot);
                            preg_thread[c][report.dst.idx]
                            ));
         preg_state[c][report.dst.idx]  = PREG_MAPPED;
+        preg_holders[c][report.dst.idx] = 1;
         preg_thread[c][report.dst.idx] = t;
         preg_rob[c][report.dst.idx]    = a;
         track_mapped[t][c]++;
@@ -375,7 +400,9 @@ function automatic void track_allocate();
       if (pending_uop[k].port inside {PORT_BRANCH, PORT_STORE}) track_waiting_a[t]++;
       if (pending_uop[k].port inside {PORT_MULDIV, PORT_FP}) track_waiting_b[t]++;
     end
-    if (track_writes(pending_uop[k])) track_inflight[t][pending_uop[k].dst.rclass]++;
+    // A move that may be eliminated pops nothing, so the quota bound leaves it out
+    track_rob[i].pops = track_writes(pending_uop[k]) && !(pending_uop[k].is_move && move_enable[t]);
+    if (track_rob[i].pops) track_inflight[t][pending_uop[k].dst.rclass]++;
     for (int c = 0; c < 2; c++)
     if (pending_pc[k] == track_fill_pc[t][c]) track_in_use_max[t][c] = 0;
     track_tail[t] = track_next(t, i);

@@ -1336,6 +1336,7 @@ module nh_tb_top;
     end
   endtask
 
+  `include "nh_tb_move_check.svh"
   `include "nh_tb_flush_check.svh"
   `include "nh_tb_tests.svh"
 
@@ -1365,9 +1366,13 @@ module nh_tb_top;
 
     fork
       begin
+        string run_name;
         apply_reset(5);
         clear_run();
-        run_test(test_name);
+        move_variant_start(test_name, run_name);
+        run_test(run_name);
+        move_variant_finish(test_name, run_name);
+        regmap_final_check();
       end
       begin
         wait (cycle >= longint'(max_cycles));

@@ -101,6 +101,8 @@ rv64-refcheck: $(RV64_REFCHECK_BIN) $(RV64_REF_LOGS) $(RV64_HEX)
 			>$(RV64_BUILD)/mp_pair.$$seed.refcheck.log 2>&1; \
 		then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL mp pair seed $$seed"; fi; \
 	done; \
+	if $(RV64_REFCHECK_BIN) +REGMAP >$(RV64_BUILD)/regmap.refcheck.log 2>&1; \
+	then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL register accounting cases"; fi; \
 	echo "rv64-refcheck: $$passed passed, $$failed failed"; test $$failed -eq 0
 
 # Testbench commit log against Spike: RV64_COMPARE lists thread=program.slot
