@@ -1,6 +1,7 @@
 // Register accounting at the commit port and the move elimination variants, included in nh_tb_top
 
-nh_ref_regmap regmap = new(Threads, int'(Cfg.int_pregs), int'(Cfg.fp_pregs));
+nh_ref_regmap regmap;
+initial regmap = new(Threads, int'(Cfg.int_pregs), int'(Cfg.fp_pregs));
 logic [Threads-1:0] move_enable = '0;
 int move_weight = 0;
 
@@ -113,7 +114,7 @@ endtask
 // +MOVE_ENABLE on an RV64 run fails a thread that ran a program without an eliminated move
 task automatic move_variant_finish(string name, string base);
   logic [Threads-1:0] running;
-  if (!move_enable) return;
+  if (move_enable == '0) return;
   if (name == "rv64") begin
     for (int t = 0; t < Threads; t++) running[t] = thread_used[t];
     move_counter_check(running, 1);

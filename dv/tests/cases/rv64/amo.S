@@ -34,7 +34,8 @@ _start:
 1:
   lr.d t2, (s5)
   addi t2, t2, 3
-  sc.d t3, t2, (s5)
+  mv s8, t2
+  sc.d t3, s8, (s5)
   bnez t3, 1b
   addi s6, s6, -1
   bnez s6, 1b
@@ -51,7 +52,8 @@ _start:
   fence rw, rw
   sd a1, 40(s0)
   fence w, w
-  sd s2, 48(s0)
+  mv s9, s2
+  sd s9, 48(s0)
   fence
   ld t4, 16(s0)
   lw t5, 24(s0)

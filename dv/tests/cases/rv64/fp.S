@@ -15,11 +15,13 @@ _start:
   fsub.d fa3, fa0, fa1
   fmul.d fa4, fa0, fa1
   fdiv.d fa5, fa0, fa1
-  fsd fa2, 0(s1)
+  fmv.d fa6, fa2
+  fsd fa6, 0(s1)
   fsd fa3, 8(s1)
   fsd fa4, 16(s1)
   fsd fa5, 24(s1)
-  fmv.x.d a0, fa5
+  fmv.d ft6, fa5
+  fmv.x.d a0, ft6
   sd a0, 32(s1)
 
   # Conversions to integers, nearest-even and toward zero

@@ -28,7 +28,8 @@ _start:
   sd a1, 8(s1)
   sd a2, 16(s1)
   sd a3, 24(s1)
-  sd a4, 32(s1)
+  mv s3, a4
+  sd s3, 32(s1)
   sd a5, 40(s1)
   sd a6, 48(s1)
   sd a7, 56(s1)
@@ -36,7 +37,8 @@ _start:
   sd t3, 72(s1)
   sd t4, 80(s1)
   sd t5, 88(s1)
-  sd t6, 96(s1)
+  mv s4, t6
+  sd s4, 96(s1)
   addi s0, s0, 16
   addi s1, s1, 104
   addi s2, s2, -1

@@ -15,8 +15,10 @@ _start:
   slli t1, t0, 3
   add t1, s0, t1
   mul t2, t0, s2
-  sd t2, 0(t1)
-  sb s2, 3(t1)
+  mv s3, t2
+  sd s3, 0(t1)
+  mv a1, s2
+  sb a1, 3(t1)
   sh t0, 6(t1)
   addi t0, t0, 1
   li t3, 32

@@ -158,6 +158,25 @@ rv64-run-mdp:
 		else echo "mdp $$set: no predictor counters in $$log"; status=1; fi; \
 	done; exit $$status
 
+# The same runs with move elimination enabled on every thread by +MOVE_ENABLE=1. A set
+# fails when a thread that ran a program eliminated no move or its NH_CNT_MOVE_ELIM
+# differs from the moves seen at the commit port, and each set's counters are printed.
+RV64_MOVE_RUN_DIR := $(BUILD)/rv64run-move
+
+.PHONY: rv64-run-move
+rv64-run-move:
+	@status=0; $(MAKE) --no-print-directory rv64-run BUILD=$(BUILD) RV64_RUN_DIR=$(RV64_MOVE_RUN_DIR) \
+		RV64_RUN_ARGS="$(RV64_RUN_ARGS) +MOVE_ENABLE=1" || status=1; \
+	for set in $(RV64_RUN_SETS); do \
+		log=$(RV64_MOVE_RUN_DIR)/$$set.sim.log; \
+		if grep -q '^move: elimination enabled on every thread$$' $$log 2>/dev/null && \
+			grep -q '^MEASURE moves_eliminated_t3 ' $$log; then \
+			awk -v set=$$set '$$1 == "MEASURE" && $$2 ~ /^moves_eliminated_t[0-3]$$/ \
+				{ value = value " " int($$3) } \
+				END { printf "move %s: eliminated per thread%s\n", set, value }' $$log; \
+		else echo "move $$set: no move counters in $$log"; status=1; fi; \
+	done; exit $$status
+
 # Memory-order checker on its directed cases
 TSO_SELFTEST_DIR := $(BUILD)/tsocheck
 TSO_SELFTEST_BIN := $(TSO_SELFTEST_DIR)/nh_tso_selftest

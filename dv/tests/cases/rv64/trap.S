@@ -12,7 +12,8 @@ _start:
   sd a0, 0(s0)
   sw a0, 8(s1)
   lbu a1, 3(s1)
-  sd a1, 8(s0)
+  mv a2, a1
+  sd a2, 8(s0)
   fld fa0, 16(s1)
   fsd fa0, 16(s0)
 
@@ -28,7 +29,8 @@ _start:
 1:
   lw t1, 0(s1)
   addi t1, t1, 1
-  sw t1, 40(s0)
+  mv t2, t1
+  sw t2, 40(s0)
   addi t0, t0, -1
   bnez t0, 1b
   ld a0, 40(s0)
