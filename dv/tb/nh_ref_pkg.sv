@@ -1102,6 +1102,7 @@ package nh_ref_pkg;
     nh_ref_push_t pushes[$];
     int released[$];
     longint unsigned moves[MaxRefThreads];
+    longint unsigned marked[MaxRefThreads];
     longint unsigned order_checks[MaxRefThreads];
     longint unsigned shared_peak[RefClasses];
     longint unsigned cycle;
@@ -1134,6 +1135,7 @@ package nh_ref_pkg;
     function void reset();
       for (int t = 0; t < MaxRefThreads; t++) begin
         moves[t] = 0;
+        marked[t] = 0;
         order_checks[t] = 0;
         for (int c = 0; c < RefClasses; c++) begin
           for (int a = 0; a < 32; a++) map[t][c][a] = 0;
@@ -1261,6 +1263,7 @@ package nh_ref_pkg;
                         thread, tag, rclass, old_dst, reg_name(rclass, areg),
                         map[thread][rclass][areg]));
 
+      if (marked) marked[thread]++;
       if (move) begin
         moves[thread]++;
         expected = src_valid ? map[thread][rclass][src_areg] : 0;
@@ -1369,9 +1372,10 @@ package nh_ref_pkg;
       end
       for (int t = 0; t < threads; t++)
         if (active[t])
-          $display("REGS: thread %0d moves %0d, list order checks %0d, lists %0d/%0d untaken walk entries %0d/%0d",
-                   t, moves[t], order_checks[t], list[t][0].size(), list[t][1].size(),
-                   unlisted[t][0], unlisted[t][1]);
+          $display({"REGS: thread %0d eliminated %0d of %0d copies, list order checks %0d, ",
+                    "listed %0d/%0d, walk entries untaken %0d/%0d"}, t, moves[t], marked[t],
+                   order_checks[t], list[t][0].size(), list[t][1].size(), unlisted[t][0],
+                   unlisted[t][1]);
       $display("REGS: most maps on one register %0d integer, %0d FP; %0d errors", shared_peak[0],
                shared_peak[1], error_count);
     endfunction
