@@ -1102,7 +1102,7 @@ package nh_ref_pkg;
     nh_ref_push_t pushes[$];
     int released[$];
     longint unsigned moves[MaxRefThreads];
-    longint unsigned marked[MaxRefThreads];
+    longint unsigned copies[MaxRefThreads];
     longint unsigned order_checks[MaxRefThreads];
     longint unsigned shared_peak[RefClasses];
     longint unsigned cycle;
@@ -1135,7 +1135,7 @@ package nh_ref_pkg;
     function void reset();
       for (int t = 0; t < MaxRefThreads; t++) begin
         moves[t] = 0;
-        marked[t] = 0;
+        copies[t] = 0;
         order_checks[t] = 0;
         for (int c = 0; c < RefClasses; c++) begin
           for (int a = 0; a < 32; a++) map[t][c][a] = 0;
@@ -1263,7 +1263,7 @@ package nh_ref_pkg;
                         thread, tag, rclass, old_dst, reg_name(rclass, areg),
                         map[thread][rclass][areg]));
 
-      if (marked) marked[thread]++;
+      if (marked) copies[thread]++;
       if (move) begin
         moves[thread]++;
         expected = src_valid ? map[thread][rclass][src_areg] : 0;
@@ -1373,7 +1373,7 @@ package nh_ref_pkg;
       for (int t = 0; t < threads; t++)
         if (active[t])
           $display({"REGS: thread %0d eliminated %0d of %0d copies, list order checks %0d, ",
-                    "listed %0d/%0d, walk entries untaken %0d/%0d"}, t, moves[t], marked[t],
+                    "listed %0d/%0d, walk entries untaken %0d/%0d"}, t, moves[t], copies[t],
                    order_checks[t], list[t][0].size(), list[t][1].size(), unlisted[t][0],
                    unlisted[t][1]);
       $display("REGS: most maps on one register %0d integer, %0d FP; %0d errors", shared_peak[0],
