@@ -12,6 +12,10 @@
 //   ref.store_performed(thread, addr, mask, data) store seen on the cache store port
 //   ref.errors(), ref.final_check()
 //
+//   nh_ref_regmap regs = new(threads, int_regs, fp_regs)
+//   regs.rebuild(active), regs.commit(lane, thread, pc, class, areg, dst, old_dst, move, ...)
+//   regs.end_cycle() after each cycle's commits, regs.reset(), regs.final_check()
+//
 // Optional settings: set_fault_range(lo, hi), set_shared_range(lo, hi),
 // set_strict(thread, strict), set_strict_next(thread, strict), region_reset(thread),
 // set_cycle(cycle).
