@@ -394,13 +394,15 @@ function automatic void track_allocate();
     track_rob[i].uop = pending_uop[k];
     track_rob[i].lane = k;
     track_rob[i].take_cycle = pending_cycle;
-    track_rob[i].scheduled = pending_uop[k].port != PORT_NONE && !pending_uop[k].fe_exc;
+    // A move that may be eliminated takes no scheduler entry and pops nothing, so the
+    // scheduler and quota bounds leave it out
+    track_rob[i].scheduled = pending_uop[k].port != PORT_NONE && !pending_uop[k].fe_exc &&
+        !(pending_uop[k].is_move && move_enable[t]);
     if (track_rob[i].scheduled) begin
       track_waiting[t]++;
       if (pending_uop[k].port inside {PORT_BRANCH, PORT_STORE}) track_waiting_a[t]++;
       if (pending_uop[k].port inside {PORT_MULDIV, PORT_FP}) track_waiting_b[t]++;
     end
-    // A move that may be eliminated pops nothing, so the quota bound leaves it out
     track_rob[i].pops = track_writes(pending_uop[k]) && !(pending_uop[k].is_move && move_enable[t]);
     if (track_rob[i].pops) track_inflight[t][pending_uop[k].dst.rclass]++;
     for (int c = 0; c < 2; c++)
