@@ -1376,10 +1376,8 @@ package nh_ref_pkg;
       end
       for (int t = 0; t < threads; t++)
         if (active[t])
-          $display({"REGS: thread %0d eliminated %0d of %0d copies, list order checks %0d, ",
-                    "listed %0d/%0d, walk entries untaken %0d/%0d"}, t, moves[t], copies[t],
-                   order_checks[t], list[t][0].size(), list[t][1].size(), unlisted[t][0],
-                   unlisted[t][1]);
+          $display("REGS: thread %0d eliminated %0d of %0d copies, %0d list order checks", t,
+                   moves[t], copies[t], order_checks[t]);
       $display("REGS: most maps on one register %0d integer, %0d FP; %0d errors", shared_peak[0],
                shared_peak[1], error_count);
     endfunction
