@@ -1375,7 +1375,7 @@ package nh_ref_pkg;
         end
       end
       for (int t = 0; t < threads; t++)
-        if (active[t])
+        if (active[t] || copies[t] != 0)
           $display("REGS: thread %0d eliminated %0d of %0d copies, %0d list order checks", t,
                    moves[t], copies[t], order_checks[t]);
       $display("REGS: most maps on one register %0d integer, %0d FP; %0d errors", shared_peak[0],

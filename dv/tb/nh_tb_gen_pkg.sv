@@ -547,9 +547,13 @@ package nh_tb_gen_pkg;
         if (rand_range(0, 3) == 0) emit(enc_u(rand_range(0, 'hFFFFF), r, 'h37));
         emit(enc_i(rand_range(-2048, 2047), rand_range(0, 3) == 0 ? r : 0, 0, r, 'h13));
       end
+
+      // Copies this early reach commit before a mode change a few hundred cycles in
+      if (weight[K_MOVE] > 0) repeat (4) emit_move(operand_dst(), operand_src());
       if (use_fp) begin
         for (int f = 0; f < 32; f++)
         emit(enc_r('h69, 2, rand_range(1, NumOperandRegs), 0, f, 'h53));
+        if (weight[K_MOVE] > 0) emit_fp_move(rand_range(0, 31), rand_range(0, 31));
       end
     endfunction
 
