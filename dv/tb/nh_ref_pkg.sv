@@ -1213,9 +1213,17 @@ package nh_ref_pkg;
           end
         end
       end
-      for (int t = 0; t < threads; t++)
-        for (int c = 0; c < RefClasses; c++)
+      for (int t = 0; t < threads; t++) begin
+        for (int c = 0; c < RefClasses; c++) begin
+          int entries;
           unlisted[t][c] = new_active[t] ? quota[c] - distinct_held(t, c) : 0;
+          entries = 0;
+          for (int a = 0; a < 32; a++) if (map[t][c][a] != 0) entries++;
+          if (entries > distinct_held(t, c))
+            $display("REGS: rebuild keeps %0d registers of class %0d for %0d map entries of thread %0d",
+                     distinct_held(t, c), c, entries, t);
+        end
+      end
       pushes.delete();
       active = new_active;
     endfunction
