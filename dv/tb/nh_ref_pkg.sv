@@ -1187,9 +1187,10 @@ package nh_ref_pkg;
       end
     endfunction
 
-    // New free lists from the surviving maps. A thread that leaves the mode loses its
-    // maps, and a thread that is active in both keeps them.
-    function void rebuild(logic [MaxRefThreads-1:0] new_active);
+    // New free lists from the surviving maps. A thread that has left the mode since the
+    // last rebuild loses its maps, even when it is active again, and a thread that stayed
+    // active keeps them.
+    function void rebuild(logic [MaxRefThreads-1:0] new_active, logic [MaxRefThreads-1:0] left);
       int count;
       count = 0;
       for (int t = 0; t < threads; t++) if (new_active[t]) count++;
@@ -1202,7 +1203,7 @@ package nh_ref_pkg;
       for (int t = 0; t < threads; t++) begin
         for (int c = 0; c < RefClasses; c++) begin
           list[t][c].delete();
-          if (!new_active[t]) begin
+          if (!new_active[t] || left[t]) begin
             for (int a = 0; a < 32; a++) begin
               if (map[t][c][a] != 0) begin
                 holders[c][map[t][c][a]]--;

@@ -58,7 +58,7 @@ module nh_ref_selftest;
   function automatic int regmap_sequence(string fault);
     nh_ref_regmap regs;
     regs = new(1, 8, 8);
-    regs.rebuild(4'b0001);
+    regs.rebuild(4'b0001, 4'b0000);
     regs.commit(0, 0, 'h100, 0, 1, 1, 0, 0, 0, 0, 0);
     regs.commit(1, 0, 'h104, 0, 2, fault == "move_dst" ? 2 : 1, 0, 1, 1, 1, 1);
     regs.commit(2, 0, 'h108, 0, 1, fault == "double_take" ? 1 : 2, fault == "old_dst" ? 0 : 1, 0,

@@ -7,16 +7,33 @@ int move_weight = 0;
 
 // Every commit slot with a destination goes through the register accounting. The
 // lists are rebuilt at the first commit after the live thread mask has changed,
-// since no thread commits while a mode change rebuilds them.
+// since no thread commits while a mode change rebuilds them. A thread that left the
+// mask in between has been started again with its maps at register 0.
+logic [Threads-1:0] regmap_active_seen;
+logic [Threads-1:0] regmap_left;
+bit regmap_changed;
+
 always @(posedge clk) begin
   regmap.cycle = cycle;
   if (!rst_n) begin
     regmap.reset();
+    regmap_active_seen = '0;
+    regmap_left = '0;
+    regmap_changed = 0;
   end else begin
     bit any_commit;
+    if (active != regmap_active_seen) begin
+      regmap_left |= regmap_active_seen & ~active;
+      regmap_active_seen = active;
+      regmap_changed = 1;
+    end
     any_commit = 0;
     for (int s = 0; s < CommitWidth; s++) if (commit[s].valid) any_commit = 1;
-    if (any_commit && 4'(active) != regmap.active) regmap.rebuild(4'(active));
+    if (any_commit && regmap_changed && active != '0) begin
+      regmap.rebuild(4'(active), 4'(regmap_left));
+      regmap_left = '0;
+      regmap_changed = 0;
+    end
 
     for (int s = 0; s < CommitWidth; s++) begin
       nh_commit_t slot;
