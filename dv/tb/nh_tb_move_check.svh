@@ -3,7 +3,6 @@
 nh_ref_regmap regmap;
 initial regmap = new(Threads, int'(Cfg.int_pregs), int'(Cfg.fp_pregs));
 logic [Threads-1:0] move_enable = '0;
-int move_weight = 0;
 
 // Every commit slot with a destination goes through the register accounting. The
 // lists are rebuilt at the first commit after the live thread mask has changed,
@@ -87,7 +86,6 @@ function automatic logic [Threads-1:0] move_variant_threads(string base);
 endfunction
 
 function automatic void move_mix(int weight);
-  move_weight = weight;
   for (int t = 0; t < Threads; t++) gen[t].weight[K_MOVE] = weight;
 endfunction
 
