@@ -55,6 +55,19 @@ module nh_tb_top;
   nh_atomic_wr_t atomic_wr;
   int cache_outstanding;
 
+  // Copies marked for the move tests when the front-end model leaves them unmarked
+  bit move_mark_on;
+  nh_uop_t [Threads-1:0][GroupWidth-1:0] fe_uop_marked;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int i = 0; i < GroupWidth; i++) begin
+        fe_uop_marked[t][i] = move_mark_on ? move_mark(fe_uop[t][i], fe_payload[t][i].insn) :
+            fe_uop[t][i];
+      end
+    end
+  end
+
   nh_smt #(
       .Cfg      (Cfg),
       .payload_t(nh_tb_payload_t),
@@ -71,7 +84,7 @@ module nh_tb_top;
       .pready_o        (pready),
       .pslverr_o       (pslverr),
       .fe_valid_i      (fe_valid),
-      .fe_uop_i        (fe_uop),
+      .fe_uop_i        (fe_uop_marked),
       .fe_payload_i    (fe_payload),
       .fe_tag_i        (fe_tag),
       .fe_take_valid_o (fe_take_valid),
@@ -1338,9 +1351,11 @@ module nh_tb_top;
 
   `include "nh_tb_flush_check.svh"
   `include "nh_tb_tests.svh"
+  `include "nh_tb_move_tests.svh"
 
   initial begin
     int max_cycles;
+    bit move_test_found;
     commit_log = 0;
     tso = null;
     cycle = 0;
@@ -1367,7 +1382,8 @@ module nh_tb_top;
       begin
         apply_reset(5);
         clear_run();
-        run_test(test_name);
+        run_move_test(test_name, move_test_found);
+        if (!move_test_found) run_test(test_name);
       end
       begin
         wait (cycle >= longint'(max_cycles));
