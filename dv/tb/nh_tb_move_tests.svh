@@ -1,15 +1,6 @@
 // Move-elimination tests, included in nh_tb_top
 
-// Register map entries typed in from the register description
-localparam apb_addr_t TbMoveCtrlAddr = 12'h014;
-localparam apb_addr_t TbMoveCountBase = 12'h208;
-localparam apb_addr_t TbMoveCountStride = 12'h010;
-localparam int TbMoveClassLsb = 8;
 localparam int MoveRegs = Cfg.int_pregs > Cfg.fp_pregs ? Cfg.int_pregs : Cfg.fp_pregs;
-
-function automatic apb_addr_t move_count_addr(int t);
-  return TbMoveCountBase + apb_addr_t'(t) * TbMoveCountStride;
-endfunction
 
 // Register copies as the front end must mark them
 typedef struct {
@@ -46,17 +37,6 @@ function automatic move_insn_t move_decode(logic [31:0] insn);
   return m;
 endfunction
 
-// Marks a copy when the front-end model does not, with its source in src1
-function automatic nh_uop_t move_mark(nh_uop_t uop, logic [31:0] insn);
-  move_insn_t m;
-  m = move_decode(insn);
-  if (!uop.valid || uop.fe_exc || uop.is_move || !m.is_move) return uop;
-  uop.is_move = 1'b1;
-  uop.src1 = aref(1, m.rclass, 5'(m.src));
-  uop.src2 = '0;
-  return uop;
-endfunction
-
 // Enable changes as the test wrote them, for the expected decision of each take
 typedef struct {
   longint unsigned cycle;
@@ -67,7 +47,7 @@ typedef struct {
 move_switch_t move_switches[$];
 
 task automatic move_ctrl(logic [3:0] enable, move_class_e classes);
-  nh_cfg_write(TbMoveCtrlAddr, 32'(enable) | (32'(classes) << TbMoveClassLsb));
+  nh_cfg_write(TbMoveCtrlAddr, move_ctrl_value(enable, classes));
   wait_not_busy(200);
   nh_cfg_write(NH_COMMIT, 1);
   move_switches.push_back('{cycle: apb_access_cycle, enable: enable, classes: classes});
@@ -614,10 +594,10 @@ function automatic void probe_check(int thread, smt_mode_e mode);
 endfunction
 
 // NH_CNT_MOVE_ELIM of every thread against the moves committed with move set
-task automatic move_counter_check();
+task automatic move_test_counter_check();
   for (int t = 0; t < Threads; t++) begin
     logic [31:0] value;
-    nh_cfg_read(move_count_addr(t), value);
+    nh_cfg_read(move_elim_addr(t), value);
     $display("MEASURE move_elim_t%0d %0d committed %0d of %0d marked", t, value,
              move_elim_commits[t], move_marked_commits[t]);
     if (value != 32'(move_elim_commits[t]))
@@ -686,7 +666,7 @@ task automatic run_move_throughput(smt_mode_e mode, bit enable, real min_commits
   if (min_renames == 0) measure("renames_per_cycle", rename_rate);
   wait_programs(100000);
   finish_check();
-  move_counter_check();
+  move_test_counter_check();
   for (int t = 0; t < count; t++) begin
     longint unsigned expected;
     expected = enable ? move_marked_commits[t] : 0;
@@ -749,7 +729,7 @@ task automatic run_move_chain(bit enable, int links);
   start_programs(used);
   wait_programs(200000);
   finish_check();
-  move_counter_check();
+  move_test_counter_check();
 
   foreach (histogram[d]) histogram[d] = 0;
   measured = 0;
@@ -817,7 +797,7 @@ task automatic run_move_last_commit_change(int changes);
     nh_tb_log::error("the probe started before the last mode change");
   wait_programs(200000);
   finish_check();
-  move_counter_check();
+  move_test_counter_check();
   probe_check(0, SMT4);
   measure("reconfig_flushes", real'(move_reconfig_flushes));
   move_require("change_after_move_and_shared_release", seen_move_last_commit_change);
@@ -883,7 +863,7 @@ task automatic run_move_all_shared();
   start_programs(used);
   wait_programs(200000);
   finish_check();
-  move_counter_check();
+  move_test_counter_check();
   for (int t = 0; t < Threads; t++) probe_check(t, SMT4);
   measure("fp_holders_max", real'(move_holders_max[RC_FP]));
   measure("int_holders_max", real'(move_holders_max[RC_INT]));
@@ -954,7 +934,7 @@ task automatic run_move_shared_mode_change(bit to_smt4);
   end
   wait_programs(200000);
   finish_check();
-  move_counter_check();
+  move_test_counter_check();
   for (int t = 0; t < 2; t++) probe_check(t, final_mode);
 endtask
 
@@ -1016,16 +996,16 @@ task automatic run_move_disable_shared();
 
   move_ctrl(4'h0, MOVE_CLASS_BOTH);
   for (int t = 0; t < Threads; t++) begin
-    nh_cfg_read(move_count_addr(t), count_at_disable[t]);
+    nh_cfg_read(move_elim_addr(t), count_at_disable[t]);
     if (move_holders[RC_FP][move_map[t][RC_FP][0]] != 32)
       nh_tb_log::error($sformatf("thread %0d no longer shared its FP registers at the disable", t));
   end
   wait_programs(200000);
   finish_check();
-  move_counter_check();
+  move_test_counter_check();
   for (int t = 0; t < Threads; t++) begin
     logic [31:0] value;
-    nh_cfg_read(move_count_addr(t), value);
+    nh_cfg_read(move_elim_addr(t), value);
     if (value != count_at_disable[t])
       nh_tb_log::error($sformatf("NH_CNT_MOVE_ELIM(%0d) rose from %0d to %0d after the disable", t,
                                  count_at_disable[t], value));
@@ -1084,7 +1064,7 @@ task automatic run_move_flush(int blocks);
   start_programs(used);
   wait_programs(400000);
   finish_check();
-  move_counter_check();
+  move_test_counter_check();
   for (int t = 0; t < Threads; t++) probe_check(t, SMT4);
   move_require("branch_flush_moves_both_sides", seen_move_branch_both_sides);
   move_require("branch_flush_with_move_commit", seen_move_branch_at_commit);
@@ -1141,7 +1121,7 @@ task automatic run_move_reconfig_flush(int changes);
   end
   wait_programs(400000);
   finish_check();
-  move_counter_check();
+  move_test_counter_check();
   for (int t = 0; t < Threads; t++) probe_check(t, SMT4);
   measure("reconfig_flushes", real'(move_reconfig_flushes));
   move_require("reconfig_flush_kills_eliminated_move", seen_move_reconfig_inflight);
@@ -1153,7 +1133,6 @@ task automatic run_move_test(string name, output bit found);
   mix(50, 5, 2, 15, 10, 8, 2, 0, 0, 0, 0, 0, 0);
   window(256);
   move_switches.delete();
-  move_mark_on = 1;
   unique case (name)
     "move_throughput_smt1": run_move_throughput(SMT1, 1, 4.0, 4.0, 0.0);
     "move_throughput_smt1_off": run_move_throughput(SMT1, 0, 0.0, 0.0, 3.0);
@@ -1167,9 +1146,6 @@ task automatic run_move_test(string name, output bit found);
     "move_disable_shared": run_move_disable_shared();
     "move_flush": run_move_flush(150);
     "move_reconfig_flush": run_move_reconfig_flush(40);
-    default: begin
-      found = 0;
-      move_mark_on = 0;
-    end
+    default: found = 0;
   endcase
 endtask
