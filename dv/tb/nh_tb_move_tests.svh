@@ -583,9 +583,10 @@ function automatic void probe_check(int thread, smt_mode_e mode);
   for (int c = 0; c < 2; c++) begin
     int expected;
     if (probe_lo[thread][c] == '1) continue;
+    string name;
     expected = move_quota(mode, rclass_e'(c)) - 32;
-    $display("MEASURE probe_t%0d_%s %0d expected %0d", thread, c == RC_FP ? "fp" : "int",
-             probe_max[thread][c], expected);
+    name = c == RC_FP ? "fp" : "int";
+    $display("MEASURE probe_t%0d_%s %0d expected %0d", thread, name, probe_max[thread][c], expected);
     if (probe_max[thread][c] != expected)
       nh_tb_log::error($sformatf(
                        "thread %0d had %0d %s fill writes in flight, its free list should hold %0d",
