@@ -412,6 +412,77 @@ module nh_cover_refcount
 
 endmodule
 
+// Move elimination at the block's ports: chain cuts and moves from register 0
+module nh_cover_move
+  import nh_pkg::*;
+#(
+    parameter int unsigned Threads = 4
+) (
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      psel_i,
+    input logic                                      penable_i,
+    input logic                                      pwrite_i,
+    input apb_addr_t                                 paddr_i,
+    input logic      [                         31:0] pwdata_i,
+    input logic                                      pready_o,
+    input logic                                      pslverr_o,
+    input nh_uop_t   [Threads-1:0][GroupWidth-1:0] fe_uop_i,
+    input logic                                      fe_take_valid_o,
+    input thread_t                                   fe_take_thread_o,
+    input logic      [GroupCntW-1:0]                 fe_take_count_o,
+    input nh_commit_t [CommitWidth-1:0]              commit_o
+);
+
+  // NH_MOVE_CTRL as NH_COMMIT applies it, followed from the APB port
+  logic [31:0] ctrl_shadow_q;
+  logic [31:0] ctrl_live_q;
+  logic write_done;
+  logic chain_cut;
+  logic from_zero;
+  nh_uop_t [GroupWidth-1:0] group;
+
+  assign write_done = psel_i && penable_i && pready_o && pwrite_i && !pslverr_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_shadow_q <= '0;
+      ctrl_live_q <= '0;
+    end else if (write_done && paddr_i == NH_MOVE_CTRL) begin
+      ctrl_shadow_q <= pwdata_i;
+    end else if (write_done && paddr_i == NH_COMMIT) begin
+      ctrl_live_q <= ctrl_shadow_q;
+    end
+  end
+
+  // A marked move that reads the destination of an older marked move of its taken group,
+  // with elimination on for the thread and the class
+  always_comb begin
+    chain_cut = 1'b0;
+    group = fe_uop_i[fe_take_thread_o];
+    for (int unsigned j = 1; j < GroupWidth; j++) begin
+      for (int unsigned i = 0; i < j; i++) begin
+        if (fe_take_valid_o && j < 32'(fe_take_count_o) && group[i].is_move && group[j].is_move &&
+            group[j].src1.valid && group[i].dst == group[j].src1 &&
+            ctrl_live_q[MoveCtrlEnableLsb+32'(fe_take_thread_o)] &&
+            (ctrl_live_q[MoveCtrlClassLsb+:2] == 2'(MOVE_CLASS_BOTH) ||
+             ctrl_live_q[MoveCtrlClassLsb+:2] == 2'(group[j].dst.rclass == RC_FP ?
+                                                   MOVE_CLASS_FP : MOVE_CLASS_INT)))
+          chain_cut = 1'b1;
+      end
+    end
+
+    from_zero = 1'b0;
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      if (commit_o[s].valid && commit_o[s].move && commit_o[s].dst.idx == '0) from_zero = 1'b1;
+    end
+  end
+
+  c_move_chain_cut : cover property (@(posedge clk_i) disable iff (!rst_ni) chain_cut);
+  c_move_from_zero : cover property (@(posedge clk_i) disable iff (!rst_ni) from_zero);
+
+endmodule
+
 // Binds
 
 // Store-set predictor: waits, group bypass, clears and modes
@@ -774,4 +845,23 @@ bind nh_refcount nh_cover_refcount #(
     .walk_start_i   (walk_start_i),
     .keep_i         (keep_i),
     .count_o        (count_o)
+);
+
+bind nh_smt nh_cover_move #(
+    .Threads(Cfg.threads)
+) u_cover_move (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pwrite_i        (pwrite_i),
+    .paddr_i         (paddr_i),
+    .pwdata_i        (pwdata_i),
+    .pready_o        (pready_o),
+    .pslverr_o       (pslverr_o),
+    .fe_uop_i        (fe_uop_i),
+    .fe_take_valid_o (fe_take_valid_o),
+    .fe_take_thread_o(fe_take_thread_o),
+    .fe_take_count_o (fe_take_count_o),
+    .commit_o        (commit_o)
 );

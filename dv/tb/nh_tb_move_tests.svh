@@ -582,8 +582,8 @@ endfunction
 function automatic void probe_check(int thread, smt_mode_e mode);
   for (int c = 0; c < 2; c++) begin
     int expected;
-    if (probe_lo[thread][c] == '1) continue;
     string name;
+    if (probe_lo[thread][c] == '1) continue;
     expected = move_quota(mode, rclass_e'(c)) - 32;
     name = c == RC_FP ? "fp" : "int";
     $display("MEASURE probe_t%0d_%s %0d expected %0d", thread, name, probe_max[thread][c], expected);
