@@ -214,6 +214,9 @@ function automatic void move_issue(int port);
                      "register %0d/%0d given to thread %0d ROB %0d (pc %h) while thread %0d ROB %0d has it",
                      c, p, iss.thread, iss.rob_idx, issue_payload[port].pc,
                      move_inflight_thread[c][p], move_inflight_rob[c][p]));
+  if (trace)
+    $display("%0d move issue t%0d rob %0d pc %h dst %0d/%0d", cycle, iss.thread, iss.rob_idx,
+             issue_payload[port].pc, c, p);
   move_inflight[c][p] = 1;
   move_inflight_thread[c][p] = int'(iss.thread);
   move_inflight_rob[c][p] = iss.rob_idx;
@@ -267,6 +270,10 @@ function automatic void move_commit(int slot);
   end
   c = int'(report.dst_areg.rclass);
   a = int'(report.dst_areg.idx);
+  if (trace)
+    $display("%0d move commit t%0d pc %h %s%0d dst %0d old %0d move %0d", cycle, t,
+             commit_tag[slot], c == RC_FP ? "f" : "x", a, report.dst.idx, report.old_dst,
+             report.move);
 
   // Destination
   if (report.move) begin
@@ -403,13 +410,20 @@ function automatic void move_take();
     m_lane[i] = move_decode(insn);
     expect_lane[i] = 0;
     if (m_lane[i].is_move && !fe_uop[t][i].fe_exc) begin
+      int writer;
       expect_lane[i] = move_enabled(t, m_lane[i].rclass, cycle);
+
+      // The source comes from the youngest older lane that writes it
+      writer = -1;
       for (int j = 0; j < i; j++) begin
-        if (m_lane[j].is_move && m_lane[j].rclass == m_lane[i].rclass &&
-            m_lane[j].dst == m_lane[i].src && expect_lane[j] != 0) begin
-          if (expect_lane[j] == 1 && expect_lane[i] == 1) seen_move_chain_cut++;
-          expect_lane[i] = expect_lane[j] == 1 ? 0 : -1;
-        end
+        if (fe_uop[t][j].dst.valid && fe_uop[t][j].dst.rclass == m_lane[i].rclass &&
+            int'(fe_uop[t][j].dst.idx) == m_lane[i].src &&
+            !(m_lane[i].rclass == RC_INT && m_lane[i].src == 0))
+          writer = j;
+      end
+      if (writer >= 0 && m_lane[writer].is_move && expect_lane[writer] != 0) begin
+        if (expect_lane[writer] == 1 && expect_lane[i] == 1) seen_move_chain_cut++;
+        expect_lane[i] = expect_lane[writer] == 1 ? 0 : -1;
       end
     end
     for (int c = 0; c < 2; c++) begin
@@ -472,8 +486,10 @@ always @(posedge clk) begin
     // A reconfiguration flush is judged a cycle later, when a commit made at its edge is seen
     for (int t = 0; t < Threads; t++) begin
       if (move_reconfig_at[t] != 0 && cycle == move_reconfig_at[t] + 1) begin
-        if (move_report_move[t] && move_report_shared[t] && move_report_cycle[t] + 2 >= cycle)
-          seen_move_last_commit_change++;
+        $display("MEASURE reconfig_flush_t%0d gap %0d move %0d shared_release %0d", t,
+                 longint'(move_reconfig_at[t]) - longint'(move_report_cycle[t]) + 1,
+                 move_report_move[t], move_report_shared[t]);
+        if (move_report_move[t] && move_report_shared[t]) seen_move_last_commit_change++;
       end
     end
 
@@ -495,10 +511,12 @@ always @(posedge clk) begin
 
     if (fe_take_valid) move_take();
 
+    // Once a fill write commits, the registers it releases can be taken again, so the
+    // count stops at the first commit
     for (int t = 0; t < Threads; t++)
     for (int c = 0; c < 2; c++)
-    if (probe_taken[t][c] - probe_done[t][c] > probe_max[t][c])
-      probe_max[t][c] = probe_taken[t][c] - probe_done[t][c];
+    if (probe_done[t][c] == 0 && probe_taken[t][c] > probe_max[t][c])
+      probe_max[t][c] = probe_taken[t][c];
   end
 end
 
