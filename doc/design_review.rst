@@ -29,7 +29,7 @@ worked through the argument that a register shared by a speculative move
 cannot be freed under it, and found that it holds. Of move elimination only
 the reference counts are built so far, connected to the free lists, and the
 reference-count unit has a unit testbench of its own. The top-level tests
-named in its rows are marked as planned.
+named in its rows are in the test list.
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -544,9 +544,10 @@ counterexamples`` shows that each model check fails with its fix turned off.
        top-level mode-change tests keep both assertions on, but a probe of 13
        top-level runs, among them mode_change, mode_change_down and
        reconfig_smt4_to_smt2, found no rebuild that starts with a release in
-       flight. Planned: a top-level mode-change test whose continuing thread
-       commits a move and a release of a shared register in its last cycle
-       before the change, with the register-state checks on
+       flight. ``move_last_commit_change`` has thread 0 continue through seven
+       mode changes with a move and a release of a shared register in its
+       last commit cycle before the reconfiguration flush, which came four
+       cycles after that commit, and runs the leak probe afterwards
    * - ME-2
      - All 32 FP registers map to P (count 31) and ``fsgnj.d f3, f3, f3``
        commits. In 5 bits 31 + 1 wraps to 0, the release takes it below
@@ -557,8 +558,9 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - Count plus increments less releases is formed once in a 7-bit signed
        sum, and the free decision and the bound assertions (-1 to 31 for FP,
        -1 to 30 for integer) use that sum before it is stored.
-     - planned: a top-level test that maps every FP register to one register
-       and commits copies of it. At the unit level, ``make unit-refcount``
+     - ``move_all_shared`` maps every FP register, and ``x1`` to ``x31``, to
+       one register on each thread, commits ``fmv.d f3, f3`` and four moves of
+       it in one group, and ends with the leak probe. At the unit level, ``make unit-refcount``
        maps all 32 FP registers (and ``x1`` to ``x31``) to one register,
        commits copies of it, four in one group, with ``a_sum_bound`` on
    * - ME-3
@@ -581,8 +583,9 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - The quota counts distinct registers. A continuing thread's list is
        its quota less the distinct registers its RMT holds, which is its
        non-zero entries less the sum of its counts (110 in this case).
-     - planned: a top-level mode-change test after heavy sharing, with the
-       end-of-test register accounting
+     - ``move_shared_smt4_to_smt2`` and ``move_shared_smt4_to_smt2_to_smt4``
+       change the mode while every thread's map is shared and run the leak
+       probe on the continuing threads
    * - ME-5
      - The count stage delays every push whatever the enables are, and after
        an enable is cleared the RMT can still hold shared registers. "With
@@ -597,5 +600,6 @@ counterexamples`` shows that each model check fails with its fix turned off.
        ``make unit-rename`` passes, and so do 39 runs of ``make test
        TEST=name SEED=n`` from the test list, among them smoke and the
        throughput, random, mode-change and flush-at-commit tests. The whole
-       ``make test`` suite has not been run. Planned: a test that disables
-       elimination while the RMT holds shared registers
+       ``make test`` suite has not been run. ``move_disable_shared`` clears
+       every enable while the maps hold shared registers, overwrites them and
+       runs the leak probe

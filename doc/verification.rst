@@ -639,6 +639,71 @@ and that NH_CNT_SB_STALL never goes back.
        group, and the thread offered and had a group taken in the cycle after
        the flush. Two seeds
      -
+   * - move_throughput_smt1, move_throughput_smt1_off, move_throughput_smt4
+     - Groups of two independent integer uops and two moves (``add a; mv b, a;
+       sub c; mv d, c``) on every thread of the mode, with elimination on and,
+       for ``_off``, off. Renames and commits per cycle are measured over the
+       middle of the stream as in throughput_smt1. Fails below 4.0 commits and
+       renames per cycle in SMT1 and 3.6 commits per cycle in SMT4 with
+       elimination on, and above 3.0 commits per cycle with it off. Every marked
+       move must commit eliminated when on and none when off
+     -
+   * - move_chain, move_chain_off
+     - SMT1, 100 links of ``div x9; add x1, x9; mv x2, x1; add x3, x2``, each
+       divide reading the previous link. Fails unless the second ``add`` of
+       every link issues exactly one cycle after the first and the move never
+       issues, or, with elimination off, unless every move issues and the
+       second ``add`` comes two or more cycles after the first
+     -
+   * - move_last_commit_change
+     - SMT2, thread 0 loops over the groups of move_throughput, so every commit
+       cycle holds a move and the release of a register that a move shares. The
+       mode goes to SMT1 and back six times and then to SMT4, and the leak probe
+       runs in SMT4. Fails unless the last commit cycle before some
+       reconfiguration flush held both. Two seeds
+     - ME-1
+   * - move_all_shared
+     - SMT4. Every thread chains ``fmv.d`` through the FP registers (cut at
+       every other move of a group), puts all 32 FP registers on ``f0``'s
+       register and ``x1`` to ``x31`` on ``x5``'s, commits ``fmv.d f3, f3``
+       at count 31, four moves of one register in one group in each class,
+       chains of self-copies and moves from ``x0``, then runs the leak probe.
+       Fails unless a register reached 32 FP and 31 integer holders and the
+       four-move groups, chain cuts, moves from register 0 and two releases of
+       one register in a cycle were all seen
+     - ME-2
+   * - move_shared_smt4_to_smt2, move_shared_smt4_to_smt2_to_smt4
+     - SMT4, every thread maps ``x1`` to ``x31`` except ``x29`` to one register
+       and all FP registers to another, then waits behind a chain of divides.
+       SMT4 to SMT2 follows, and for the second test SMT2 to SMT4 once thread 0
+       has committed in SMT2. Threads 0 and 1 then run the leak probe (FP only
+       in SMT2, where the ROB partition is smaller than the integer fill)
+     - ME-4
+   * - move_disable_shared
+     - SMT4, every thread shares all its registers as above and waits behind
+       divides, with 60 writes behind them so no move is renamed near the
+       change. NH_MOVE_CTRL is then cleared with NH_COMMIT, and moves and
+       writes overwrite the shared registers before the leak probe. Fails if a
+       move taken after the change commits eliminated or if
+       NH_CNT_MOVE_ELIM rises after it
+     - ME-5
+   * - move_flush
+     - SMT4 with random predictions and 30% load misses. Moves sit on both
+       sides of branches that test a loaded value, right before illegal
+       instructions and misaligned loads, and among move_throughput groups,
+       then the leak probe runs. Fails unless branch flushes killed eliminated
+       moves with eliminated moves of the same thread just before the branch,
+       a branch flush met the commit report of a move of its thread in the
+       next cycle, and an exception flush came with the move before it
+       committed and later moves killed. Two seeds
+     -
+   * - move_reconfig_flush
+     - SMT4, every thread loops over moves, shared writes and a load that may
+       miss, while 40 ROB cap changes of one thread at a time flush it with
+       eliminated moves in flight. The caps go back to their defaults before
+       the leak probe. Fails unless some reconfiguration flush killed an
+       eliminated move. Two seeds
+     -
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
@@ -687,6 +752,27 @@ reported in the next cycle. These uops stay live for exactly that cycle and
 must all be reported in it, so the rule against a commit report in the cycle
 of a thread flush or the one after is kept for flushes from the head only. The
 test sets the ROB cap that the mirror applies from the flush on.
+
+The move tests check every commit report against a map of each thread's
+committed registers built from the ports. An eliminated move must report the
+register that its source maps to, every release must name the register the
+destination mapped, and a register may be given at issue or committed by a
+uop that is not an eliminated move only while no committed entry of any thread
+holds it and no other live uop has it. The same tests follow each taken group
+through a ROB mirror and work out from the specification's rule which marked
+moves rename must eliminate, the youngest older writer of a source deciding a
+chain cut. A commit whose ``move`` bit differs fails, except for groups taken
+within a few cycles of an NH_MOVE_CTRL change. NH_CNT_MOVE_ELIM of each thread
+must equal the moves committed with ``move`` set.
+
+The leak probe ends each move test's program. It rewrites every register with
+an instruction that is not a copy (``xori r, r, 0`` and ``fsgnjx.d``), takes a
+trap so that the thread is empty, and puts independent writes behind a
+300-cycle divide. The writes taken before the first of them commits must be
+exactly the quota less 32, which is 39 integer and 23 FP registers in SMT4 and
+79 FP registers in SMT2, so a register lost or listed twice fails the test.
+The integer probe cannot run in SMT1 or SMT2, where the ROB partition is
+smaller than the integer fill.
 
 Flushes behind commits
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1720,6 +1806,13 @@ data, and a point with no data or no hit fails the target.
        or T0 or T1 reads in an interval clear cycle
    * - ``c_mdp_train_drop``
      - a training request is dropped
+   * - ``c_move_chain_cut``
+     - a taken group holds a marked move that reads the destination of an
+       older marked move of the group while NH_MOVE_CTRL, followed from the
+       APB port, enables the thread and the class. The tests check that rename
+       executes such a move
+   * - ``c_move_from_zero``
+     - an eliminated move commits with register 0 as its destination
    * - ``c_refcount_two_releases``, ``c_refcount_four_moves``
      - two lanes release one register, or all four lanes add to one register,
        in one cycle
@@ -1739,6 +1832,10 @@ points among them, with 2657 of 2657 lines and 960 of 960 branches after the
 exclusions. ``c_mdp_stale_rejected`` was dropped, because with the clear a
 valid LFST entry is never rejected by the age check, which ``a_lfst_entry_older``
 of nh_mdp asserts. The report counts nh_refcount's lines under "other".
+``c_move_chain_cut`` and ``c_move_from_zero`` were added after that run and
+have not been through ``make coverage`` yet. For moves, two releases of one
+register in a group, a count at its bound and a rebuild with counts are the
+``c_refcount`` points above.
 
 Snoop flushes came on all four threads in the top-level tests (25 on thread 2
 and 34 on thread 3, the most on threads 0 and 1 from ``snoop_windows``), and
