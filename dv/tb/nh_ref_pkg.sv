@@ -1187,9 +1187,10 @@ package nh_ref_pkg;
       end
     endfunction
 
-    // New free lists from the surviving maps. A thread that leaves the mode loses its
-    // maps, and a thread that is active in both keeps them.
-    function void rebuild(logic [MaxRefThreads-1:0] new_active);
+    // New free lists from the surviving maps. A thread that has left the mode since the
+    // last rebuild loses its maps, even when it is active again, and a thread that stayed
+    // active keeps them.
+    function void rebuild(logic [MaxRefThreads-1:0] new_active, logic [MaxRefThreads-1:0] left);
       int count;
       count = 0;
       for (int t = 0; t < threads; t++) if (new_active[t]) count++;
@@ -1202,7 +1203,7 @@ package nh_ref_pkg;
       for (int t = 0; t < threads; t++) begin
         for (int c = 0; c < RefClasses; c++) begin
           list[t][c].delete();
-          if (!new_active[t]) begin
+          if (!new_active[t] || left[t]) begin
             for (int a = 0; a < 32; a++) begin
               if (map[t][c][a] != 0) begin
                 holders[c][map[t][c][a]]--;
@@ -1213,9 +1214,17 @@ package nh_ref_pkg;
           end
         end
       end
-      for (int t = 0; t < threads; t++)
-        for (int c = 0; c < RefClasses; c++)
+      for (int t = 0; t < threads; t++) begin
+        for (int c = 0; c < RefClasses; c++) begin
+          int entries;
           unlisted[t][c] = new_active[t] ? quota[c] - distinct_held(t, c) : 0;
+          entries = 0;
+          for (int a = 0; a < 32; a++) if (map[t][c][a] != 0) entries++;
+          if (entries > distinct_held(t, c))
+            $display("REGS: rebuild keeps %0d registers of class %0d for %0d map entries of thread %0d",
+                     distinct_held(t, c), c, entries, t);
+        end
+      end
       pushes.delete();
       active = new_active;
     endfunction
@@ -1375,11 +1384,9 @@ package nh_ref_pkg;
         end
       end
       for (int t = 0; t < threads; t++)
-        if (active[t])
-          $display({"REGS: thread %0d eliminated %0d of %0d copies, list order checks %0d, ",
-                    "listed %0d/%0d, walk entries untaken %0d/%0d"}, t, moves[t], copies[t],
-                   order_checks[t], list[t][0].size(), list[t][1].size(), unlisted[t][0],
-                   unlisted[t][1]);
+        if (active[t] || copies[t] != 0)
+          $display("REGS: thread %0d eliminated %0d of %0d copies, %0d list order checks", t,
+                   moves[t], copies[t], order_checks[t]);
       $display("REGS: most maps on one register %0d integer, %0d FP; %0d errors", shared_peak[0],
                shared_peak[1], error_count);
     endfunction
