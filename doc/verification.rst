@@ -675,9 +675,10 @@ and that NH_CNT_SB_STALL never goes back.
    * - move_shared_smt4_to_smt2, move_shared_smt4_to_smt2_to_smt4
      - SMT4, every thread maps ``x1`` to ``x31`` except ``x29`` to one register
        and all FP registers to another, then waits behind a chain of divides.
-       SMT4 to SMT2 follows, and for the second test SMT2 to SMT4 once thread 0
-       has committed in SMT2. Threads 0 and 1 then run the leak probe (FP only
-       in SMT2, where the ROB partition is smaller than the integer fill)
+       SMT4 to SMT2 follows, and for the second test SMT2 to SMT4 right after
+       it, before the threads commit again. Threads 0 and 1 then run the leak
+       probe (FP only in SMT2, where the ROB partition is smaller than the
+       integer fill)
      - ME-4
    * - move_disable_shared
      - SMT4, every thread shares all its registers as above and waits behind

@@ -946,14 +946,7 @@ task automatic run_move_shared_mode_change(bit to_smt4);
     u_fe.running[t] = 0;
     u_fe.drop_buffer[t] = 1;
   end
-  // The reference register map rebuilds its lists at the first commit after a change, so
-  // thread 0 must commit in SMT2 before the change back
-  if (to_smt4) begin
-    longint unsigned seen;
-    seen = commits[0];
-    wait (commits[0] > seen || cycle > 100000);
-    move_set_mode(SMT2, SMT4);
-  end
+  if (to_smt4) move_set_mode(SMT2, SMT4);
   for (int t = 0; t < 2; t++) begin
     if (probe_first_take[t][RC_INT] != 0 || probe_first_take[t][RC_FP] != 0)
       nh_tb_log::error($sformatf("thread %0d started its probe before the mode changes", t));
