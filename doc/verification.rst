@@ -1834,7 +1834,9 @@ exclusions. ``c_mdp_stale_rejected`` was dropped, because with the clear a
 valid LFST entry is never rejected by the age check, which ``a_lfst_entry_older``
 of nh_mdp asserts. The report counts nh_refcount's lines under "other".
 ``c_move_chain_cut`` and ``c_move_from_zero`` were added after that run and
-have not been through ``make coverage`` yet. For moves, two releases of one
+have not been through ``make coverage`` yet. In the top-level binary of the
+coverage build, run alone, move_all_shared (seed 607) hit them 48 and 10
+times and move_flush (seed 611) 55 and 4 times. For moves, two releases of one
 register in a group, a count at its bound and a rebuild with counts are the
 ``c_refcount`` points above.
 

@@ -100,7 +100,6 @@ longint unsigned move_reconfig_flushes;
 typedef struct {
   logic [63:0] pc;
   int rob;
-  bit is_move;
   int expect_elim;
   longint unsigned take_cycle;
 } move_entry_t;
@@ -435,7 +434,6 @@ function automatic void move_take();
     if (!move_mirror_on || move_lost[t]) continue;
     entry.pc = fe_tag[t][i];
     entry.rob = move_tail[t];
-    entry.is_move = m_lane[i].is_move;
     entry.expect_elim = expect_lane[i];
     entry.take_cycle = cycle;
     move_rob[t].push_back(entry);
