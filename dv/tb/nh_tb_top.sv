@@ -1339,9 +1339,11 @@ module nh_tb_top;
   `include "nh_tb_move_check.svh"
   `include "nh_tb_flush_check.svh"
   `include "nh_tb_tests.svh"
+  `include "nh_tb_move_tests.svh"
 
   initial begin
     int max_cycles;
+    bit move_test_found;
     commit_log = 0;
     tso = null;
     cycle = 0;
@@ -1369,9 +1371,12 @@ module nh_tb_top;
         string run_name;
         apply_reset(5);
         clear_run();
-        move_variant_start(test_name, run_name);
-        run_test(run_name);
-        move_variant_finish(test_name, run_name);
+        run_move_test(test_name, move_test_found);
+        if (!move_test_found) begin
+          move_variant_start(test_name, run_name);
+          run_test(run_name);
+          move_variant_finish(test_name, run_name);
+        end
         regmap_final_check();
       end
       begin
