@@ -13,7 +13,7 @@ SKIP_FILES = {"nh_pkg.sv", "nh_smt_proof.sv"}
 
 # Catching testbench by file name; the runner knows how to build and run each
 TESTS = {
-    "tb_rename": ["nh_rename*.sv", "nh_freelist*.sv"],
+    "tb_rename": ["nh_rename*.sv", "nh_freelist*.sv", "nh_refcount.sv"],
     "tb_rob": ["nh_rob*.sv", "nh_recover.sv", "nh_ram_1r1w.sv"],
     "tb_sched": ["nh_sched*.sv", "nh_age_matrix.sv", "nh_replay.sv"],
     "nh_lsq_tb": ["nh_lq*.sv", "nh_sq.sv"],
@@ -160,6 +160,30 @@ def candidates(root):
     return lines
 
 
+def changed_lines(root, revision):
+    """File and line of every rtl/ line added or changed since a revision."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", revision, "--", "rtl/"],
+                            cwd=root, capture_output=True, text=True)
+    if result.returncode:
+        sys.exit(f"draw: git diff {revision} failed: {result.stderr.strip()}")
+    lines = set()
+    name = None
+    for raw in result.stdout.splitlines():
+        if raw.startswith("+++ "):
+            name = None if raw == "+++ /dev/null" else raw[6:]
+            continue
+        if not raw.startswith("@@"):
+            continue
+        hunk = re.match(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@", raw)
+        if not hunk:
+            sys.exit(f"draw: unparsed diff line: {raw[:60]}")
+        if name is None:
+            continue
+        start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+        lines.update((name, number) for number in range(start, start + count))
+    return lines
+
+
 def shuffle(items, seed):
     """Order items with shuf, seeded when a seed is given."""
     command = ["shuf"]
@@ -189,6 +213,8 @@ def main():
     parser.add_argument("--seed")
     parser.add_argument("--root", default=".")
     parser.add_argument("--test", help="draw only lines that this testbench catches")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only lines added or changed since this revision")
     args = parser.parse_args()
     root = Path(args.root).resolve()
     table = Path(args.table)
@@ -198,10 +224,13 @@ def main():
         rows = [raw.split("\t") for raw in table.read_text().splitlines()
                 if raw and not raw.startswith("#")]
     taken = {(row[1], row[6]) for row in rows}
-    pool = [entry for entry in candidates(root) if (entry["file"], entry["text"]) not in taken
-            and args.test in (None, entry["test"])]
+    changed = changed_lines(root, args.since) if args.since else None
+    every = candidates(root)
+    pool = [entry for entry in every if (entry["file"], entry["text"]) not in taken
+            and args.test in (None, entry["test"])
+            and (changed is None or (entry["file"], entry["line"]) in changed)]
     if not pool:
-        sys.exit(f"draw: no candidate lines for {args.test}")
+        sys.exit(f"draw: no candidate lines for {args.test or args.since}")
     tests = sorted({entry["test"] for entry in pool})
 
     # Half of the draw from control lines, and at most an even share per unit
@@ -235,7 +264,8 @@ def main():
                                  entry["class"], operator, entry["test"], entry["text"],
                                  new]) + "\n")
             next_id += 1
-    print(f"draw: {len(picked)} rows added to {table} from {len(pool)} candidate lines")
+    print(f"draw: {len(picked)} rows added to {table} from {len(pool)} candidate lines "
+          f"of {len(every)}")
 
 
 if __name__ == "__main__":
