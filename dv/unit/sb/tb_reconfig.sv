@@ -34,6 +34,7 @@ module tb_reconfig;
   logic [Threads-1:0] rob_empty;
   logic [Threads-1:0] rob_store_pending;
   nh_commit_t [CommitWidth-1:0] commit;
+  nh_commit_t [CommitWidth-1:0] regs_commit;
   logic [Threads-1:0] sb_drained;
   logic [Threads-1:0] sb_empty;
   logic [Threads-1:0][GroupCntW-1:0] commit_count;
@@ -60,7 +61,7 @@ module tb_reconfig;
       .busy_i          (busy),
       .done_i          (done),
       .live_i          (live),
-      .commit_i        ('0),
+      .commit_i        (regs_commit),
       .commit_count_i  (commit_count),
       .sb_stall_i      (sb_stall),
       .cnt_load_wait_i (cnt_load_wait),
@@ -118,6 +119,8 @@ module tb_reconfig;
   logic [31:0] stall_sum[Threads];
   logic [31:0] commit_seen[Threads];
   logic [31:0] stall_seen[Threads];
+  logic [31:0] move_sum[Threads];
+  logic [31:0] move_seen[Threads];
   mdp_cnt_t [Threads-1:0] load_wait_seen;
   mdp_cnt_t [Threads-1:0] store_wait_seen;
   mdp_cnt_t [Threads-1:0] train_drop_seen;
@@ -127,6 +130,9 @@ module tb_reconfig;
       for (int t = 0; t < Threads; t++) begin
         commit_sum[t] += 32'(commit_count[t]);
         stall_sum[t] += 32'(sb_stall[t]);
+      end
+      for (int s = 0; s < CommitWidth; s++) begin
+        if (regs_commit[s].valid && regs_commit[s].move) move_sum[regs_commit[s].thread]++;
       end
     end
   end
@@ -209,6 +215,24 @@ module tb_reconfig;
         if (rebuild_timer == 0) rebuild_done = 1'b1;
       end
       if (repartition) repartitions++;
+
+      // The register block sees the controller's commits, and in the counter
+      // phase random slots of any thread. A thread's moves are kept within its
+      // commit count, because the block asserts that moves are among them.
+      regs_commit = commit;
+      if (counter_phase) begin
+        int moves[Threads];
+        moves = '{default: 0};
+        for (int s = 0; s < CommitWidth; s++) begin
+          regs_commit[s] = nh_commit_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+          regs_commit[s].thread = thread_t'($urandom_range(Threads - 1));
+          if (regs_commit[s].valid && regs_commit[s].move) begin
+            if (moves[regs_commit[s].thread] < int'(commit_count[regs_commit[s].thread]))
+              moves[regs_commit[s].thread]++;
+            else regs_commit[s].move = 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -228,6 +252,7 @@ module tb_reconfig;
     error = pslverr;
     commit_seen = commit_sum;
     stall_seen = stall_sum;
+    move_seen = move_sum;
     load_wait_seen = cnt_load_wait;
     store_wait_seen = cnt_store_wait;
     train_drop_seen = cnt_train_drop;
@@ -313,6 +338,7 @@ module tb_reconfig;
     paddr = '0;
     pwdata = '0;
     commit = '0;
+    regs_commit = '0;
     commit_count = '0;
     sb_stall = '0;
     cnt_load_wait = '0;
@@ -332,6 +358,7 @@ module tb_reconfig;
       commit_total[t] = 0;
       commit_sum[t] = '0;
       stall_sum[t] = '0;
+      move_sum[t] = '0;
     end
     counter_phase = 1'b0;
 
@@ -476,6 +503,10 @@ module tb_reconfig;
             data, error);
         if (error || data !== stall_seen[t])
           fail($sformatf("thread %0d stall counter %0h, model %0h", t, data, stall_seen[t]));
+        apb(1'b0, NH_COUNTER_BASE + apb_addr_t'(t) * NH_COUNTER_STRIDE + NH_CNT_MOVE_ELIM_OFS, 0,
+            data, error);
+        if (error || data !== move_seen[t])
+          fail($sformatf("thread %0d move counter %0h, model %0h", t, data, move_seen[t]));
         apb(1'b0, mdp_counter(t, NH_CNT_MDP_LOAD_WAIT_OFS), 0, data, error);
         if (error || data !== load_wait_seen[t])
           fail($sformatf(
@@ -491,6 +522,9 @@ module tb_reconfig;
       end
     end
     counter_phase = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      if (move_sum[t] == 0) fail($sformatf("thread %0d committed no moves", t));
+    end
 
     $display("tb_reconfig: %0d errors", errors);
     if (errors != 0) begin
