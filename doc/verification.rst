@@ -1933,7 +1933,9 @@ data lines, with at most an even share per catching testbench, and ``shuf``
 then picks the operator among those that apply to the line. No line of
 ``nh_smt.sv`` qualifies, because it holds only instances and plain
 assignments. With ``--test``, the draw keeps to the lines that one testbench
-catches.
+catches, and with ``--since REV`` to the lines added or changed since a
+revision, as ``git diff -U0`` reports them. ``nh_refcount`` is caught by
+``tb_rename``, which builds it inside the free list.
 
 .. list-table::
    :header-rows: 1
@@ -2028,16 +2030,38 @@ entering uops added with the wrong sign), killed by the chain test of
 ``tb_mdp``, and their share was drawn after their RTL was final with
 ``draw.py --test tb_mdp --count 4 --seed mdp``, which gave m38 and m39
 (control) and m40 and m41 (data) from 115 candidate lines. Four rows match
-the even share of a 30-row draw over the eight testbenches. The table holds
-33 rows, 17 control and 16 data.
+the even share of a 30-row draw over the eight testbenches. The table then
+held 33 rows, 17 control and 16 data.
+
+The move-elimination lines get a share of the table in proportion to their
+number. Of the 1364 logic lines that the draw accepts, 60 were added or
+changed for move elimination since revision a0ab58c, and 60 / 1364 × 33 rows
+rounds up to 2, so the minimum of 3 rows applies.
+``draw.py --since a0ab58c --count 3 --seed move`` gave m42 (control, in
+``nh_sched``), m43 (data, in ``nh_rename_group``) and m44 (data, in
+``nh_regs``). The table holds 36 rows, 18 control and 18 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
-this release's RTL, killed 32 of the 33 rows, and the one survivor (m15) is
-waived. It took 30.9 minutes of CPU time and 12.3 minutes of wall-clock time
-beside the other CI targets on an 8-core machine. No row has been drawn yet
-from nh_refcount or from the new lines of nh_mdp and nh_freelist. Before that the four nh_mdp rows had been run on their own
+this release's RTL, came before the move-elimination rows. It killed 32 of
+the 33 rows, and the one survivor (m15) is waived. It took 30.9 minutes of
+CPU time and 12.3 minutes of wall-clock time beside the other CI targets on an 8-core machine. No row has been drawn yet
+from nh_refcount or from the new lines of nh_mdp. Before that the four nh_mdp rows had been run on their own
 with ``make mutants MUTANT=m38,m39,m40,m41``, which also killed all four on
 seed 1.
+
+The three move-elimination rows were run one at a time with
+``make mutants MUTANT=<id>``, and each was killed on its first run.
+``tb_sched`` killed m42 in its chain test on seed 1, because a reader of a
+register written by an older uop of its group was marked ready. ``tb_rename``
+killed m43 on seed 1. It eliminates FP moves under the wrong class setting, so
+the pop and scheduler bits no longer matched the model. m44 counts a thread's
+moves on the other threads' commit slots. The earlier ``tb_reconfig`` passed
+with it, because that testbench tied the register block's commit slots to
+zero. The counter phase now drives them with random slots of
+every thread, some of them moves, and compares each thread's NH_CNT_MOVE_ELIM
+with a sum kept in the testbench. The mutant then trips the register block's
+assertion that moves are among the counted commits. With that assertion
+compiled out, the counter comparison fails on its own.
 
 .. list-table::
    :header-rows: 1
@@ -2056,8 +2080,8 @@ seed 1.
      - 5
      - 1 (m15, waived)
    * - tb_sched
-     - 5
-     - 5
+     - 6
+     - 6
      - 0
    * - nh_lsq_tb
      - 6
@@ -2068,8 +2092,8 @@ seed 1.
      - 5
      - 0
    * - tb_reconfig
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
    * - tb_mdp
      - 4
