@@ -1,15 +1,14 @@
 // Formal harness of rename and the free lists: physical register states
 //
 // nh_rename and nh_freelist run together from the reset build, fed by a free
-// front end. The ROB is replaced by a small in-order model that allocates,
-// commits the oldest dispatched uops, resolves and flushes branches, and
-// flushes whole threads, because its commit order is proved on its own. From
-// the renamed uops and the commits we keep our own committed map and list of
-// uops in flight, and check that every physical register other than 0 is held
-// at most once (by a committed mapping, by one uop in flight or as awaiting
-// release in the two cycles after the commit that superseded it) and that
-// each thread's free count plus what it holds is exactly its quota. The
-// reserve register of each class is never handed out.
+// front end that marks moves, with the move enables free per thread. The ROB
+// is replaced by a small in-order model, because its commit order is proved
+// on its own. From the renamed uops and the commits we keep our own committed
+// map, the uops in flight and the count and push stages, and check that every
+// register other than 0 is in exactly one of four states (free, in flight,
+// committed, awaiting its push), that its reference count agrees with that
+// state, and that each thread's free count plus the distinct registers it
+// holds is its quota.
 module nh_fv_regs
   import nh_pkg::*;
 #(
@@ -26,7 +25,10 @@ module nh_fv_regs
     input flush_kind_e [Cfg.threads-1:0]                 flush_kind_i,
     input logic        [Cfg.threads-1:0][           1:0] flush_pick_i,
     input logic                                          resolve_valid_i,
-    input logic        [            2:0]                 resolve_pick_i
+    input logic        [            2:0]                 resolve_pick_i,
+    input logic                                          move_write_i,
+    input logic        [Cfg.threads-1:0]                 move_enable_i,
+    input move_class_e                                   move_classes_i
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -39,7 +41,11 @@ module nh_fv_regs
   localparam int unsigned Quota = (Cfg.int_pregs - 1) / Threads;
 
   typedef logic [PartW:0] count_t;
-  typedef logic [7:0] payload_t;
+  // Each lane carries its move source and whether R1 may eliminate it
+  typedef struct packed {
+    logic eligible;
+    areg_ref_t src;
+  } payload_t;
   typedef logic [7:0] tag_t;
 
   // Reset build, as nh_reconfig runs it: rebuild, restart, then release
@@ -69,10 +75,24 @@ module nh_fv_regs
       live.cap_sched[t] = cap_t'(Cfg.sched_half_entries);
       live.cap_sb[t] = cap_t'(Cfg.sb_entries / Threads);
     end
+    live.move = move_ctrl_q;
     thread_stop = build_q == B_RUN ? '0 : '1;
     restart = build_q == B_RESTART ? '1 : '0;
     rebuild = '0;
     rebuild.start = build_q == B_START;
+  end
+
+  // NH_MOVE_CTRL as NH_COMMIT applies it: reset clears it, and once the
+  // threads run it can change in any cycle. Class 3 is refused on write.
+  nh_move_ctrl_t move_ctrl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_ctrl_q <= '0;
+    end else if (build_q == B_RUN && move_write_i && move_classes_i != move_class_e'(2'd3)) begin
+      move_ctrl_q.enable  <= MaxThreads'(move_enable_i);
+      move_ctrl_q.classes <= move_classes_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,10 +144,7 @@ module nh_fv_regs
     for (int unsigned t = 0; t < Threads; t++) begin
       big_avail[t] = cap_t'(2 * GroupWidth);
       big_room[t] = '1;
-      for (int unsigned k = 0; k < GroupWidth; k++) begin
-        fe_payload[t][k] = '0;
-        fe_tag[t][k] = '0;
-      end
+      for (int unsigned k = 0; k < GroupWidth; k++) fe_tag[t][k] = '0;
     end
   end
 
@@ -221,6 +238,8 @@ module nh_fv_regs
   preg_ref_t [Entries-1:0] dst_q;
   preg_t [Entries-1:0] old_dst_q;
   areg_ref_t [Entries-1:0] dst_areg_q;
+  logic [Entries-1:0] move_q;
+  logic [Entries-1:0][AregSelW-1:0] src_q;
 
   // Committed map model, per thread, class and architectural register
   preg_t [Threads-1:0][1:0][Aregs-1:0] rmt_q;
@@ -233,10 +252,18 @@ module nh_fv_regs
     return count_t'((count_t'(entry[PartW-1:0]) - head_q[thread]) & count_t'(Part - 1));
   endfunction
 
+  function automatic logic move_enabled(nh_move_ctrl_t ctrl, int unsigned thread, rclass_e rclass);
+    return ctrl.enable[thread] && (ctrl.classes == MOVE_CLASS_BOTH ||
+                                   (ctrl.classes == MOVE_CLASS_INT && rclass == RC_INT) ||
+                                   (ctrl.classes == MOVE_CLASS_FP && rclass == RC_FP));
+  endfunction
+
   // Environment, as the contract states it:
   // - SMT2 with both threads active, every cap at its partition size, and no
   //   LQ, SQ or scheduler limit
-  // - the front end offers any uops, with a checkpoint only on a branch
+  // - the front end offers any uops, with a checkpoint only on a branch, and
+  //   marks moves as it must (one source in src1, never to integer x0)
+  // - NH_MOVE_CTRL changes in any cycle once the threads run
   // - the ROB model commits, per thread and cycle, up to three of its oldest
   //   dispatched uops in order, and never a checkpointed branch that is not
   //   yet resolved or flushed
@@ -253,6 +280,23 @@ module nh_fv_regs
         fe_uop[t][k].dst.idx = fe_uop_i[t][k].dst.idx & areg_t'(Aregs - 1);
         fe_uop[t][k].needs_ckpt = fe_uop_i[t][k].op == OP_BRANCH;
         if (fe_uop_i[t][k].op == OP_BRANCH) fe_uop[t][k].dst.valid = 1'b0;
+
+        // A marked move copies src1 within its class and never writes x0
+        fe_uop[t][k].is_move = fe_uop_i[t][k].is_move && fe_uop_i[t][k].dst.valid &&
+            !(fe_uop_i[t][k].dst.rclass == RC_INT && fe_uop[t][k].dst.idx == '0);
+        if (fe_uop[t][k].is_move) begin
+          fe_uop[t][k].op = fe_uop_i[t][k].dst.rclass == RC_INT ? OP_ALU : OP_FP;
+          fe_uop[t][k].needs_ckpt = 1'b0;
+          fe_uop[t][k].dst.valid = 1'b1;
+          fe_uop[t][k].src1.valid = 1'b1;
+          fe_uop[t][k].src1.rclass = fe_uop_i[t][k].dst.rclass;
+          fe_uop[t][k].src2.valid = 1'b0;
+          fe_uop[t][k].marker_begin = 1'b0;
+        end
+
+        fe_payload[t][k].src = fe_uop[t][k].src1;
+        fe_payload[t][k].eligible = fe_uop[t][k].is_move && !fe_uop[t][k].fe_exc &&
+            move_enabled(live.move, t, fe_uop[t][k].dst.rclass);
       end
     end
   end
@@ -301,6 +345,7 @@ module nh_fv_regs
           commit[slot].dst_areg = dst_areg_q[entry];
           commit[slot].dst = dst_q[entry];
           commit[slot].old_dst = old_dst_q[entry];
+          commit[slot].move = move_q[entry];
         end
       end
     end
@@ -382,22 +427,49 @@ module nh_fv_regs
     end
   end
 
-  // A register that a commit releases spends the next cycle in the count
-  // stage and the one after in the push stage, and reaches the free count
-  // only then. Rename eliminates no move, so every release frees its register
-  // and both stages hold it as awaiting release.
+  // A commit's release, and an eliminated move's increment, spend the next
+  // cycle in the count stage. A release that leaves its register in no
+  // committed entry frees it, and the lowest lane that frees it holds it in
+  // the push stage for one more cycle, after which it is in the free count.
+  localparam int unsigned EntryCntW = $clog2(Threads * Aregs + 1);
+
   logic [CommitWidth-1:0] release_valid_q;
   preg_ref_t [CommitWidth-1:0] release_preg_q;
   thread_t [CommitWidth-1:0] release_thread_q;
+  logic [CommitWidth-1:0] inc_valid_q;
+  preg_ref_t [CommitWidth-1:0] inc_preg_q;
+  logic [CommitWidth-1:0] release_frees;
   logic [CommitWidth-1:0] push_valid_q;
   preg_ref_t [CommitWidth-1:0] push_preg_q;
   thread_t [CommitWidth-1:0] push_thread_q;
+
+  function automatic logic [EntryCntW-1:0] entries_of(preg_ref_t preg);
+    logic [EntryCntW-1:0] entries;
+    entries = '0;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned a = 0; a < Aregs; a++) begin
+        if (rmt_q[t][preg.rclass][a] == preg.idx) entries = entries + EntryCntW'(1);
+      end
+    end
+    return entries;
+  endfunction
+
+  always_comb begin
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      release_frees[s] = release_valid_q[s] && entries_of(release_preg_q[s]) == '0;
+      for (int unsigned j = 0; j < s; j++) begin
+        if (release_valid_q[j] && release_preg_q[j] == release_preg_q[s]) release_frees[s] = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q  <= '0;
       release_preg_q   <= '0;
       release_thread_q <= '0;
+      inc_valid_q      <= '0;
+      inc_preg_q       <= '0;
       push_valid_q     <= '0;
       push_preg_q      <= '0;
       push_thread_q    <= '0;
@@ -408,172 +480,21 @@ module nh_fv_regs
         release_preg_q[s].rclass <= commit[s].dst.rclass;
         release_preg_q[s].idx <= commit[s].old_dst;
         release_thread_q[s] <= commit[s].thread;
+        inc_valid_q[s] <= commit[s].valid && commit[s].move && commit[s].dst.valid &&
+            commit[s].dst.idx != '0;
+        inc_preg_q[s] <= commit[s].dst;
       end
-      push_valid_q  <= release_valid_q;
+      push_valid_q  <= release_frees;
       push_preg_q   <= release_preg_q;
       push_thread_q <= release_thread_q;
     end
   end
-
-  // Register checks
-  logic reg_ok;
-  logic holders_ok;
-  logic quota_ok;
-  logic map_ok;
-  logic [Threads-1:0][1:0][PregW-1:0] owned;
-
-  typedef logic [Cfg.int_pregs-1:0] preg_vec_t;
-
-  // Register 0 is never counted as held
-  function automatic preg_vec_t onehot(logic held, preg_t preg);
-    preg_vec_t vector;
-    vector = '0;
-    for (int unsigned p = 1; p < Cfg.int_pregs; p++) begin
-      if (held && preg == preg_t'(p)) vector[p] = 1'b1;
-    end
-    return vector;
-  endfunction
 
   function automatic logic live_entry(int unsigned entry);
     int unsigned owner;
     owner = entry / Part;
     return age_of(owner, EntryW'(entry)) < count_q[owner];
   endfunction
-
-  always_comb begin
-    holders_ok = 1'b1;
-    quota_ok = 1'b1;
-    map_ok = 1'b1;
-    owned = '0;
-
-    // Each register other than 0 is held at most once
-    for (int unsigned c = 0; c < 2; c++) begin
-      preg_vec_t seen;
-      preg_vec_t twice;
-      seen  = '0;
-      twice = '0;
-      for (int unsigned t = 0; t < Threads; t++) begin
-        for (int unsigned a = 0; a < Aregs; a++) begin
-          twice = twice | (seen & onehot(1'b1, rmt_q[t][c][a]));
-          seen  = seen | onehot(1'b1, rmt_q[t][c][a]);
-        end
-      end
-      for (int unsigned e = 0; e < Entries; e++) begin
-        logic held;
-        held  = live_entry(e) && disp_q[e] && dst_q[e].valid && dst_q[e].rclass == rclass_e'(c);
-        twice = twice | (seen & onehot(held, dst_q[e].idx));
-        seen  = seen | onehot(held, dst_q[e].idx);
-      end
-      for (int unsigned k = 0; k < GroupWidth; k++) begin
-        logic held;
-        held = disp_uop[k].valid && disp_uop[k].dst.valid && disp_uop[k].dst.rclass == rclass_e'(c);
-        twice = twice | (seen & onehot(held, disp_uop[k].dst.idx));
-        seen = seen | onehot(held, disp_uop[k].dst.idx);
-      end
-      for (int unsigned s = 0; s < CommitWidth; s++) begin
-        logic held;
-        held  = release_valid_q[s] && release_preg_q[s].rclass == rclass_e'(c);
-        twice = twice | (seen & onehot(held, release_preg_q[s].idx));
-        seen  = seen | onehot(held, release_preg_q[s].idx);
-      end
-      for (int unsigned s = 0; s < CommitWidth; s++) begin
-        logic held;
-        held  = push_valid_q[s] && push_preg_q[s].rclass == rclass_e'(c);
-        twice = twice | (seen & onehot(held, push_preg_q[s].idx));
-        seen  = seen | onehot(held, push_preg_q[s].idx);
-      end
-      if (twice != '0) holders_ok = 1'b0;
-    end
-
-    // A renamed uop never takes register 0 or one beyond the class
-    for (int unsigned k = 0; k < GroupWidth; k++) begin
-      if (disp_uop[k].valid && disp_uop[k].dst.valid &&
-          (disp_uop[k].dst.idx == '0 || 32'(disp_uop[k].dst.idx) >= Cfg.int_pregs)) begin
-        holders_ok = 1'b0;
-      end
-    end
-
-    // Free count plus held registers is the quota
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned c = 0; c < 2; c++) begin
-        for (int unsigned a = 0; a < Aregs; a++) begin
-          if (rmt_q[t][c][a] != '0) owned[t][c] = owned[t][c] + PregW'(1);
-        end
-      end
-    end
-    for (int unsigned t = 0; t < Threads; t++) begin
-      for (int unsigned c = 0; c < 2; c++) begin
-        for (int unsigned e = 0; e < Entries; e++) begin
-          if (e / Part == t && live_entry(
-                  e
-              ) && disp_q[e] && dst_q[e].valid && dst_q[e].rclass == rclass_e'(c)) begin
-            owned[t][c] = owned[t][c] + PregW'(1);
-          end
-        end
-        for (int unsigned k = 0; k < GroupWidth; k++) begin
-          if (disp_uop[k].valid && disp_uop[k].dst.valid && disp_uop[k].thread == thread_t'(t) &&
-              disp_uop[k].dst.rclass == rclass_e'(c)) begin
-            owned[t][c] = owned[t][c] + PregW'(1);
-          end
-        end
-        for (int unsigned s = 0; s < CommitWidth; s++) begin
-          if (release_valid_q[s] && release_thread_q[s] == thread_t'(t) &&
-              release_preg_q[s].rclass == rclass_e'(c)) begin
-            owned[t][c] = owned[t][c] + PregW'(1);
-          end
-          if (push_valid_q[s] && push_thread_q[s] == thread_t'(t) &&
-              push_preg_q[s].rclass == rclass_e'(c)) begin
-            owned[t][c] = owned[t][c] + PregW'(1);
-          end
-        end
-      end
-      if (fl_pop_valid && fl_pop_thread == thread_t'(t)) begin
-        for (int unsigned k = 0; k < GroupWidth; k++) begin
-          owned[t][RC_INT] = owned[t][RC_INT] + PregW'(pop_int[k]);
-          owned[t][RC_FP]  = owned[t][RC_FP] + PregW'(pop_fp[k]);
-        end
-      end
-    end
-    // The free count of a thread flushed in this cycle may still be net of a
-    // pop that the flush cancels, so we check it again from the next cycle.
-    if (build_q == B_RUN) begin
-      for (int unsigned t = 0; t < Threads; t++) begin
-        if (!flush[t].valid && avail_int[t] + owned[t][RC_INT] != PregW'(Quota)) quota_ok = 1'b0;
-        if (!flush[t].valid && avail_fp[t] + owned[t][RC_FP] != PregW'(Quota)) quota_ok = 1'b0;
-      end
-    end
-
-    // The superseded register of a renamed uop is the thread's current
-    // mapping, which includes older uops of the same group
-    for (int unsigned k = 0; k < GroupWidth; k++) begin
-      preg_t expected;
-      int unsigned t;
-      logic [EntryW-1:0] entry;
-      t = 32'(disp_uop[k].thread[0]);
-      expected = '0;
-      entry = '0;
-      if (disp_uop[k].valid && disp_uop[k].dst.valid) begin
-        expected = rmt_q[t][disp_uop[k].dst.rclass][disp_uop[k].dst_areg.idx[AregSelW-1:0]];
-        for (int unsigned i = 0; i < Part; i++) begin
-          entry = entry_of(t, head_q[t] + count_t'(i));
-          if (count_t'(i) < count_q[t] && disp_q[entry] && dst_q[entry].valid &&
-              dst_q[entry].rclass == disp_uop[k].dst.rclass &&
-              dst_areg_q[entry].idx == disp_uop[k].dst_areg.idx) begin
-            expected = dst_q[entry].idx;
-          end
-        end
-        for (int unsigned j = 0; j < k; j++) begin
-          if (disp_uop[j].valid && disp_uop[j].dst.valid &&
-              disp_uop[j].dst.rclass == disp_uop[k].dst.rclass &&
-              disp_uop[j].dst_areg.idx == disp_uop[k].dst_areg.idx) begin
-            expected = disp_uop[j].dst.idx;
-          end
-        end
-        if (disp_uop[k].old_dst != expected) map_ok = 1'b0;
-      end
-    end
-    reg_ok = holders_ok && quota_ok && map_ok;
-  end
 
   // Model state update
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -587,6 +508,8 @@ module nh_fv_regs
       dst_q <= '0;
       old_dst_q <= '0;
       dst_areg_q <= '0;
+      move_q <= '0;
+      src_q <= '0;
       rmt_q <= '0;
     end else begin
       // Commits update the committed map
@@ -607,6 +530,8 @@ module nh_fv_regs
           dst_q[disp_uop[k].rob_idx[EntryW-1:0]] <= disp_uop[k].dst;
           old_dst_q[disp_uop[k].rob_idx[EntryW-1:0]] <= disp_uop[k].old_dst;
           dst_areg_q[disp_uop[k].rob_idx[EntryW-1:0]] <= disp_uop[k].dst_areg;
+          move_q[disp_uop[k].rob_idx[EntryW-1:0]] <= disp_uop[k].move;
+          src_q[disp_uop[k].rob_idx[EntryW-1:0]] <= disp_payload[k].src.idx[AregSelW-1:0];
         end
       end
 
@@ -647,6 +572,7 @@ module nh_fv_regs
   localparam int unsigned Slots = Regs - 1;
   localparam int unsigned Ckpts = Cfg.ckpts;
   localparam int unsigned WalkSteps = (Regs + GroupWidth - 2) / GroupWidth;
+  localparam int unsigned CountW = $clog2(Aregs);
 
   // Encodings of the rebuild states of nh_freelist
   localparam logic [1:0] RebuildIdle = 2'd0;
@@ -694,7 +620,9 @@ module nh_fv_regs
   logic [1:0][CommitWidth-1:0][GroupCntW-1:0] fl_push_rank;
   thread_t [1:0][CommitWidth-1:0] fl_push_thread;
   preg_t [1:0][CommitWidth-1:0] fl_push_data;
-  logic [1:0] fl_counts_zero;
+  logic [1:0][CommitWidth-1:0] fl_inc_slot;
+  preg_t [1:0][CommitWidth-1:0] fl_inc_data;
+  logic [1:0][Regs-1:0][CountW-1:0] fl_ref_count;
   preg_t [1:0][Ckpts-1:0] fl_snap_head;
   seq_t [1:0][Ckpts-1:0] fl_snap_seq;
   preg_t [1:0][Threads-1:0][GroupWidth-1:0] fl_head_ahead;
@@ -743,12 +671,18 @@ module nh_fv_regs
     fl_follow[RC_FP] = u_freelist.u_fp.follow_q;
     fl_adv_count[RC_INT] = u_freelist.u_int.adv_count_q;
     fl_adv_count[RC_FP] = u_freelist.u_fp.adv_count_q;
-    fl_rel_slot[RC_INT] = u_freelist.u_int.rel_slot_q;
-    fl_rel_slot[RC_FP] = u_freelist.u_fp.rel_slot_q;
-    fl_rel_thread[RC_INT] = u_freelist.u_int.lane_thread_q;
-    fl_rel_thread[RC_FP] = u_freelist.u_fp.lane_thread_q;
-    fl_rel_data[RC_INT] = u_freelist.u_int.rel_preg_q;
-    fl_rel_data[RC_FP] = u_freelist.u_fp.rel_preg_q;
+    fl_rel_slot[RC_INT] = u_freelist.u_int.u_refcount.lane_rel_i;
+    fl_rel_slot[RC_FP] = u_freelist.u_fp.u_refcount.lane_rel_i;
+    fl_rel_thread[RC_INT] = u_freelist.u_int.u_refcount.lane_thread_i;
+    fl_rel_thread[RC_FP] = u_freelist.u_fp.u_refcount.lane_thread_i;
+    fl_rel_data[RC_INT] = u_freelist.u_int.u_refcount.lane_rel_preg_i;
+    fl_rel_data[RC_FP] = u_freelist.u_fp.u_refcount.lane_rel_preg_i;
+    fl_inc_slot[RC_INT] = u_freelist.u_int.u_refcount.lane_inc_i;
+    fl_inc_slot[RC_FP] = u_freelist.u_fp.u_refcount.lane_inc_i;
+    fl_inc_data[RC_INT] = u_freelist.u_int.u_refcount.lane_inc_preg_i;
+    fl_inc_data[RC_FP] = u_freelist.u_fp.u_refcount.lane_inc_preg_i;
+    fl_ref_count[RC_INT] = u_freelist.u_int.u_refcount.count_o;
+    fl_ref_count[RC_FP] = u_freelist.u_fp.u_refcount.count_o;
     fl_push_count[RC_INT] = u_freelist.u_int.u_refcount.push_count_q;
     fl_push_count[RC_FP] = u_freelist.u_fp.u_refcount.push_count_q;
     fl_push_slot[RC_INT] = u_freelist.u_int.u_refcount.push_q;
@@ -759,8 +693,6 @@ module nh_fv_regs
     fl_push_thread[RC_FP] = u_freelist.u_fp.u_refcount.push_thread_q;
     fl_push_data[RC_INT] = u_freelist.u_int.u_refcount.push_preg_q;
     fl_push_data[RC_FP] = u_freelist.u_fp.u_refcount.push_preg_q;
-    fl_counts_zero[RC_INT] = u_freelist.u_int.u_refcount.count_o == '0;
-    fl_counts_zero[RC_FP] = u_freelist.u_fp.u_refcount.count_o == '0;
     fl_snap_head[RC_INT] = u_freelist.u_int.snap_head_q;
     fl_snap_head[RC_FP] = u_freelist.u_fp.snap_head_q;
     fl_snap_seq[RC_INT] = u_freelist.u_int.snap_seq_q;
@@ -825,9 +757,256 @@ module nh_fv_regs
     return vector;
   endfunction
 
+  // Register states
+  logic reg_ok;
+  logic states_ok;
+  logic quota_ok;
+  logic map_ok;
+  logic [Threads-1:0][1:0][PregW-1:0] owned;
+  logic [Threads-1:0][1:0][PregW-1:0] committed_regs;
+  logic [Threads-1:0][1:0][PregW-1:0] releasing_regs;
+  logic [1:0][Slots-1:0] list_free;
+
+  typedef logic signed [EntryCntW+1:0] sum_t;
+
+  always_comb begin
+    states_ok = 1'b1;
+    owned = '0;
+    committed_regs = '0;
+    releasing_regs = '0;
+
+    for (int unsigned t = 0; t < Threads; t++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        for (int unsigned a = 0; a < Aregs; a++) begin
+          if (32'(rmt_q[t][c][a]) >= Regs) states_ok = 1'b0;
+        end
+      end
+    end
+
+    // Free slots of each list, from the pop head after a pending follow
+    list_free = '0;
+    for (int unsigned c = 0; c < 2; c++) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned p = t * Quota; p < (t + 1) * Quota; p++) begin
+          list_free[c][p] = 32'(steps(preg_t'(p), fl_head_now[c][t])) < 32'(fl_count_now[c][t]);
+          if (list_free[c][p] && !legal(fl_list[c][p])) states_ok = 1'b0;
+        end
+      end
+    end
+
+    for (int unsigned c = 0; c < 2; c++) begin
+      for (int unsigned p = 1; p < Regs; p++) begin
+        logic [EntryCntW-1:0] entries;
+        logic [GroupCntW-1:0] incs;
+        logic [GroupCntW-1:0] rels;
+        logic [Threads-1:0] map_threads;
+        logic [Threads-1:0] flight_threads;
+        logic [Threads-1:0] release_threads;
+        logic [Threads-1:0] push_threads;
+        logic flight;
+        logic free;
+        logic pushed;
+        logic twice;
+        logic committed;
+        logic releasing;
+        logic [2:0] states;
+        sum_t sum;
+        entries = '0;
+        incs = '0;
+        rels = '0;
+        map_threads = '0;
+        flight_threads = '0;
+        release_threads = '0;
+        push_threads = '0;
+        flight = 1'b0;
+        free = 32'(p) > Threads * Quota;
+        pushed = 1'b0;
+        twice = 1'b0;
+
+        // Committed entries
+        for (int unsigned t = 0; t < Threads; t++) begin
+          for (int unsigned a = 0; a < Aregs; a++) begin
+            if (rmt_q[t][c][a] == preg_t'(p)) begin
+              entries = entries + EntryCntW'(1);
+              map_threads[t] = 1'b1;
+            end
+          end
+        end
+
+        // Popped by a live ROB entry or a D lane. An eliminated move pops nothing.
+        for (int unsigned e = 0; e < Entries; e++) begin
+          if (live_entry(e) && disp_q[e] && dst_q[e].valid && !move_q[e] &&
+              dst_q[e].rclass == rclass_e'(c) && dst_q[e].idx == preg_t'(p)) begin
+            twice = twice || flight;
+            flight = 1'b1;
+            flight_threads[e/Part] = 1'b1;
+          end
+        end
+        for (int unsigned j = 0; j < GroupWidth; j++) begin
+          if (disp_raw_valid[j] && disp_uop[j].dst.valid && !disp_uop[j].move &&
+              disp_uop[j].dst.rclass == rclass_e'(c) && disp_uop[j].dst.idx == preg_t'(p)) begin
+            twice = twice || flight;
+            flight = 1'b1;
+            flight_threads[disp_uop[j].thread[0]] = 1'b1;
+          end
+        end
+
+        // Count and push stages
+        for (int unsigned s = 0; s < CommitWidth; s++) begin
+          if (inc_valid_q[s] && inc_preg_q[s].rclass == rclass_e'(c) && inc_preg_q[s].idx == preg_t'(p))
+            incs = incs + GroupCntW'(1);
+          if (release_valid_q[s] && release_preg_q[s].rclass == rclass_e'(c) &&
+              release_preg_q[s].idx == preg_t'(p)) begin
+            rels = rels + GroupCntW'(1);
+            release_threads[release_thread_q[s][0]] = 1'b1;
+          end
+          if (push_valid_q[s] && push_preg_q[s].rclass == rclass_e'(c) &&
+              push_preg_q[s].idx == preg_t'(p)) begin
+            twice = twice || pushed;
+            pushed = 1'b1;
+            push_threads[push_thread_q[s][0]] = 1'b1;
+          end
+        end
+
+        // Free lists and the reserve
+        for (int unsigned q = 0; q < Threads * Quota; q++) begin
+          if (list_free[c][q] && fl_list[c][q] == preg_t'(p)) begin
+            twice = twice || free;
+            free = 1'b1;
+          end
+        end
+
+        // Exactly one state, and one thread
+        committed = entries != '0;
+        releasing = rels != '0 && entries == '0;
+        states = 3'(committed) + 3'(flight) + 3'(releasing) + 3'(pushed) + 3'(free);
+        if (states != 3'd1 || twice) states_ok = 1'b0;
+        if ($countones(map_threads | flight_threads | (releasing ? release_threads : '0) | push_threads) > 1)
+          states_ok = 1'b0;
+        if (rels != '0 && $countones(release_threads) > 1) states_ok = 1'b0;
+
+        // The count agrees with the state
+        sum = sum_t'(fl_ref_count[c][p]) + sum_t'(incs) - sum_t'(rels);
+        if (committed) begin
+          if (sum != sum_t'(entries) - sum_t'(1)) states_ok = 1'b0;
+        end else if (releasing) begin
+          if (sum != -sum_t'(1)) states_ok = 1'b0;
+        end else if (fl_ref_count[c][p] != '0 || incs != '0 || rels != '0) begin
+          states_ok = 1'b0;
+        end
+
+        // Distinct registers held per thread
+        for (int unsigned t = 0; t < Threads; t++) begin
+          if (map_threads[t] || flight_threads[t] || (releasing && release_threads[t]) ||
+              push_threads[t]) begin
+            owned[t][c] = owned[t][c] + PregW'(1);
+          end
+          if (map_threads[t]) committed_regs[t][c] = committed_regs[t][c] + PregW'(1);
+          if (releasing && release_threads[t]) releasing_regs[t][c] = releasing_regs[t][c] + PregW'(1);
+        end
+      end
+
+      // Register 0 is never counted, freed or popped
+      if (fl_ref_count[c][0] != '0) states_ok = 1'b0;
+      for (int unsigned s = 0; s < CommitWidth; s++) begin
+        if ((fl_inc_slot[c][s] && !legal(fl_inc_data[c][s])) ||
+            (fl_rel_slot[c][s] && !legal(fl_rel_data[c][s])) ||
+            (fl_push_slot[c][s] && !legal(fl_push_data[c][s]))) begin
+          states_ok = 1'b0;
+        end
+      end
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (live_entry(e) && disp_q[e] && dst_q[e].valid && (move_q[e] ? 32'(dst_q[e].idx) >= Regs :
+                                                           !legal(dst_q[e].idx))) begin
+        states_ok = 1'b0;
+      end
+    end
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      if (disp_raw_valid[j] && disp_uop[j].dst.valid &&
+          (disp_uop[j].move ? 32'(disp_uop[j].dst.idx) >= Regs : !legal(disp_uop[j].dst.idx))) begin
+        states_ok = 1'b0;
+      end
+    end
+    if (build_q != B_RUN) states_ok = 1'b1;
+  end
+
+  // Free count plus the distinct registers held is the quota. The free count
+  // of a thread flushed in this cycle may still be net of a pop that the
+  // flush cancels, so we check it again from the next cycle.
+  always_comb begin
+    quota_ok = 1'b1;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic [PregW-1:0] pops_int;
+      logic [PregW-1:0] pops_fp;
+      pops_int = '0;
+      pops_fp  = '0;
+      if (fl_pop_valid && fl_pop_thread == thread_t'(t)) begin
+        for (int unsigned k = 0; k < GroupWidth; k++) begin
+          pops_int = pops_int + PregW'(pop_int[k]);
+          pops_fp  = pops_fp + PregW'(pop_fp[k]);
+        end
+      end
+      if (build_q == B_RUN && !flush[t].valid) begin
+        if (avail_int[t] + pops_int + owned[t][RC_INT] != PregW'(Quota)) quota_ok = 1'b0;
+        if (avail_fp[t] + pops_fp + owned[t][RC_FP] != PregW'(Quota)) quota_ok = 1'b0;
+      end
+    end
+  end
+
+  // A thread's mapping of a register before D lane k, over its committed
+  // map, its live ROB entries and the older lanes of the D group
+  function automatic preg_t mapping(int unsigned thread, rclass_e rclass, logic [AregSelW-1:0] areg,
+                                    int unsigned lane);
+    preg_t preg;
+    preg = rmt_q[thread][rclass][areg];
+    for (int unsigned i = 0; i < Part; i++) begin
+      logic [EntryW-1:0] entry;
+      entry = entry_of(thread, head_q[thread] + count_t'(i));
+      if (count_t'(i) < count_q[thread] && disp_q[entry] && dst_q[entry].valid &&
+          dst_q[entry].rclass == rclass && dst_areg_q[entry].idx[AregSelW-1:0] == areg) begin
+        preg = dst_q[entry].idx;
+      end
+    end
+    for (int unsigned j = 0; j < lane; j++) begin
+      if (disp_uop[j].valid && disp_uop[j].dst.valid && disp_uop[j].dst.rclass == rclass &&
+          disp_uop[j].dst_areg.idx[AregSelW-1:0] == areg) begin
+        preg = disp_uop[j].dst.idx;
+      end
+    end
+    return preg;
+  endfunction
+
+  // The superseded register of a renamed uop is its destination's mapping,
+  // and an eliminated move, which R1 must have found eligible, shares its
+  // source's
+  always_comb begin
+    map_ok = 1'b1;
+    for (int unsigned k = 0; k < GroupWidth; k++) begin
+      int unsigned t;
+      t = 32'(disp_uop[k].thread[0]);
+      if (disp_uop[k].valid && disp_uop[k].dst.valid &&
+          disp_uop[k].old_dst != mapping(
+              t, disp_uop[k].dst.rclass, disp_uop[k].dst_areg.idx[AregSelW-1:0], k
+          )) begin
+        map_ok = 1'b0;
+      end
+      if (disp_uop[k].valid && disp_uop[k].move) begin
+        if (!disp_payload[k].eligible || !disp_uop[k].dst.valid ||
+            disp_uop[k].dst.rclass != disp_payload[k].src.rclass ||
+            disp_uop[k].dst.idx != mapping(
+                t, disp_payload[k].src.rclass, disp_payload[k].src.idx[AregSelW-1:0], k
+            )) begin
+          map_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign reg_ok = states_ok && quota_ok && map_ok;
+
   logic build_ok;
   logic list_ok;
-  logic unique_ok;
   logic group_ok;
   logic order_ok;
   logic ckpt_ok;
@@ -917,25 +1096,28 @@ module nh_fv_regs
       end
     end
 
-    // The releases and the advance pending in the lists are last cycle's
-    // commits, and the pushes are the releases of the cycle before. Every
-    // reference count stays 0, because no lane increments one.
+    // The releases, increments and advance pending in the lists are last
+    // cycle's commits, and the pushes are the releases of the cycle before
+    // that freed their register. An eliminated move advances nothing.
     for (int unsigned c = 0; c < 2; c++) begin
       logic [Threads-1:0][GroupCntW-1:0] pushes;
       logic [Threads-1:0][GroupCntW-1:0] advances;
       pushes   = '0;
       advances = '0;
       for (int unsigned s = 0; s < CommitWidth; s++) begin
+        logic written;
         logic advance;
         logic release_now;
-        advance = commit_q[s].valid && commit_q[s].dst.valid && commit_q[s].dst.rclass == rclass_e'(c);
-        release_now = advance && commit_q[s].old_dst != '0;
+        logic increment;
+        written = commit_q[s].valid && commit_q[s].dst.valid && commit_q[s].dst.rclass == rclass_e'(c);
+        advance = written && !commit_q[s].move;
+        release_now = written && commit_q[s].old_dst != '0;
+        increment = written && commit_q[s].move && commit_q[s].dst.idx != '0;
         if (commit_q[s].valid && 32'(commit_q[s].thread) >= Threads) build_ok = 1'b0;
-        if (fl_rel_slot[c][s] != release_now) build_ok = 1'b0;
-        if (release_now && (fl_rel_data[c][s] != commit_q[s].old_dst ||
-                            fl_rel_thread[c][s] != commit_q[s].thread)) begin
-          build_ok = 1'b0;
-        end
+        if (fl_rel_slot[c][s] != release_now || fl_inc_slot[c][s] != increment) build_ok = 1'b0;
+        if ((release_now || increment) && fl_rel_thread[c][s] != commit_q[s].thread) build_ok = 1'b0;
+        if (release_now && fl_rel_data[c][s] != commit_q[s].old_dst) build_ok = 1'b0;
+        if (increment && fl_inc_data[c][s] != commit_q[s].dst.idx) build_ok = 1'b0;
         if (advance) begin
           advances[commit_q[s].thread[0]] = advances[commit_q[s].thread[0]] + GroupCntW'(1);
         end
@@ -954,18 +1136,24 @@ module nh_fv_regs
       end
       if (fl_push_count[c] != pushes || fl_adv_count[c] != advances) build_ok = 1'b0;
       if (fl_follow[c] != thread_flush_q) build_ok = 1'b0;
-      if (!fl_counts_zero[c]) build_ok = 1'b0;
+      if (build_q != B_RUN && fl_ref_count[c] != '0) build_ok = 1'b0;
     end
     for (int unsigned s = 0; s < CommitWidth; s++) begin
-      logic push;
-      push = commit_q[s].valid && commit_q[s].dst.valid && commit_q[s].old_dst != '0;
-      if (release_valid_q[s] != push) build_ok = 1'b0;
-      if (push && (release_preg_q[s].rclass != commit_q[s].dst.rclass ||
-                   release_preg_q[s].idx != commit_q[s].old_dst ||
-                   release_thread_q[s] != commit_q[s].thread)) begin
+      logic release_now;
+      logic increment;
+      release_now = commit_q[s].valid && commit_q[s].dst.valid && commit_q[s].old_dst != '0;
+      increment = commit_q[s].valid && commit_q[s].move && commit_q[s].dst.valid &&
+          commit_q[s].dst.idx != '0;
+      if (release_valid_q[s] != release_now || inc_valid_q[s] != increment) build_ok = 1'b0;
+      if (release_now && (release_preg_q[s].rclass != commit_q[s].dst.rclass ||
+                          release_preg_q[s].idx != commit_q[s].old_dst ||
+                          release_thread_q[s] != commit_q[s].thread)) begin
         build_ok = 1'b0;
       end
+      if (increment && inc_preg_q[s] != commit_q[s].dst) build_ok = 1'b0;
+      if (commit_q[s].valid && commit_q[s].move && !commit_q[s].dst.valid) build_ok = 1'b0;
     end
+    if (build_q != B_RUN && move_ctrl_q != '0) build_ok = 1'b0;
   end
 
   // List pointers and counts
@@ -976,19 +1164,8 @@ module nh_fv_regs
         for (int unsigned t = 0; t < Threads; t++) begin
           seq_t in_flight;
           seq_t in_flight_now;
-          logic [PregW:0] mapped;
-          logic [GroupCntW-1:0] releases;
           in_flight = fl_pop_seq[c][t] - fl_commit_seq[c][t];
           in_flight_now = fl_pop_seq_now[c][t] - fl_commit_seq[c][t];
-          mapped = '0;
-          for (int unsigned a = 0; a < Aregs; a++) begin
-            if (rmt_q[t][c][a] != '0) mapped = mapped + (PregW + 1)'(1);
-          end
-          releases = '0;
-          for (int unsigned s = 0; s < CommitWidth; s++) begin
-            if (fl_rel_slot[c][s] && fl_rel_thread[c][s] == thread_t'(t))
-              releases = releases + GroupCntW'(1);
-          end
           if (fl_head[c][t] < preg_t'(t * Quota) || fl_head[c][t] >= preg_t'((t + 1) * Quota) ||
               fl_commit_head[c][t] < preg_t'(t * Quota) ||
               fl_commit_head[c][t] >= preg_t'((t + 1) * Quota) ||
@@ -1008,7 +1185,8 @@ module nh_fv_regs
             list_ok = 1'b0;
           end
           if (32'(in_flight_now) - 32'(fl_adv_count[c][t]) + 32'(fl_count_now[c][t]) +
-              32'(releases) + 32'(fl_push_count[c][t]) + 32'(mapped) != Quota) begin
+              32'(releasing_regs[t][c]) + 32'(fl_push_count[c][t]) + 32'(committed_regs[t][c]) !=
+              Quota) begin
             list_ok = 1'b0;
           end
           for (int unsigned k = 0; k < GroupWidth; k++) begin
@@ -1021,65 +1199,6 @@ module nh_fv_regs
     if (build_q != B_RUN) list_ok = 1'b1;
   end
 
-  // Every register is committed, in flight, in the count stage, in the push
-  // stage or free at most once, and each is a real register
-  always_comb begin
-    unique_ok = 1'b1;
-    begin
-      for (int unsigned c = 0; c < 2; c++) begin
-        logic [Regs-1:0] seen;
-        logic [Regs-1:0] twice;
-        seen  = '0;
-        twice = '0;
-        for (int unsigned t = 0; t < Threads; t++) begin
-          for (int unsigned a = 0; a < Aregs; a++) begin
-            if (rmt_q[t][c][a] != '0 && !legal(rmt_q[t][c][a])) unique_ok = 1'b0;
-            twice = twice | (seen & mark(1'b1, rmt_q[t][c][a]));
-            seen  = seen | mark(1'b1, rmt_q[t][c][a]);
-          end
-        end
-        for (int unsigned e = 0; e < Entries; e++) begin
-          logic held;
-          held  = live_entry(e) && disp_q[e] && dst_q[e].valid && dst_q[e].rclass == rclass_e'(c);
-          twice = twice | (seen & mark(held, dst_q[e].idx));
-          seen  = seen | mark(held, dst_q[e].idx);
-        end
-        for (int unsigned j = 0; j < GroupWidth; j++) begin
-          logic held;
-          held = u_rename.disp_q[j].valid && u_rename.disp_q[j].dst.valid &&
-              u_rename.disp_q[j].dst.rclass == rclass_e'(c);
-          twice = twice | (seen & mark(held, u_rename.disp_q[j].dst.idx));
-          seen = seen | mark(held, u_rename.disp_q[j].dst.idx);
-        end
-        for (int unsigned s = 0; s < CommitWidth; s++) begin
-          if (fl_rel_slot[c][s] && !legal(fl_rel_data[c][s])) unique_ok = 1'b0;
-          twice = twice | (seen & mark(fl_rel_slot[c][s], fl_rel_data[c][s]));
-          seen  = seen | mark(fl_rel_slot[c][s], fl_rel_data[c][s]);
-        end
-        for (int unsigned s = 0; s < CommitWidth; s++) begin
-          if (fl_push_slot[c][s] && !legal(fl_push_data[c][s])) unique_ok = 1'b0;
-          twice = twice | (seen & mark(fl_push_slot[c][s], fl_push_data[c][s]));
-          seen  = seen | mark(fl_push_slot[c][s], fl_push_data[c][s]);
-        end
-        for (int unsigned t = 0; t < Threads; t++) begin
-          seq_t in_flight_now;
-          in_flight_now = fl_pop_seq_now[c][t] - fl_commit_seq[c][t];
-          for (int unsigned p = t * Quota; p < (t + 1) * Quota; p++) begin
-            seq_t offset;
-            logic free;
-            offset = steps(preg_t'(p), fl_commit_head[c][t]);
-            free = offset >= in_flight_now && 32'(offset) < 32'(in_flight_now) + 32'(fl_count_now[c][t]);
-            if (free && !legal(fl_list[c][p])) unique_ok = 1'b0;
-            twice = twice | (seen & mark(free, fl_list[c][p]));
-            seen  = seen | mark(free, fl_list[c][p]);
-          end
-        end
-        if (twice != '0) unique_ok = 1'b0;
-      end
-    end
-    if (build_q != B_RUN) unique_ok = 1'b1;
-  end
-
   // ROB model, D group and R2 group
   always_comb begin
     int unsigned group_thread;
@@ -1090,6 +1209,7 @@ module nh_fv_regs
     logic [GroupCntW-1:0] int_rank;
     logic [GroupCntW-1:0] fp_rank;
     logic r2_ok;
+    logic [GroupWidth-1:0] r2_move;
     group_ok = 1'b1;
 
     for (int unsigned t = 0; t < Threads; t++) begin
@@ -1135,8 +1255,11 @@ module nh_fv_regs
     end
 
     // The R2 group: a prefix of lanes that fits in the ROB and the free
-    // lists, with ranks and destination bypass as R1 worked them out
+    // lists, with eliminated moves, ranks and destination bypass as R1 worked
+    // them out. A move is not eliminated when its source is the destination
+    // of an older eliminated move of the group.
     r2_thread = 32'(u_rename.r2_thread_q);
+    r2_move = '0;
     lanes = '0;
     int_rank = '0;
     fp_rank = '0;
@@ -1148,15 +1271,24 @@ module nh_fv_regs
       nh_uop_t uop;
       logic want_int;
       logic want_fp;
+      logic writes;
       logic [GroupWidth-1:0] bypass;
       uop = u_rename.r2_uop_q[j];
       if (uop.valid && !open) r2_ok = 1'b0;
       if (!uop.valid) open = 1'b0;
       if (uop.valid) lanes = lanes + GroupCntW'(1);
-      want_int = uop.valid && uop.dst.valid && uop.dst.rclass == RC_INT && uop.dst.idx != '0;
-      want_fp  = uop.valid && uop.dst.valid && uop.dst.rclass == RC_FP;
+      r2_move[j] = uop.valid && u_rename.r2_payload_q[j].eligible;
+      for (int unsigned i = 0; i < j; i++) begin
+        if (r2_move[i] && u_rename.r2_uop_q[i].dst.rclass == u_rename.r2_payload_q[j].src.rclass &&
+            u_rename.r2_uop_q[i].dst.idx == u_rename.r2_payload_q[j].src.idx) begin
+          r2_move[j] = 1'b0;
+        end
+      end
+      writes = uop.valid && uop.dst.valid && !(uop.dst.rclass == RC_INT && uop.dst.idx == '0);
+      want_int = writes && uop.dst.rclass == RC_INT && !r2_move[j];
+      want_fp = writes && uop.dst.rclass == RC_FP && !r2_move[j];
       if (u_rename.r2_pop_int_q[j] != want_int || u_rename.r2_pop_fp_q[j] != want_fp) r2_ok = 1'b0;
-      if ((want_int || want_fp) && 32'(uop.dst.idx) >= Aregs) r2_ok = 1'b0;
+      if (writes && 32'(uop.dst.idx) >= Aregs) r2_ok = 1'b0;
       if (u_rename.r2_int_rank_q[j] != int_rank[1:0] || u_rename.r2_fp_rank_q[j] != fp_rank[1:0]) begin
         r2_ok = 1'b0;
       end
@@ -1164,13 +1296,13 @@ module nh_fv_regs
       fp_rank  = fp_rank + GroupCntW'(want_fp);
       bypass   = '0;
       for (int unsigned i = 0; i < j; i++) begin
-        if ((u_rename.r2_pop_int_q[i] || u_rename.r2_pop_fp_q[i]) &&
+        if ((u_rename.r2_pop_int_q[i] || u_rename.r2_pop_fp_q[i] || r2_move[i]) &&
             u_rename.r2_uop_q[i].dst.rclass == uop.dst.rclass &&
             u_rename.r2_uop_q[i].dst.idx == uop.dst.idx) begin
           bypass = GroupWidth'(1) << i;
         end
       end
-      if (!(want_int || want_fp)) bypass = '0;
+      if (!writes) bypass = '0;
       if (u_rename.r2_bypass_q[j][2] != bypass) r2_ok = 1'b0;
     end
     if (u_rename.r2_ckpt_valid_q && (!u_rename.r2_uop_q[u_rename.r2_ckpt_slot_q].valid ||
@@ -1190,11 +1322,23 @@ module nh_fv_regs
   // destination, checkpointed map, list snapshot and branch mask of each uop
   // are those of the uops before it
   holders_t [Ckpts-1:0] ckpt_holders;
+  logic [GroupWidth-1:0] d_move;
 
   always_comb begin
     order_ok = 1'b1;
     ckpt_ok = 1'b1;
     ckpt_holders = '0;
+
+    // The D group's eliminated moves, by the rule of R1
+    for (int unsigned j = 0; j < GroupWidth; j++) begin
+      d_move[j] = u_rename.disp_q[j].valid && disp_payload[j].eligible;
+      for (int unsigned i = 0; i < j; i++) begin
+        if (d_move[i] && u_rename.disp_q[i].dst.rclass == disp_payload[j].src.rclass &&
+            u_rename.disp_q[i].dst_areg.idx == disp_payload[j].src.idx) begin
+          d_move[j] = 1'b0;
+        end
+      end
+    end
 
     for (int unsigned t = 0; t < Threads; t++) begin
       preg_t [1:0][Aregs-1:0] expected;
@@ -1212,6 +1356,8 @@ module nh_fv_regs
         areg_ref_t dst_areg;
         preg_t old_dst;
         logic branch;
+        logic move;
+        logic [AregSelW-1:0] source;
         ckpt_t ckpt;
         logic [AregSelW-1:0] areg;
         int unsigned lane;
@@ -1224,35 +1370,47 @@ module nh_fv_regs
           dst = dst_q[entry];
           dst_areg = dst_areg_q[entry];
           old_dst = old_dst_q[entry];
+          move = move_q[entry];
+          source = src_q[entry];
           branch = ckpt_valid_q[entry] && !resolved_q[entry];
           ckpt = ckpt_q[entry];
         end else begin
           dst = u_rename.disp_q[lane].dst;
           dst_areg = u_rename.disp_q[lane].dst_areg;
           old_dst = u_rename.disp_q[lane].old_dst;
+          move = u_rename.disp_q[lane].move;
+          source = disp_payload[lane].src.idx[AregSelW-1:0];
           branch = u_rename.disp_q[lane].ckpt_valid;
           ckpt = u_rename.disp_q[lane].ckpt;
           if (in_group && u_rename.disp_q[lane].br_mask != older) ckpt_ok = 1'b0;
         end
         areg = dst_areg.idx[AregSelW-1:0];
 
+        if (in_group && move != d_move[lane]) order_ok = 1'b0;
+        if ((in_rob || in_group) && move && !dst.valid) order_ok = 1'b0;
+
+        // A popped destination is the next one in the list, and an
+        // eliminated move shares its source's mapping
         if ((in_rob || in_group) && dst.valid) begin
           if (!dst_areg.valid || dst_areg.rclass != dst.rclass || 32'(dst_areg.idx) >= Aregs ||
-              (dst.rclass == RC_INT && dst_areg.idx == '0) || !legal(
-                  dst.idx
-              )) begin
+              (dst.rclass == RC_INT && dst_areg.idx == '0) ||
+              (move ? 32'(dst.idx) >= Regs : !legal(dst.idx))) begin
             order_ok = 1'b0;
           end
           if (old_dst != expected[dst.rclass][areg]) order_ok = 1'b0;
-          if (fl_list[dst.rclass][wrap(
-                  t,
-                  fl_commit_head[dst.rclass][t],
-                  seq_t'(fl_adv_count[dst.rclass][t])+rank[dst.rclass]
-              )] != dst.idx) begin
-            order_ok = 1'b0;
+          if (move) begin
+            if (dst.idx != expected[dst.rclass][source]) order_ok = 1'b0;
+          end else begin
+            if (fl_list[dst.rclass][wrap(
+                    t,
+                    fl_commit_head[dst.rclass][t],
+                    seq_t'(fl_adv_count[dst.rclass][t])+rank[dst.rclass]
+                )] != dst.idx) begin
+              order_ok = 1'b0;
+            end
+            rank[dst.rclass] = rank[dst.rclass] + seq_t'(1);
           end
           expected[dst.rclass][areg] = dst.idx;
-          rank[dst.rclass] = rank[dst.rclass] + seq_t'(1);
         end
 
         if ((in_rob || in_group) && branch) begin
@@ -1338,7 +1496,6 @@ module nh_fv_regs
 `ifdef NH_FV_REG_INVARIANTS
       assert (build_ok);
       assert (list_ok);
-      assert (unique_ok);
       assert (group_ok);
       assert (order_ok);
       assert (ckpt_ok);
@@ -1354,9 +1511,6 @@ module nh_fv_regs
 
   a_reg_state_list :
   assert property (@(posedge clk_i) disable iff (!rst_ni) list_ok);
-
-  a_reg_state_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) unique_ok);
 
   a_reg_state_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_ok);

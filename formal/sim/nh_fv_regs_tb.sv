@@ -15,6 +15,9 @@ module nh_fv_regs_tb;
   logic        [1:0][           1:0] flush_pick;
   logic                              resolve_valid;
   logic        [2:0]                 resolve_pick;
+  logic                              move_write;
+  logic        [1:0]                 move_enable;
+  move_class_e                       move_classes;
 
   nh_fv_regs #(
       .Cfg(NhCfgProof)
@@ -28,7 +31,10 @@ module nh_fv_regs_tb;
       .flush_kind_i   (flush_kind),
       .flush_pick_i   (flush_pick),
       .resolve_valid_i(resolve_valid),
-      .resolve_pick_i (resolve_pick)
+      .resolve_pick_i (resolve_pick),
+      .move_write_i   (move_write),
+      .move_enable_i  (move_enable),
+      .move_classes_i (move_classes)
   );
 
   initial begin
@@ -66,6 +72,7 @@ module nh_fv_regs_tb;
             idx: areg_t'($urandom)
         };
         fe_uop[t][k].fe_exc = $urandom_range(0, 99) == 0;
+        fe_uop[t][k].is_move = $urandom_range(0, 2) == 0;
       end
       commit_count[t] = 2'($urandom);
       flush_valid[t]  = $urandom_range(0, 4) == 0;
@@ -74,11 +81,19 @@ module nh_fv_regs_tb;
     end
     resolve_valid = $urandom_range(0, 7) == 0;
     resolve_pick  = 3'($urandom);
+
+    // Mostly enabled, with a change every few dozen cycles
+    move_write = $urandom_range(0, 39) == 0;
+    move_enable = $urandom_range(0, 3) == 0 ? 2'($urandom) : 2'b11;
+    move_classes = move_class_e'($urandom_range(0, 3));
   endtask
 
   int unsigned commits;
   int unsigned renamed;
   int unsigned branch_flushes;
+  int unsigned moves;
+  int unsigned zero_moves;
+  int unsigned shared_max;
 
   initial begin
     rst_n = 1'b0;
@@ -88,6 +103,9 @@ module nh_fv_regs_tb;
     commits = 0;
     renamed = 0;
     branch_flushes = 0;
+    moves = 0;
+    zero_moves = 0;
+    shared_max = 0;
     for (int unsigned n = 0; n < Cycles; n++) begin
       @(posedge clk);
       for (int s = 0; s < CommitWidth; s++) begin
@@ -97,11 +115,26 @@ module nh_fv_regs_tb;
         if (u_fv.disp_uop[k].valid && u_fv.disp_uop[k].dst.valid) renamed++;
       end
       branch_flushes += $countones(u_fv.flush_branch_now);
+      for (int s = 0; s < CommitWidth; s++) begin
+        if (u_fv.commit[s].valid && u_fv.commit[s].move) begin
+          moves++;
+          if (u_fv.commit[s].dst.idx == '0) zero_moves++;
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int p = 1; p < NhCfgProof.int_pregs; p++) begin
+          if (32'(u_fv.fl_ref_count[c][p]) > shared_max) shared_max = 32'(u_fv.fl_ref_count[c][p]);
+        end
+      end
       #1 drive();
     end
     $display("regs harness: %0d renamed, %0d committed destinations, %0d branch flushes", renamed,
              commits, branch_flushes);
+    $display("regs harness: %0d eliminated moves committed, %0d of them from register 0, highest count %0d",
+             moves, zero_moves, shared_max);
     if (commits == 0 || branch_flushes == 0) $fatal(1, "regs harness: no commits or flushes");
+    if (moves == 0 || zero_moves == 0 || shared_max < 2)
+      $fatal(1, "regs harness: no eliminated move, none from register 0, or no register with two extra entries");
     $display("PASS");
     $finish;
   end
