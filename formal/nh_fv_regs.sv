@@ -58,6 +58,7 @@ module nh_fv_regs
   build_e build_q;
 
   nh_live_t live;
+  nh_move_ctrl_t move_ctrl_q;
   logic [Threads-1:0] thread_stop;
   logic [Threads-1:0] restart;
   nh_rebuild_t rebuild;
@@ -84,8 +85,6 @@ module nh_fv_regs
 
   // NH_MOVE_CTRL as NH_COMMIT applies it: reset clears it, and once the
   // threads run it can change in any cycle. Class 3 is refused on write.
-  nh_move_ctrl_t move_ctrl_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       move_ctrl_q <= '0;
