@@ -5,7 +5,14 @@ FORMAL_RUN := formal/run_prop.sh
 # Properties run at once. Each takes up to two cores while its simulation builds.
 FORMAL_JOBS ?= 1
 
-.PHONY: formal
+# The deep register-state BMC, outside CI. A run that reaches the limit fails.
+FORMAL_DEEP_TIMEOUT ?= 5400
+
+.PHONY: formal formal-deep
+
+formal-deep:
+	@mkdir -p $(FORMAL_DIR)
+	FORMAL_TIMEOUT=$(FORMAL_DEEP_TIMEOUT) $(FORMAL_RUN) reg_state_deep $(FORMAL_DIR)
 
 ifdef PROP
 formal:

@@ -10,7 +10,7 @@ root=$(dirname "$here")
 limit=${FORMAL_TIMEOUT:-1200}
 
 case $prop in
-  reg_state) harness=nh_fv_regs ;;
+  reg_state | reg_state_deep) harness=nh_fv_regs ;;
   commit_order) harness=nh_fv_rob ;;
   store_conservation | sb_order) harness=nh_fv_sb ;;
   reconfig_bound | reconfig_stop) harness=nh_fv_reconfig ;;

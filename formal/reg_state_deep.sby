@@ -1,0 +1,19 @@
+# The reg_state BMC to depth 28, outside make formal. Two laps of a thread's
+# 11-register SMT2 list are 22 pops of one class, and the 22nd pop comes in
+# cycle 27 at the earliest, so this depth covers two laps after the reset
+# build.
+
+[options]
+mode bmc
+depth 28
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --unroll-limit 100000 -D SYNTHESIS -D FORMAL -f rtl/nh_smt.f nh_fv_regs.sv --top nh_fv_regs
+prep -top nh_fv_regs
+
+[files]
+rtl ../rtl
+nh_fv_regs.sv
