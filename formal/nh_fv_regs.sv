@@ -1209,6 +1209,7 @@ module nh_fv_regs
     logic [GroupCntW-1:0] fp_rank;
     logic r2_ok;
     logic [GroupWidth-1:0] r2_move;
+    logic [GroupWidth-1:0] r2_write;
     group_ok = 1'b1;
 
     for (int unsigned t = 0; t < Threads; t++) begin
@@ -1255,10 +1256,12 @@ module nh_fv_regs
 
     // The R2 group: a prefix of lanes that fits in the ROB and the free
     // lists, with eliminated moves, ranks and destination bypass as R1 worked
-    // them out. A move is not eliminated when its source is the destination
-    // of an older eliminated move of the group.
+    // them out. A move is not eliminated when its source comes from an older
+    // eliminated move of the group, that is, when the youngest older lane
+    // that writes its source is one.
     r2_thread = 32'(u_rename.r2_thread_q);
     r2_move = '0;
+    r2_write = '0;
     lanes = '0;
     int_rank = '0;
     fp_rank = '0;
@@ -1276,14 +1279,15 @@ module nh_fv_regs
       if (uop.valid && !open) r2_ok = 1'b0;
       if (!uop.valid) open = 1'b0;
       if (uop.valid) lanes = lanes + GroupCntW'(1);
+      writes = uop.valid && uop.dst.valid && !(uop.dst.rclass == RC_INT && uop.dst.idx == '0);
+      r2_write[j] = writes;
       r2_move[j] = uop.valid && u_rename.r2_payload_q[j].eligible;
       for (int unsigned i = 0; i < j; i++) begin
-        if (r2_move[i] && u_rename.r2_uop_q[i].dst.rclass == u_rename.r2_payload_q[j].src.rclass &&
+        if (r2_write[i] && u_rename.r2_uop_q[i].dst.rclass == u_rename.r2_payload_q[j].src.rclass &&
             u_rename.r2_uop_q[i].dst.idx == u_rename.r2_payload_q[j].src.idx) begin
-          r2_move[j] = 1'b0;
+          r2_move[j] = uop.valid && u_rename.r2_payload_q[j].eligible && !r2_move[i];
         end
       end
-      writes = uop.valid && uop.dst.valid && !(uop.dst.rclass == RC_INT && uop.dst.idx == '0);
       want_int = writes && uop.dst.rclass == RC_INT && !r2_move[j];
       want_fp = writes && uop.dst.rclass == RC_FP && !r2_move[j];
       if (u_rename.r2_pop_int_q[j] != want_int || u_rename.r2_pop_fp_q[j] != want_fp) r2_ok = 1'b0;
@@ -1332,9 +1336,10 @@ module nh_fv_regs
     for (int unsigned j = 0; j < GroupWidth; j++) begin
       d_move[j] = u_rename.disp_q[j].valid && disp_payload[j].eligible;
       for (int unsigned i = 0; i < j; i++) begin
-        if (d_move[i] && u_rename.disp_q[i].dst.rclass == disp_payload[j].src.rclass &&
+        if (u_rename.disp_q[i].valid && u_rename.disp_q[i].dst.valid &&
+            u_rename.disp_q[i].dst.rclass == disp_payload[j].src.rclass &&
             u_rename.disp_q[i].dst_areg.idx == disp_payload[j].src.idx) begin
-          d_move[j] = 1'b0;
+          d_move[j] = u_rename.disp_q[j].valid && disp_payload[j].eligible && !d_move[i];
         end
       end
     end
