@@ -8,7 +8,8 @@
 // register other than 0 is in exactly one of four states (free, in flight,
 // committed, awaiting its push), that its reference count agrees with that
 // state, and that each thread's free count plus the distinct registers it
-// holds is its quota.
+// holds is its quota. Whether a free register is in its list is checked
+// apart (free_ok), because it is the costly part of the proof.
 module nh_fv_regs
   import nh_pkg::*;
 #(
@@ -746,16 +747,6 @@ module nh_fv_regs
     return preg != '0 && 32'(preg) < Regs;
   endfunction
 
-  // A register held or free, for the uniqueness check
-  function automatic logic [Regs-1:0] mark(logic held, preg_t preg);
-    logic [Regs-1:0] vector;
-    vector = '0;
-    for (int unsigned p = 1; p < Regs; p++) begin
-      if (held && preg == preg_t'(p)) vector[p] = 1'b1;
-    end
-    return vector;
-  endfunction
-
   // Register states
   logic reg_ok;
   logic states_ok;
@@ -765,6 +756,7 @@ module nh_fv_regs
   logic [Threads-1:0][1:0][PregW-1:0] committed_regs;
   logic [Threads-1:0][1:0][PregW-1:0] releasing_regs;
   logic [1:0][Slots-1:0] list_free;
+  logic [1:0][Regs-1:0] held;
 
   typedef logic signed [EntryCntW+1:0] sum_t;
 
@@ -773,6 +765,7 @@ module nh_fv_regs
     owned = '0;
     committed_regs = '0;
     releasing_regs = '0;
+    held = '0;
 
     for (int unsigned t = 0; t < Threads; t++) begin
       for (int unsigned c = 0; c < 2; c++) begin
@@ -803,7 +796,7 @@ module nh_fv_regs
         logic [Threads-1:0] release_threads;
         logic [Threads-1:0] push_threads;
         logic flight;
-        logic free;
+        logic reserve;
         logic pushed;
         logic twice;
         logic committed;
@@ -818,7 +811,7 @@ module nh_fv_regs
         release_threads = '0;
         push_threads = '0;
         flight = 1'b0;
-        free = 32'(p) > Threads * Quota;
+        reserve = 32'(p) > Threads * Quota;
         pushed = 1'b0;
         twice = 1'b0;
 
@@ -867,19 +860,13 @@ module nh_fv_regs
           end
         end
 
-        // Free lists and the reserve
-        for (int unsigned q = 0; q < Threads * Quota; q++) begin
-          if (list_free[c][q] && fl_list[c][q] == preg_t'(p)) begin
-            twice = twice || free;
-            free = 1'b1;
-          end
-        end
-
-        // Exactly one state, and one thread
+        // At most one state other than free, and one thread. The reserve
+        // register counts as free.
         committed = entries != '0;
         releasing = rels != '0 && entries == '0;
-        states = 3'(committed) + 3'(flight) + 3'(releasing) + 3'(pushed) + 3'(free);
-        if (states != 3'd1 || twice) states_ok = 1'b0;
+        states = 3'(committed) + 3'(flight) + 3'(releasing) + 3'(pushed) + 3'(reserve);
+        held[c][p] = states != '0;
+        if (states > 3'd1 || twice) states_ok = 1'b0;
         if ($countones(map_threads | flight_threads | (releasing ? release_threads : '0) | push_threads) > 1)
           states_ok = 1'b0;
         if (rels != '0 && $countones(release_threads) > 1) states_ok = 1'b0;
@@ -928,6 +915,32 @@ module nh_fv_regs
       end
     end
     if (build_q != B_RUN) states_ok = 1'b1;
+  end
+
+  // The free slots of the lists hold exactly the registers in no other
+  // state, each once. Following the list contents makes the bounded proof
+  // several times slower, so sby checks this only in the deep run and with
+  // the invariants.
+  logic free_ok;
+
+  always_comb begin
+    free_ok = 1'b1;
+    for (int unsigned c = 0; c < 2; c++) begin
+      for (int unsigned p = 1; p < Regs; p++) begin
+        logic listed;
+        logic twice;
+        listed = 1'b0;
+        twice  = 1'b0;
+        for (int unsigned q = 0; q < Threads * Quota; q++) begin
+          if (list_free[c][q] && fl_list[c][q] == preg_t'(p)) begin
+            twice  = twice || listed;
+            listed = 1'b1;
+          end
+        end
+        if (twice || listed == held[c][p]) free_ok = 1'b0;
+      end
+    end
+    if (build_q != B_RUN) free_ok = 1'b1;
   end
 
   // Free count plus the distinct registers held is the quota. The free count
@@ -1488,7 +1501,7 @@ module nh_fv_regs
 
   // The invariants make the bounded run several times slower, so sby asserts
   // them only when NH_FV_REG_INVARIANTS is set, for an induction attempt.
-  // The Verilator run checks them in every cycle.
+  // The Verilator run checks them and the free lists in every cycle.
 `ifdef FORMAL
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -1497,7 +1510,11 @@ module nh_fv_regs
     assume (rst_ni == !init_q);
     if (rst_ni) begin
       assert (reg_ok);
+`ifdef NH_FV_REG_FREE_LIST
+      assert (free_ok);
+`endif
 `ifdef NH_FV_REG_INVARIANTS
+      assert (free_ok);
       assert (build_ok);
       assert (list_ok);
       assert (group_ok);
@@ -1509,6 +1526,9 @@ module nh_fv_regs
 `else
   a_reg_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_ok);
+
+  a_reg_state_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_ok);
 
   a_reg_state_build :
   assert property (@(posedge clk_i) disable iff (!rst_ni) build_ok);

@@ -6,6 +6,8 @@
 # push stage at step 16, one step past this depth, so only the Verilator run
 # and make formal-deep check a register there.
 #
+# Whether each free register is in its list (free_ok) is left to the deep run,
+# because following the list contents keeps step 15 busy for over 20 minutes.
 # The strengthening invariants are asserted only with -D NH_FV_REG_INVARIANTS,
 # because no induction with them has closed and they slow the BMC down.
 
