@@ -636,6 +636,8 @@ module nh_fv_regs
   preg_t [1:0] fl_fill_end;
   logic [1:0][Regs-1:0] fl_owned;
   logic [1:0][Threads-1:0][PregW-1:0] fl_owned_count;
+  logic [1:0] fl_mark_valid;
+  logic [1:0][GroupWidth-1:0] fl_mark_mapped;
 
   // Checkpointed maps, indexed by checkpoint, class and register
   preg_t [Ckpts-1:0][1:0][Aregs-1:0] ckpt_map;
@@ -717,6 +719,10 @@ module nh_fv_regs
     fl_owned[RC_FP] = u_freelist.u_fp.u_walk.owned_q;
     fl_owned_count[RC_INT] = u_freelist.u_int.u_walk.owned_count_q;
     fl_owned_count[RC_FP] = u_freelist.u_fp.u_walk.owned_count_q;
+    fl_mark_valid[RC_INT] = u_freelist.u_int.u_walk.mark_valid_q;
+    fl_mark_valid[RC_FP] = u_freelist.u_fp.u_walk.mark_valid_q;
+    fl_mark_mapped[RC_INT] = u_freelist.u_int.u_walk.mark_mapped_q;
+    fl_mark_mapped[RC_FP] = u_freelist.u_fp.u_walk.mark_mapped_q;
     for (int unsigned p = 0; p < Slots; p++) begin
       fl_list[RC_INT][p] = u_freelist.u_int.list_q[p];
       fl_list[RC_FP][p]  = u_freelist.u_fp.list_q[p];
@@ -989,9 +995,9 @@ module nh_fv_regs
     return preg;
   endfunction
 
-  // The superseded register of a renamed uop is its destination's mapping,
-  // and an eliminated move, which R1 must have found eligible, shares its
-  // source's
+  // The superseded register of a renamed uop is its destination's mapping.
+  // An eliminated move must have been eligible in R1 and shares its source's
+  // mapping.
   always_comb begin
     map_ok = 1'b1;
     for (int unsigned k = 0; k < GroupWidth; k++) begin
@@ -1066,6 +1072,8 @@ module nh_fv_regs
         build_ok = 1'b0;
       end
       if (build_q != B_RUN && (fl_owned[c] != '0 || fl_owned_count[c] != '0)) build_ok = 1'b0;
+      // No thread continues through a rebuild here, so the mark never runs
+      if (fl_mark_valid[c] || fl_mark_mapped[c] != '0) build_ok = 1'b0;
       if (fl_walking[c] && !(build_q == B_WAIT && u_freelist.state_q == RebuildWalk)) begin
         build_ok = 1'b0;
       end
