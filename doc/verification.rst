@@ -1088,12 +1088,11 @@ simulation.
      - 87 s, 127 s
    * - reg_state
      - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
-       in-order ROB model. A superseded register counts as awaiting release
-       in the two cycles after its commit, while the free list's commit
-       register holds its release and then nh_refcount holds its push.
+       in-order ROB model, marked moves and free move enables. Four
+       register states with reference counts (see Register states)
      - smtbmc yices
      - bounded to depth 16
-     - 145 s, 199 s
+     - 291 s, 265 s
 
 The times are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
 402 s of wall time and, by ``/usr/bin/time -v``, 617 s of CPU time (user and
@@ -1103,7 +1102,10 @@ The longest proof is ``reg_state`` (143 s), then ``commit_order`` (85 s) and
 ``reconfig_bound`` (52 s). That run shared an 8-core machine with other jobs,
 so its wall times are longer than an idle machine needs. With
 ``FORMAL_JOBS=1`` at most two processes per property run at once (the proof
-and the simulation build), so two cores are enough.
+and the simulation build), so two cores are enough. The ``reg_state`` row is
+from a later ``make formal PROP=reg_state`` on a machine with a load of
+about 14, after the four-state harness, and is 81 s of CPU more than the
+row it replaced. The whole of ``make formal`` was not run again.
 
 Commit order
 ~~~~~~~~~~~~
@@ -1248,121 +1250,256 @@ both properties are proved by induction over one cycle. Dropping the overlap ter
 Register states
 ~~~~~~~~~~~~~~~
 
-Since the free lists push through nh_refcount, a superseded register spends
-the cycle after its commit in the free list's commit register (the count
-stage) and the next one in nh_refcount's push register (the push stage), and
-only then reaches the free count. The harness counts it as awaiting release
-in both cycles. Its own release model is delayed by a stage for the push, and
-the invariants read both stage registers and the push ranks and counts of
-nh_refcount through the hierarchy. Rename eliminates no move yet, so every
-release frees its register and an invariant checks that every reference
-count stays 0. The four register states with counts (design review row ME-3)
-are still to be written into the harness, once rename eliminates moves.
+``nh_fv_regs`` runs ``nh_rename`` and ``nh_freelist`` from the reset build in
+SMT2. The front end is free, except that it marks moves as the front end
+must: a marked move has its destination and its one source in ``src1`` in
+the same class, and never writes integer ``x0``. With four architectural
+registers per class at the proof size, the stimulus gives moves from ``x0``,
+chains of moves and groups that copy one register several times. The
+harness drives ``live_i.move`` from its own copy of NH_MOVE_CTRL, which
+reset clears and which can change in any cycle once the threads run, with
+any enables of threads 0 and 1 and any class field but the reserved 3.
 
-``reg_state`` holds for every trace of 16 cycles from reset only. The reset
-build of the free lists takes the first eight cycles, which leaves about seven
-cycles of renaming, commits and flushes, and this is the weakest of the six
-results.
+From the renamed uops and the commits the harness keeps its own committed
+map, in which several entries of one thread can hold one register, the uops
+in flight and the count and push stages. An eliminated move (``move`` set
+at D) pops nothing, so its register is not in flight on its account. In
+the count stage the harness holds each commit's release and, for an
+eliminated move whose ``dst`` is not register 0, its increment. A release
+frees its register when no committed entry holds the register after the
+commit, and the lowest lane that frees it holds it in the push stage in
+the next cycle. This is worked out from the map alone, never from the
+counts.
 
-The push stage lies just past that depth. A cover run on a copy of the
-harness, kept outside the repository, first reached a release in the count
-stage at step 15 and a push in nh_refcount's push register at step 16. The
-BMC to depth 16 ends at step 15, so it checks a released register in the
-count stage in its last step only and never sees it in the push stage. Only
-the Verilator run checks the push stage. As a check, a copy of the harness
-that leaves the push stage out of the quota passed the BMC to depth 16,
-failed it at step 16 with depth 17, and stopped the Verilator run on seed 1
-with ``a_reg_state``. The unchanged harness at depth 17 had not finished step
-16 after 15 minutes of wall time and was stopped, so the depth stays 16.
+In every cycle after the reset build, every register other than 0 must be
+in exactly one of these states, for each class:
 
-Two full laps of a free list need a much deeper run. In SMT2 each thread owns
-11 registers per class, so two laps of its list are 22 pops of one class, and
-a group pops at most four. Cover traces put a thread's first pop in cycle 12
-and the pops of its next group in cycle 15, because its four ROB model entries
-must commit before it can take another group. The 22nd pop therefore comes in
-cycle 27 at the earliest, and a cover search for it found none up to step 27,
-so BMC needs a depth of at least 28. The search spent over five minutes on
-step 28 alone, where the whole run at depth 16 takes about four minutes of CPU
-including its simulation, so a depth of 28 does not fit the 20-minute CPU
-budget of ``make formal``. The SMT1 list of 23 registers is not in the
-harness.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 36
 
-k-induction at depth 3 fails its step from states in which the free lists,
-the rename maps and checkpoints, and the ROB model disagree. The harness
-therefore holds strengthening invariants, written as the ROB and SB harnesses
-do theirs, which hold from the first cycle after reset:
+   * - State
+     - Register
+     - Count, with the increments and releases of the count stage
+   * - free
+     - in its thread's list from the pop head, within the free count, or
+       the reserve register 23
+     - 0, and no lane names it
+   * - in flight
+     - the destination of a live ROB model entry or D lane that is not an
+       eliminated move
+     - 0, and no lane names it
+   * - committed
+     - held by one or more committed entries, all of one thread
+     - count plus increments less releases equals the entries less one
+   * - awaiting push
+     - released in the count stage and held by no committed entry, or in
+       the push stage
+     - -1 in the count stage, 0 and no lane in the push stage
 
-* During the reset build nothing renames, commits or flushes, the maps are
-  zero, and the rebuild runs as it does from reset. The lists take the SMT2
-  geometry (11 slots per thread), and the walk has written register r at
+``reg_state`` (``reg_ok`` in the harness) checks that a register is in at
+most one of the states other than free, and that a register in none of them
+has a count of 0 and appears in no lane. A register found twice in flight
+or in two push lanes fails too. A second check (``free_ok``) requires the
+free slots of the lists to hold exactly the registers in no other state,
+each once, so that together they give exactly one state. Each thread's free count, plus its pops of this cycle, plus the
+distinct registers it holds in flight, committed or awaiting push, must be
+11 per class (skipped in the cycle of a flush of that thread, as before).
+Register 0 must have a count of 0 and must never be incremented, released,
+pushed or listed as free. At D, a uop's ``old_dst`` must be its
+destination's mapping, and an eliminated move must have been eligible in R1
+(marked, no front-end exception, enabled for its thread and class) and
+must share its source's mapping.
+
+The Verilator run of the harness (``formal/sim/nh_fv_regs_tb.sv``) marks
+about a third of the uops as moves, leaves elimination enabled most of the
+time and rewrites the enables every 40 cycles or so. It fails unless some
+eliminated moves commit, at least one of them from register 0, and some
+count reaches 2. In this run the push stage is checked in every cycle.
+
+Strengthening invariants
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The harness also holds invariants for an induction. They hold from the first
+cycle after reset, and the Verilator run checks them all as SVA
+(``a_reg_state_build`` to ``a_reg_state_ckpt``). The proof asserts them only
+with ``-D NH_FV_REG_INVARIANTS``.
+
+* During the reset build nothing renames, commits or flushes, the maps,
+  counts and move enables are zero, and the walk has written register r at
   position r - 1 for every register it has passed.
-* The releases in each list's commit register and the advance pending in it
-  are exactly last cycle's commits of that class, and the pushes in
-  nh_refcount's push register, with their ranks and counts per thread, are
-  the releases of the cycle before. The releases of our model in both stages
-  are the superseded registers of those commits, and every reference count
-  is 0.
-* Each list's head, committed head and tail lie in its partition. The head is
-  the committed head plus the pops in flight, the tail is the head plus the
-  free count, and the free count, the pops in flight less the advance, the
-  releases in the count stage, the pushes in the push stage and the thread's
-  committed mappings add up to 11. The kept
-  read positions are the four slots from the head.
-* Per class, a register is held at most once by a committed mapping, a live
-  ROB entry, the D group, a release in the count stage, a push in the push
-  stage or a free slot of either list, and
-  each of them is a register from 1 to 23.
-* The undispatched entries of the ROB model are exactly the D group, a prefix
-  of lanes of one thread in its youngest entries. The R2 group is a prefix of
-  lanes that fits in the ROB model and in the free counts, with the pop lanes,
-  ranks and destination bypass that R1 works out for it.
-* In program order per thread (committed map, live ROB entries, D group),
-  the list holds the destination of every uop in flight from its committed
-  head past the advance. Each uop's old destination is the mapping before it.
-  Each unresolved branch holds a busy checkpoint of its thread, whose map,
-  list snapshots and mask of older checkpoints are those after the branch,
-  and a checkpoint is busy exactly while one branch in flight holds it. The
-  speculative map is the one after the youngest uop, and the committed map of
-  ``nh_rename_map`` equals ours.
+* The releases, increments and committed-head advance in each list's count
+  stage are exactly last cycle's commits, an eliminated move advancing
+  nothing. The pushes in nh_refcount's push register, with their ranks and
+  counts per thread, are the harness's frees of the cycle before.
+* Each list's pointers lie in its partition, and the free count, the pops in
+  flight less the advance, the registers freed in the count stage, the
+  pushes and the distinct registers of the committed map add up to 11.
+* In program order per thread (committed map, live ROB entries, D group) the
+  list holds the destination of every popping uop from its committed head
+  past the advance, each ``old_dst`` is the mapping before the uop, and an
+  eliminated move's ``dst`` is its source's mapping. Checkpoints, list
+  snapshots and branch masks are those after each branch.
+* The R2 and D groups eliminate exactly the lanes that R1 must eliminate:
+  every eligible move, unless the youngest older lane of the group that
+  writes its source is itself an eliminated move. The R2 pop bits, ranks and
+  destination bypass follow from that.
 
-The Verilator run checks all of them as concurrent SVA in every cycle
-(``a_reg_state_build`` to ``a_reg_state_ckpt``), and seeds 1 to 3 pass. As
-a check that they can fail, a copy of the harness that forgets to add a
-branch's checkpoint to the older set stopped the run on seed 1 with
-``a_reg_state_ckpt`` in cycle 15. The invariants did not yet close the
-induction in our runs. With every invariant asserted,
-the first one-step induction failed on the harness flaw described below.
-After the fix, k-induction over one step had no answer after 16 CPU-minutes
-with yices or 8 with bitwuzla, and abc pdr had not converged after 4.5
-minutes. In a copy of the harness kept outside the repository, we also
-split the step so that each group of invariants is proved in its own task,
-with all groups assumed in the cycle before.
-The build and group invariants close that way in under a minute each, while
-the list pointers and the checkpoints had no answer after about 7
-CPU-minutes each, and the uniqueness, program-order and ``reg_state`` tasks
-were not run. A BMC
-with the invariants asserted spent 10 minutes of wall time on step 14 alone
-on a loaded machine, so
-``reg_state.sby`` asserts them only when ``NH_FV_REG_INVARIANTS`` is defined,
-and its run stays the BMC of ``reg_state`` to depth 16. By
-``/usr/bin/time -v``, ``make formal PROP=reg_state`` took 121 s of wall time
-and 170 s of CPU time before these changes and 224 s and 270 s after them,
-both on the shared machine. The larger harness takes longer to read and to
-build for Verilator, and the BMC itself took 174 s of sby process time
-against 116 s. With the count and push stages in the harness, ``make formal
-PROP=reg_state`` took 103 s of wall time and 184 s of CPU time by the shell's
-``time``, beside four synthesis runs, and the BMC took 100 s of sby clock
-time.
+The last item checks R1's decision itself. The harness takes the
+eligibility from the lane's payload, which it sets in the cycle of the take
+from the enables of that cycle.
 
-Writing the invariants exposed a flaw in the ROB model of the harness, which
-is fixed. It never cleared an entry's resolved flag when the entry was reused,
-so a branch dispatched into an entry that had held a resolved branch counted
-as resolved. Such a branch could commit without a resolve and was never
-flushed, and its checkpoint stayed busy in ``nh_rename`` for good. After two
-of them a thread could rename no more branches. On seed 1 the Verilator run
-gave 6 branch flushes in 20,000 cycles with the flaw and 1,139 without it.
-Every earlier result of this harness, including the depth-16 BMC, was taken
-with the flaw.
+Runs
+^^^^
+
+The first runs were made before elimination arrived in ``nh_rename``, on RTL
+with the free lists' increments and distinct-register quota only. That
+``nh_rename`` never assigned ``move`` in its D register outside reset, and
+yosys-slang leaves a struct field that only the reset assigns undriven, so
+the proof saw a free ``move`` bit at D where Verilator gives 0. Those runs
+used a copy of the RTL, kept outside the repository, whose ``nh_rename``
+assigns ``move`` 0 at D. In the first two rows, the check that a free
+register is in its list was still part of ``reg_state``. Times are wall
+and CPU (sby process time) on a machine with a load of 13 to 18.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 32 20
+
+   * - Run
+     - Engine
+     - Result
+     - Time
+   * - BMC to depth 16, RTL copy without elimination
+     - smtbmc yices
+     - passed
+     - 759 s, 387 s
+   * - ``make formal PROP=reg_state``, RTL with elimination
+     - smtbmc yices
+     - FAIL, time-out at 1,200 s in step 15 (the simulation passed)
+     - 1,202 s
+   * - the same without the list check, in a copy of the harness
+     - smtbmc yices
+     - passed
+     - 279 s, 198 s
+   * - ``make formal PROP=reg_state`` as committed
+     - smtbmc yices
+     - bounded to depth 16
+     - 291 s, 208 s (265 s for the target)
+   * - BMC to depth 28, RTL copy without elimination, stopped by hand to
+       run it on the RTL with elimination
+     - smtbmc yices
+     - no answer, in step 16 since 11.6 minutes
+     - 1,170 s
+   * - ``make formal-deep FORMAL_DEEP_TIMEOUT=3600``, RTL with elimination
+     - smtbmc yices
+     - FAIL, proof ``TIMEOUT`` in step 16 (reached after 26 minutes, step 15
+       took about 24). The simulation passed
+     - 3,601 s
+   * - ``make formal-deep FORMAL_DEEP_TIMEOUT=5``, to check the limit
+     - smtbmc yices
+     - FAIL, proof ``TIMEOUT``
+     - 109 s
+
+The list check makes step 15, the first with a release in the count stage,
+the costly one, so ``reg_state.sby`` leaves ``free_ok`` to the deep run and
+the invariants. Every run of the Verilator testbench checks it. No BMC has
+therefore checked ``free_ok`` past step 14, and none has reached the push
+stage (step 16) to its end. A run that times out reports only the CPU time
+of the target's own processes, because the killed solver is not waited for,
+so the time-outs above give wall time only.
+
+On the RTL with elimination, the Verilator run passes on seeds 1 to 3:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - Seed
+     - Destinations committed
+     - Eliminated moves committed
+     - From register 0
+     - Branch flushes
+   * - 1
+     - 6,598
+     - 1,430
+     - 212
+     - 907
+   * - 2
+     - 6,420
+     - 1,361
+     - 210
+     - 891
+   * - 3
+     - 6,348
+     - 1,365
+     - 171
+     - 966
+
+Every run reached a count of 3, the highest an FP register can have at the
+proof size.
+
+Two laps of a free list need a depth of 28. In SMT2 each thread owns 11
+registers per class, so two laps of its list are 22 pops of one class, and
+a group pops at most four. Cover traces put a thread's first pop in cycle 12
+and the pops of its next group in cycle 15, so the 22nd pop comes in cycle
+27 at the earliest. ``make formal-deep`` runs this BMC outside ``make
+formal``, with ``free_ok`` asserted too and a limit of
+``FORMAL_DEEP_TIMEOUT`` seconds (5,400 by default), and fails when the limit
+is reached. The SMT1 list of 23 registers is not in
+the harness.
+
+Planted faults
+^^^^^^^^^^^^^^
+
+These are deliberate test bugs, applied to copies of nh_refcount outside the
+repository and never committed, on the RTL with elimination. The Verilator
+runs of the harness were built with ``-D SYNTHESIS`` so that the RTL's own
+assertions stay out, and the clock period is 10 time units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault
+     - Result
+   * - lane 0's increment is lost on both paths of the sum, so its ports
+       still match the harness
+     - ``a_reg_state`` fails at time 675, 895 and 675 on seeds 1 to 3
+   * - a freed register keeps a count of 1
+     - ``a_reg_state`` fails at time 185 on seed 1
+   * - lane 0 never pushes
+     - ``a_reg_state_build`` fails at time 525 on seed 1. With only
+       ``a_reg_state`` asserted, it fails at 535, 465 and 1385 on seeds 1
+       to 3
+
+No planted fault was run through the proof. A fault in a count shows at
+step 16 at the earliest, past the depth of ``make formal``.
+
+Induction
+^^^^^^^^^
+
+On the RTL with elimination we tried k-induction over one step with
+``free_ok`` and every invariant asserted (smtbmc yices, ``mode prove``,
+``depth 1``, with ``-D NH_FV_REG_INVARIANTS``). The base case passed. The
+first attempt failed its step after 41 s, because the walk's registered
+mark, new with the distinct-register quota, was not pinned. With it pinned,
+the second attempt failed its step after 69 s on ``a_reg_state_build`` and
+``reg_ok``. In that counterexample, the harness's push stage and
+nh_refcount's push register disagree on one lane, from a state with
+increments and releases in the count stage. This was not looked into
+further, so the invariants are known not to be inductive with moves, and
+no unbounded result exists. Both attempts were run from a copy of the sby
+file kept outside the repository.
+
+Before the moves, k-induction over one step with the invariants had no
+answer after 16 CPU-minutes with yices or 8 with bitwuzla, and abc pdr had
+not converged after 4.5 minutes. Split into groups with the others assumed,
+the build and group invariants closed in under a minute each, while the list
+pointers and checkpoints had no answer after about 7 CPU-minutes each.
+Writing the invariants exposed a flaw in the harness's ROB model, since
+fixed: a reused entry kept its resolved flag, so branch flushes almost
+stopped (6 in 20,000 cycles on seed 1 instead of 1,139).
 
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1374,7 +1511,9 @@ Each harness lists its assumptions at its top.
 * ``nh_fv_rob`` runs SMT1 or SMT2 with the caps at the partition size and no
   mode change, and has no LQ redo, repartition or caps below the partition.
 * ``nh_fv_regs`` runs SMT2 only, replaces the ROB by an in-order model and has
-  no mode-change rebuild with continuing threads.
+  no mode-change rebuild with continuing threads, so the rebuild with shared
+  registers and the distinct-register quota of the walk are not in it. It
+  does not check the move counters.
 * ``nh_fv_reconfig`` replaces the ROB, LQ, SQ and ``nh_recover`` by the
   contract above, sends no trap flush or forwarding request to the SB, and
   gives the free lists no renaming or commits, because every thread is idle
