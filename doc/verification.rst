@@ -1403,9 +1403,10 @@ and CPU (sby process time) on a machine with a load of 13 to 18.
 
 The list check makes step 15, the first with a release in the count stage,
 the costly one, so ``reg_state.sby`` leaves ``free_ok`` to the deep run and
-the invariants. Every run of the Verilator testbench checks it. No BMC has
-therefore checked ``free_ok`` past step 14, and none has reached the push
-stage (step 16) to its end. A run that times out reports only the CPU time
+the invariants. Every run of the Verilator testbench checks it. When the deep run
+stopped, it had checked steps 0 to 15 with ``free_ok`` and found no failure,
+but a run cut short is no pass, and no BMC has finished the push stage
+(step 16). A run that times out reports only the CPU time
 of the target's own processes, because the killed solver is not waited for,
 so the time-outs above give wall time only.
 
