@@ -1092,7 +1092,7 @@ simulation.
        register states with reference counts (see Register states)
      - smtbmc yices
      - bounded to depth 16
-     - 291 s, 265 s
+     - 200 s, 251 s
 
 The times are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
 402 s of wall time and, by ``/usr/bin/time -v``, 617 s of CPU time (user and
@@ -1104,8 +1104,8 @@ so its wall times are longer than an idle machine needs. With
 ``FORMAL_JOBS=1`` at most two processes per property run at once (the proof
 and the simulation build), so two cores are enough. The ``reg_state`` row is
 from a later ``make formal PROP=reg_state`` on a machine with a load of
-about 14, after the four-state harness, and is 81 s of CPU more than the
-row it replaced. The whole of ``make formal`` was not run again.
+about 14, after the four-state harness, and is 52 s of CPU more than the
+row it replaced (145 s and 199 s). The whole of ``make formal`` was not run again.
 
 Commit order
 ~~~~~~~~~~~~
@@ -1385,7 +1385,7 @@ and CPU (sby process time) on a machine with a load of 13 to 18.
    * - ``make formal PROP=reg_state`` as committed
      - smtbmc yices
      - bounded to depth 16
-     - 291 s, 208 s (265 s for the target)
+     - 200 s, 200 s (251 s for the target)
    * - BMC to depth 28, RTL copy without elimination, stopped by hand to
        run it on the RTL with elimination
      - smtbmc yices
