@@ -2179,7 +2179,9 @@ changed for move elimination since revision a0ab58c, and 60 / 1364 × 33 rows
 rounds up to 2, so the minimum of 3 rows applies.
 ``draw.py --since a0ab58c --count 3 --seed move`` gave m42 (control, in
 ``nh_sched``), m43 (data, in ``nh_rename_group``) and m44 (data, in
-``nh_regs``). The table holds 36 rows, 18 control and 18 data.
+``nh_regs``). Row m10 (control, in the rebuild mark) then left the table,
+because the mark was rewritten to count distinct registers and its line is
+gone. The table holds 35 rows, 17 control and 18 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
 this release's RTL, came before the move-elimination rows. It killed 32 of
