@@ -26,10 +26,9 @@ the entry counts that now feed that room from registers (RT-3), and the
 store-set predictor (MDP-1 and MDP-2). The move-elimination plan had the same
 review before any of its RTL was written (ME-1 to ME-5). Its reviewer also
 worked through the argument that a register shared by a speculative move
-cannot be freed under it, and found that it holds. Of move elimination only
-the reference counts are built so far, connected to the free lists, and the
-reference-count unit has a unit testbench of its own. The top-level tests
-named in its rows are in the test list.
+cannot be freed under it, and found that it holds. Move elimination is now
+built, and the tests and runs named in its rows are in the test list and in
+``make formal``.
 
 "Covered by" names the test or the run that exercises the failing case.
 ``make model`` runs the two rumur models, and ``make -C model
@@ -573,8 +572,11 @@ counterexamples`` shows that each model check fails with its fix turned off.
        is zero for a free or in-flight register and, after the updates still
        in the count stage, equals a committed register's map entries less
        one. The specification gives the state table.
-     - planned: ``make formal PROP=reg_state`` with a four-state harness (the
-       current harness has three states and no counts)
+     - ``make formal PROP=reg_state``, whose harness now has the four states
+       and the count relation, bounded to depth 16, and the SVA simulation
+       of the same harness that it runs, which also checks the push stage
+       and the free-list contents. ``make formal-deep`` (depth 28, outside CI) gave no
+       answer past step 15 in an hour
    * - ME-4
      - SMT4 to SMT2 with thread 0 continuing and all 32 FP registers on P.
        Counting mappings gives thread 0 a list of 111 - 32 = 79, so it owns
@@ -596,10 +598,8 @@ counterexamples`` shows that each model check fails with its fix turned off.
        The specification gives the timing change and the rules and tests
        that move with it. The committed-head advance does not depend on the
        counts and stays where it is, so only the push moves.
-     - partly: with the count stage in and no elimination built,
-       ``make unit-rename`` passes, and so do 39 runs of ``make test
-       TEST=name SEED=n`` from the test list, among them smoke and the
-       throughput, random, mode-change and flush-at-commit tests. The whole
-       ``make test`` suite has not been run. ``move_disable_shared`` clears
+     - the whole test list, whose tests other than the move tests and the
+       ``_move`` variants leave elimination off, so they run with the count
+       stage and no sharing. ``move_disable_shared`` clears
        every enable while the maps hold shared registers, overwrites them and
        runs the leak probe
