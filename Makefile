@@ -16,7 +16,7 @@ ci: lint elab test unit refcheck coverage formal mutants
 
 # RV64 programs on the design and the reference model, each against Spike, and
 # the memory-order checker on its own cases
-refcheck: rv64-refcheck rv64-run tso-selftest
+refcheck: rv64-refcheck rv64-run rv64-run-move tso-selftest
 
 lint: lint-verilator lint-slang
 

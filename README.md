@@ -56,7 +56,7 @@ to the end). The Known issues table gives the best figures reached.
 | Area | What is built |
 |---|---|
 | Rename | 4-wide, per-thread speculative and committed maps, intra-group and back-to-back bypass, 16 shared checkpoints with per-thread quota |
-| Free lists | integer (288) and FP (224) lists split into per-thread partitions, reserve list, release at commit through a reference count per register (nh_refcount, one per class, ready for move elimination), rebuild from the committed maps |
+| Free lists | integer (288) and FP (224) lists split into per-thread partitions, reserve list, release at commit through a reference count per register (nh_refcount, one per class), rebuild from the committed maps with a quota of distinct registers |
 | ROB | 192 entries partitioned by mode, payload in banked RAM, commit of up to 4 uops per cycle across threads, precise exceptions |
 | Scheduler | two 32-entry halves with age matrices, seven ports, per-port result booking, variable-latency slot grants, thread-fair caps |
 | Replay | speculative load-hit wakeup, shadow bits, poison of the dependence chain only |
@@ -64,6 +64,7 @@ to the end). The Known issues table gives the best figures reached.
 | Store buffer | 16 shared slots, per-thread region flag, STRICT, REGION and REGION_RETAIN drain, forwarding search |
 | Configuration | APB3 shadow registers, NH_COMMIT, reconfiguration with quiesce, drain, rebuild and restart |
 | Store-set predictor | per-thread store sets (nh_mdp): a 512-entry SSIT and 64 LFST ids split by mode, four lookups per cycle in R1 and R2, waits decided in D against the SQ's issued bits and held in the scheduler entries, training from the LQ's memory-order violations, LFST entries of killed stores cleared by the branch flush, NH_MDP_CTRL with per-thread enable and clear interval, per-thread wait and drop counters |
+| Move elimination | register copies (`mv`, `add`/`or` with `x0`, `fmv.d`) marked by the front end and renamed onto their source's register in R2, with no pop, scheduler or LSQ entry and completion at dispatch, a reference count per register that frees it only when its last committed mapping goes, NH_MOVE_CTRL with per-thread enable and class select, per-thread eliminated-move counters |
 
 ## Layout
 
@@ -90,8 +91,8 @@ proof-size build), `make elab` (Yosys reads the whole design at both sizes
 and rejects latches, loops, undriven and multiply driven nets), `make test`
 (the top-level suite on fixed seeds, the random and mode-change tests on three
 seeds each), `make unit` (the unit testbenches), `make refcheck` (the
-reference model and the design against Spike on the RV64 programs, and the
-memory-order checker on its own cases), `make coverage` (line, branch and
+reference model and the design against Spike on the RV64 programs, with
+move elimination off and on, and the memory-order checker on its own cases), `make coverage` (line, branch and
 cover-point coverage over the test list and the unit runs, at least 90% of
 lines and of branches and every cover point hit), `make formal` (the
 SymbiYosys proofs and their SVA twins in Verilator) and `make mutants` (the
@@ -140,6 +141,10 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Longest commit gap of an unaffected thread | at most 32 cycles | 9 (`commit_gap`), 4 to 9 (cap change of thread 3 under random traffic) | `make test TEST=commit_gap`, `reconfig_smt4_to_smt2` |
 | Memory-order flushes of the trained alias kernel, against the predictor off | at most 10% | 0 of 200 in SMT1, 0 of 400 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
 | Committed uops per cycle of the alias kernel, predictor on against off | higher | 1.678 against 0.154 in SMT1, 1.881 against 0.560 in SMT4 | `make test TEST=mdp_train_smt1`, `mdp_train_smt4` |
+| Renames and commits per cycle, one thread, groups of two independent integer uops and two moves, elimination on | 4 and 4 | 4.000 and 4.000 | `make test TEST=move_throughput_smt1` |
+| The same stream with elimination off | capped at 3 by the three integer ports | 3.000 | `make test TEST=move_throughput_smt1_off` |
+| Aggregate commits per cycle of that stream, SMT4, elimination on | at least 3.6 | 4.000 | `make test TEST=move_throughput_smt4` |
+| Issue gap of the second `add` in `add; mv; add` (latency-1 adds), elimination on | 1 cycle | 1 in 100 of 100 links (2 with elimination off, `move_chain_off`) | `make test TEST=move_chain` |
 | Renames and commits per cycle with the predictor enabled | 4 and 4 on one thread, at least 3.6 in SMT4 | 4.000 and 4.000, 4.000 in SMT4 | `make test TEST=mdp_throughput_smt1`, `mdp_throughput_smt4` |
 | RTL line and branch coverage | at least 90% each | 100.0% of lines (2657 of 2657), 100.0% of branches (960 of 960), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
 | Cover points | every point hit | 104 of 104 | `make coverage` |
@@ -178,11 +183,15 @@ if a running thread has no load wait.
 
 The RV64 programs run on the design alone in SMT1 and in sets of two and four
 in SMT2 and SMT4, and every commit log matches Spike's (`make rv64-run`,
-16 runs). Of the six formal properties, `store_conservation`, `sb_order`,
+16 runs), and so does every run again with elimination enabled on every
+thread (`make rv64-run-move`, 16 runs, each failing if a running thread
+eliminated no move or its NH_CNT_MOVE_ELIM differs from the commit port). Of
+the six formal properties, `store_conservation`, `sb_order`,
 `reconfig_bound` (a mode change committed at any cycle, with stores queued and
 misses pending), `reconfig_stop` (a change stops exactly the threads whose
 partition changes) and `commit_order` (SMT1 and SMT2) are proved unbounded,
-and `reg_state` holds to depth 16 only (`make formal`). The Formal section of
+and `reg_state`, now the four-state register property with the reference
+counts, holds to depth 16 only (`make formal`). The Formal section of
 the Verification document gives the engines, depths and what each harness
 leaves out.
 
