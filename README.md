@@ -207,30 +207,42 @@ new, and no whole-block run has been made with it. It was checked with
 `make synth UNIT=nh_replay`, and on small hand-made netlists for the
 joined-block part.
 
-This release changed nh_mdp (the LFST clear on a branch flush) and nh_freelist
-(the reference counts), and these unit runs were made on them, one at a time
-beside nothing but simulations. Slack is in picoseconds against the 2778 ps
-period.
+Move elimination changed nh_rename, nh_freelist, nh_rob, nh_sched, nh_regs and
+nh_reconfig, and nh_lq was split. These unit runs were made on this release's
+RTL, six at a time on an 8-core machine with nothing else running but
+simulations. The nh_mdp and nh_replay rows are the last release's runs, whose
+RTL has not changed since. Slack is in picoseconds against the 2778 ps period.
 
 | Run | Cells | Area (um2) | Flops | WNS | Reg-to-reg | In-to-reg | Reg-to-out | Port-to-port |
 |---|---|---|---|---|---|---|---|---|
+| `make synth UNIT=nh_rename` | 145473 | 18438 | 15773 | +121 | +1038 | +372 | +768 | +121 |
+| `make synth UNIT=nh_freelist` | 161175 | 18924 | 9548 | +148 | +1041 | +248 | +933 | +148 |
+| `make synth UNIT=nh_rob` | 176568 | 21740 | 19207 | -487 | +780 | +179 | +109 | -487 |
+| `make synth UNIT=nh_sched` | 236891 | 30028 | 16295 | -416 | +767 | -312 | +556 | -416 |
+| `make synth UNIT=nh_lq` | 121067 | 14159 | 7693 | +97 | +1066 | +122 | +129 | +97 |
+| `make synth UNIT=nh_regs` | 3833 | 544 | 573 | +140 | +1930 | +1033 | +1204 | +140 |
 | `make synth UNIT=nh_mdp` | 39684 | 5706 | 4910 | +136 | +760 | +136 | +1590 | none |
-| `make synth UNIT=nh_freelist` | 157850 | 18613 | 9382 | +156 | +987 | not split out | not split out | not split out |
-| `make synth UNIT=nh_lq` | 120585 | 14122 | 7693 | -17 | +916 | -17 | +166 | +83 |
 | `make synth UNIT=nh_replay` | 773 | 126 | 191 | +464 | +2290 | +1426 | +1343 | +464 |
 
-nh_mdp grew by 2,281 cells with the checkpoints' SQ tails and the clear's
-compares, and keeps +760 ps register to register. The reference counts add
-47,173 cells to nh_freelist (two nh_refcount instances, one with a count and
-a decode for each of 288 integer registers), and the free lists keep +987 ps
-register to register. The nh_freelist run was made before the path groups
-were added to the verdict, so it gives only the worst and register-to-register
-slack. nh_lq is the RTL of the last release, and its failing path is the
-input-to-register path from `flush_i` to `redo_snoop_o` that the last release
-listed. A split of nh_lq along its re-send and wakeup picks was tried for
-this release and withdrawn, because the unit run then failed register to output by
-217.9 ps from `state_q` through the wakeup pick to `ld_wakeup_o`, with the
-pick synthesized apart from the logic around it.
+Rename keeps +1038 ps register to register with the elimination decision in
+R1 and the extra bypass level in R2, and its take and room paths from the
+ports keep +372 ps. The free lists, with the increments in the count stage
+and the rebuild mark now counting distinct registers from registered RMT
+entries, keep +1041 ps. nh_lq, split into nh_lq and nh_lq_resend, now meets
+every path group, where the unsplit nh_lq of the last release failed input to
+register by 16.7 ps (`flush_i` to `redo_snoop_o`). nh_rob fails only on its
+port-to-port commit path, which the verdict leaves to the joined block.
+
+nh_sched fails input to register by 312.4 ps, on a path from `live_i` (the
+live SMT mode) through the room and the port binding into the pair bits of
+half A's age matrix. `make synth UNIT=nh_sched` on the RTL just before move elimination
+gives -241.7 ps on the same path, so the path already failed under the new
+verdict, and the move bit in the binding's entry test added 70.7 ps. In the
+block `live_i` comes from nh_reconfig's flops and changes only while every
+thread is stopped, so a register for the mode inside nh_sched would take the
+path off the 1000 ps input budget without costing a cycle. That change is
+not made. nh_reconfig changed by one field (`live.move`) and was not run
+again.
 
 The table below is from one `make synth` run on the RTL of the last release,
 as it printed it. The
