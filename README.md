@@ -322,11 +322,18 @@ tree (59.4 to 132.4 ps), the 50 ps uncertainty and the 20 ps repair margin.
 | nh_reconfig | 5540 | 0 | 580 | 60.7 | +563.7 | +68.6 | +1216.6 | +16.1 | 0 | 0 | | |
 | nh_recover | 10821 | 0 | 1151 | 56.3 | +387.7 | +94.2 | +1109.8 | +14.7 | 0 | 0 | | |
 | nh_sb | 25619 | 0 | 3376 | 33.4 | +386.9 | +26.8 | +574.6 | +16.2 | 0 | 0 | 109.7 | 109.7 |
-| nh_sq_proof (proof size) | 14690 | 0 | 1653 | 49.0 | +45.2 | +90.8 | +414.3 | +18.1 | 0 | 0 | | |
+| nh_sq_proof (proof size) | 14481 | 0 | 1712 | 45.0 | +62.4 | +24.2 | +422.6 | +16.4 | 0 | 0 | 82.6 | 82.6 |
+| nh_lq_proof (proof size) | 21772 | 0 | 2474 | 33.5 | +75.6 | +23.2 | +428.3 | +13.0 | 0 | 0 | 98.0 | 98.0 |
 | nh_freelist_proof (proof size) | 20795 | 0 | 2350 | 43.4 | +41.9 | +89.3 | +415.1 | +16.1 | 0 | 0 | | |
 | nh_rob_proof (proof size, fails) | 20519 | 0 | 2527 | 34.5 | -11.4 | +32.7 | +375.4 | +17.1 | 0 | 0 | 93.6 | 93.6 |
 | nh_sched_exec | 1571 | 0 | 160 | 62.5 | +323.8 | +51.3 | +539.5 | +17.8 | 0 | 0 | | |
 | nh_sched_bind (fails) | 2299 | 0 | 230 | 55.7 | -317.7 | +156.1 | +243.5 | +98.7 | 0 | 0 | | |
+
+nh_sq_proof and nh_lq_proof were laid out on this release's RTL of nh_sq and
+of the split nh_lq (`make pnr UNIT=nh_sq_proof`, `make pnr UNIT=nh_lq_proof`),
+beside one other layout and simulations, with three cores each. nh_sq_proof
+ran at the default utilization in 46 minutes, and nh_lq_proof at 30% and a
+placement density of 0.45 in 40 minutes. Both are clean.
 
 nh_sb and nh_rob_proof were laid out side by side on the RTL of this
 release's nh_sb and nh_rob, at 30% utilization and a placement density of
@@ -347,21 +354,20 @@ run's final database and parasitics, outside `make pnr`), register to
 register has +886.1 ps, input to register +618.0 ps and register to output
 +241.5 ps, so only the port-to-port group fails.
 
-Three more runs were made on the RTL of the last release and none reached
-the final report, so they have no row in the table above. Their figures at
-the last stage each reached are below, from the flow's own metrics (worst
-setup slack at the slow corner and worst hold slack at the fast corner,
-before extraction). All three predate the input clock latency, and the RTL
-of nh_lq and nh_mdp has changed since.
+Three more runs did not reach the final report, so they have no row in the
+table above. Their figures at the last stage each reached are below, from
+the flow's own metrics (worst setup slack at the slow corner and worst hold
+slack at the fast corner, before extraction). The first two were made on the
+RTL of the last release before the input clock latency, and the third on this
+release's nh_mdp with it.
 
 | Run | Last stage reached | Utilization (%) | Setup | Hold | Detailed-route violations | How it ended |
 |---|---|---|---|---|---|---|
-| nh_lq_proof | first detailed-route pass | 52.7 | +15.3 | +20.6 | 6,590 | stopped in the second pass |
 | nh_rename_proof | global route | 43.9 after clock-tree synthesis | +21.7 after clock-tree synthesis | -101.0 after clock-tree synthesis | | failed, routing congestion |
 | nh_mdp | clock-tree synthesis | 46.8 | +24.9 | -275.2, not repaired | | stopped in global route |
+| nh_mdp (this release) | first detailed-route pass | 34.0 after global route | +57.3 after global route | +20.2 after global route | 10,124 at 40% of the first pass | killed for want of memory |
 
-nh_lq_proof was stopped in its second detailed-route pass to leave the
-machine to a CI run. nh_rename_proof failed global route twice. At 40%
+nh_rename_proof failed global route twice. At 40%
 utilization and a placement density of 0.55 it overflowed the first global
 route, and at 30% and 0.45 (the block for it in `syn/config.mk`) the first
 global route had no overflow, but the hold repair then added 4,737 buffers
@@ -370,7 +376,12 @@ and the incremental route overflowed. nh_mdp (37,403 cells then, under the
 endpoints that needed it after clock-tree synthesis, and its worst, -275 ps,
 is at `mode_q`, fed straight from `live_i`. Both hold failures came from the
 minimum input delay against the ideal clock, which the input clock latency
-now relaxes.
+now relaxes. With it, this release's nh_mdp (39,684 cells, at 30% and 0.45,
+four cores) repaired hold after clock-tree synthesis with 5,876 buffers on
+4,703 endpoints, and met setup and hold at global route with an input clock
+latency of 171.8 ps. Its detailed route, 21 minutes in, was killed by the
+kernel's out-of-memory handler at 12.5 GB, while a second layout and several
+simulations shared the 24 GB machine.
 
 nh_recover was laid out from its RTL with the per-thread flush copy, in 35
 minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size, in
