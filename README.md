@@ -491,7 +491,7 @@ scheduler changes above.
 | Register-state proof bounded | `reg_state`, now the four-state property of the Move elimination section with the reference counts and shared registers, holds to depth 16 only in `make formal`, about 7 cycles after the reset build, in SMT2. To fit the CI time, the depth-16 run checks the states, the counts and the quota, and leaves the check that the free-list slots hold exactly the free registers to the SVA simulation of the harness and to `make formal-deep`. `make formal-deep` (depth 28, about two laps of a thread's SMT2 list, outside CI) timed out in step 16 after 3,601 s, so it fails. One-step induction with the strengthening invariants made move-aware failed its step (UNKNOWN) after 69 s, on a disagreement between the harness's push stage and nh_refcount's push register that was not looked into, so there is still no unbounded proof. The depth-16 run reaches the count stage only in its last steps and never the push stage, which only the SVA simulation checks. |
 | Layout of most units not finished | Clean at 360 MHz on the current RTL: nh_replay, nh_regs, nh_recover and nh_sb at full size, nh_sq_proof and nh_lq_proof at the proof size, and nh_sched_exec. nh_reconfig is clean on the RTL before its one new field (`live.move`). nh_freelist_proof is clean on RTL that has changed twice since (the reference counts, then the move increments and the distinct-register mark). nh_rob_proof routes with no DRC but fails setup by 11.4 ps on its port-to-port path from `lq_redo_i` to `commit_tag_o`, while every path from or to a register meets timing, and its RTL has since gained the move bit. A port-to-port budget from the joined block (`syn/through_sdc.py`) needs a whole-block `make synth` on this RTL, which was not run. nh_sched_bind fails by 317.7 ps on a port-to-port path for the same reason. nh_mdp met setup and hold at global route but its detailed route was killed for want of memory. Not laid out on the current RTL: nh_rename_proof (failed global route twice before the input clock latency), nh_freelist_proof, nh_rob_proof, the nh_sched halves and ready table, and nh_sched's own logic and nh_sched_room, which no part yet contains. The input clock latency (see Layout at 360 MHz) now removes about 60 ps of the hold buffering of each registered input, not all of it. |
 | Gate-level runs not on this release's netlist | No gate-level run was made on a netlist of this release, because no whole-block `make synth` was run on it. The last whole-block netlist is that of the last release, and nh_mdp, nh_freelist, nh_rename, nh_rob, nh_sched, nh_regs, nh_reconfig and nh_lq have changed since. `make netlist-regress` last passed all 22 runs of `dv/netlist/tests.txt` on the netlist of the release before that, with every unit behind a Verilator library wrapper, and `make netlist-reset` from X in Icarus last passed on the netlist of an earlier release. The predictor tests `mdp_train_smt1` and `mdp_isolation_wait` are now in the list and have run on no netlist. The gate-level build needs up to 6 GB a step and `make netlist-reset` about 11 GB in Icarus. |
-| Move elimination open points | Move elimination is built and runs in the test list, the `_move` variants, `make rv64-run-move`, the unit testbenches and `make formal`. Open: it has no whole-block `make synth`, and nh_rename_proof and nh_freelist_proof are not laid out on its RTL. It adds 70.7 ps to nh_sched's failing input-to-register path (see Unit-level setup misses). `dv/unit/sched` has no move case, so the scheduler's two move changes (no entry, no not-ready mark) are checked only at the top level. The ME-1 case at the top level has its reconfiguration flush four cycles after the last commit, not in the cycle after it, so only unit-rename and unit-refcount start a walk right after the last commit. The top-level tests enable both classes only, and only the unit testbenches of rename and the register file use the integer-only and FP-only settings. The counters are compared with the commit port in the `_move` tests and `make rv64-run-move` only. The leak probe of the move tests cannot run for integer registers in SMT1 and SMT2. nh_rename.sv has 612 non-comment lines, about 470 without its assertions. |
+| Move elimination open points | Move elimination is built and runs in the test list, the `_move` variants, `make rv64-run-move`, the unit testbenches and `make formal`. Open: it has no whole-block `make synth`, and nh_rename_proof and nh_freelist_proof are not laid out on its RTL. It adds 70.7 ps to nh_sched's failing input-to-register path (see Unit-level setup misses). `dv/unit/sched` has no move case, so the scheduler's two move changes (no entry, no not-ready mark) are checked only at the top level. The ME-1 case at the top level has its reconfiguration flush four cycles after the last commit, not in the cycle after it, so only unit-rename and unit-refcount start a walk right after the last commit. The top-level tests enable both classes only, and only unit-rename and the `reg_state` harness use the integer-only and FP-only settings. The counters are compared with the commit port in the `_move` tests and `make rv64-run-move` only. The leak probe of the move tests cannot run for integer registers in SMT1 and SMT2. nh_rename.sv has 612 non-comment lines, about 470 without its assertions. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | Store-set predictor open points | The LFST keeps only the youngest store of each set. In `mdp_lap_wrap`, whose hammock has a trained store on each side of a mispredicted branch, the wrong-path store displaces the older store of the set that is still waiting on a divide, the branch flush then clears the entry, and the correct-path store after the flush waits on nothing, so the load after the join passes the older store and flushes its thread. This gives about two thirds of the 10 to 22 order flushes per run (224 and 17 of 358 over 24 seeds, the rest being first trainings), and the branch-flush clear does not change it. Keeping one more store per set (about 512 flops) or a copy of the LFST per checkpoint (about 8,192) would remove it, and either needs a design review first. nh_mdp has no layout on its current RTL. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI, last run before this round), but only 4 of the 16 sets have any wait. The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
 | CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 22.1 minutes of wall time and 147.5 CPU-minutes (8437 s user and 413 s system, from `/usr/bin/time`) on 8 cores, with nothing else running. Spread evenly over 2 cores that would be about 74 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (30.9 CPU-minutes) and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
