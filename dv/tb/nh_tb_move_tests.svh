@@ -670,11 +670,11 @@ task automatic run_move_throughput(smt_mode_e mode, bit enable, real min_commits
   for (int t = 0; t < count; t++) total += longint'(gen[t].code.size());
   start_programs(used);
 
-  wait (committed_uops >= total / 5 || cycle > 100000);
+  while (!(committed_uops >= total / 5 || cycle > 100000)) @(posedge clk);
   window_begin = cycle;
   renamed_begin = renamed_uops;
   committed_begin = committed_uops;
-  wait (committed_uops >= total * 4 / 5 || cycle > 100000);
+  while (!(committed_uops >= total * 4 / 5 || cycle > 100000)) @(posedge clk);
   commit_rate = real'(committed_uops - committed_begin) / real'(cycle - window_begin);
   rename_rate = real'(renamed_uops - renamed_begin) / real'(cycle - window_begin);
   if (min_commits > 0) target_min("commits_per_cycle", commit_rate, min_commits);
@@ -892,6 +892,26 @@ task automatic run_move_all_shared();
   move_require("two_releases_one_cycle", seen_move_two_releases);
 endtask
 
+// Polled rather than forked with a timeout: a disable fork anywhere in the
+// test bodies changes how Verilator schedules the whole initial process, and
+// with it the latencies that other tests measure.
+task automatic wait_shares_committed();
+  bit shared;
+  int waited;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+    shared = 1;
+    for (int t = 0; t < Threads; t++) begin
+      if (move_holders[RC_FP][move_map[t][RC_FP][0]] != 32 ||
+          move_holders[RC_INT][move_map[t][RC_INT][5]] != 30)
+        shared = 0;
+    end
+  end while (!shared && waited < 3000);
+  if (!shared) nh_tb_log::error("the shares did not commit within 3000 cycles");
+endtask
+
 // Every thread of SMT4 shares all its registers, then SMT4 to SMT2, and for to_smt4 back
 // to SMT4, while the shares are held. The continuing threads then run the probe.
 task automatic run_move_shared_mode_change(bit to_smt4);
@@ -916,25 +936,7 @@ task automatic run_move_shared_mode_change(bit to_smt4);
   start_programs(used);
 
   // Wait for the shares to commit on every thread
-  fork
-    begin
-      bit shared;
-      do begin
-        @(posedge clk);
-        shared = 1;
-        for (int t = 0; t < Threads; t++) begin
-          if (move_holders[RC_FP][move_map[t][RC_FP][0]] != 32 ||
-              move_holders[RC_INT][move_map[t][RC_INT][5]] != 30)
-            shared = 0;
-        end
-      end while (!shared);
-    end
-    begin
-      repeat (3000) @(posedge clk);
-      nh_tb_log::error("the shares did not commit within 3000 cycles");
-    end
-  join_any
-  disable fork;
+  wait_shares_committed();
 
   move_set_mode(SMT4, SMT2);
   // Threads 2 and 3 end at the quiesce, and must not offer their old programs again
@@ -991,25 +993,7 @@ task automatic run_move_disable_shared();
   end
   start_programs(used);
 
-  fork
-    begin
-      bit shared;
-      do begin
-        @(posedge clk);
-        shared = 1;
-        for (int t = 0; t < Threads; t++) begin
-          if (move_holders[RC_FP][move_map[t][RC_FP][0]] != 32 ||
-              move_holders[RC_INT][move_map[t][RC_INT][5]] != 30)
-            shared = 0;
-        end
-      end while (!shared);
-    end
-    begin
-      repeat (3000) @(posedge clk);
-      nh_tb_log::error("the shares did not commit within 3000 cycles");
-    end
-  join_any
-  disable fork;
+  wait_shares_committed();
 
   move_ctrl(4'h0, MOVE_CLASS_BOTH);
   for (int t = 0; t < Threads; t++) begin
@@ -1144,6 +1128,11 @@ task automatic run_move_reconfig_flush(int changes);
   move_require("reconfig_flush_kills_eliminated_move", seen_move_reconfig_inflight);
   move_require("shared_releases", seen_move_shared_release);
 endtask
+
+// The move tests set their own mix, so the task below is called for them only
+function automatic bit is_move_test(string name);
+  return name.len() > 5 && name.substr(0, 4) == "move_";
+endfunction
 
 task automatic run_move_test(string name, output bit found);
   found = 1;

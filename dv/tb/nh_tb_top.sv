@@ -1371,7 +1371,8 @@ module nh_tb_top;
         string run_name;
         apply_reset(5);
         clear_run();
-        run_move_test(test_name, move_test_found);
+        move_test_found = 0;
+        if (is_move_test(test_name)) run_move_test(test_name, move_test_found);
         if (!move_test_found) begin
           move_variant_start(test_name, run_name);
           run_test(run_name);

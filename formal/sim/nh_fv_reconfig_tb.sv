@@ -71,6 +71,8 @@ module nh_fv_reconfig_tb;
   localparam logic [3:0] PolicyPicks[3] = '{4'd2, 4'd3, 4'd8};
   localparam logic [3:0] ThreadZeroPicks[6] = '{4'd0, 4'd4, 4'd9, 4'd10, 4'd12, 4'd14};
 
+  logic [1:0][23:0] rmt_given;
+
   task automatic drive();
     apb_go = $urandom_range(0, 5) == 0;
     apb_write = $urandom_range(0, 3) != 0;
@@ -106,7 +108,15 @@ module nh_fv_reconfig_tb;
     if (miss_phase > 300) st_status = CACHE_RETRY;
     done_valid = miss_phase < 250 && $urandom_range(0, 19) == 0;
     done_slot  = SlotW'($urandom);
-    for (int k = 0; k < GroupWidth; k++) rmt_preg[k] = preg_t'($urandom_range(0, 23));
+    // A kept register belongs to one RMT entry while no move shares it, so
+    // the committed maps offered to a rebuild's mark never repeat a register
+    if (2'(u_fv.u_freelist.state_q) != 2'd1) rmt_given = '0;
+    for (int k = 0; k < GroupWidth; k++) begin
+      automatic preg_t pick = preg_t'($urandom_range(0, 23));
+      if (rmt_given[u_fv.rmt_class][pick[4:0]]) pick = '0;
+      if (pick != '0) rmt_given[u_fv.rmt_class][pick[4:0]] = 1'b1;
+      rmt_preg[k] = pick;
+    end
   endtask
 
   int unsigned changes;
