@@ -1244,8 +1244,11 @@ Rename
 
 R1 decides for each lane whether its uop is eliminated. A uop is eliminated
 when ``is_move`` is set, the uop carries no front-end exception, its thread's enable
-is set for its class in the live NH_MOVE_CTRL, and its source is not the
-destination of an older eliminated move of the same group. R1 decides the
+is set for its class in the live NH_MOVE_CTRL, and the youngest older uop of
+the same group that writes its source, if there is one, is not an eliminated
+move. A source written earlier in the group by an eliminated move and then
+again by a uop that executes therefore does not stop the elimination. R1
+decides the
 lanes in order, which is a chain of three gates, and registers the result with
 the group. The enable is read in R1, so a group already in R2 when it changes
 is renamed as R1 decided.
