@@ -775,6 +775,36 @@ exactly the quota less 32, which is 39 integer and 23 FP registers in SMT4 and
 The integer probe cannot run in SMT1 or SMT2, where the ROB partition is
 smaller than the integer fill.
 
+Every test, with elimination on or off, also runs the register accounting of
+the reference model (``nh_ref_regmap``, driven from ``nh_tb_move_check.svh``).
+It counts the committed holders of each physical register, checks that every
+commit's ``old_dst`` is the current mapping and that a slot with ``move`` set
+is a marked copy whose ``dst`` is the register the model holds for the source
+(register 0 for ``x0``), and models each thread's free list in order, so a
+register taken ahead of its place, taken while held, leaked or freed twice
+fails. After a rebuild it takes the first entries of each list (the quota less
+the distinct registers held) on trust and checks every later one. The end of
+every test checks that no register sits in two threads, that the holder counts
+match the maps and that each thread's registers add up to its quota.
+``rv64-refcheck`` injects five faults into this accounting (a wrong move
+``dst``, a held register taken, a wrong ``old_dst``, a register taken ahead of
+its place and a leak) and fails unless each is reported.
+
+The ``_move`` variants of the random and mode-change tests (three seeds each)
+and ``model_crosscheck_move`` write NH_MOVE_CTRL with every thread enabled,
+and the random generator then adds copies: single moves, chains, moves from
+``x0`` and from registers that hold a copy of ``x0``, moves behind divides,
+multiplies and loads, several copies of one source or onto one destination,
+and FP copies up to 31 onto one register. Each fails if a thread that ran a
+program eliminated nothing or if its NH_CNT_MOVE_ELIM differs from the moves
+seen at the commit port. ``make rv64-run-move`` runs the 16 RV64 sets again
+with elimination enabled on every thread and fails the same way. At the unit
+level ``make unit-refcount`` also runs ``tb_freelist_move``, which drives the
+whole nh_freelist with committed moves, shares every FP register (count 31)
+and every integer register (count 30) on one register, changes the mode from
+SMT1 to SMT2 and SMT4 and checks every pop and, after each rebuild, every free
+count against the quota less the distinct registers held.
+
 Flushes behind commits
 ~~~~~~~~~~~~~~~~~~~~~~
 
