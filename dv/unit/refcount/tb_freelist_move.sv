@@ -324,6 +324,21 @@ module tb_freelist_move;
 
   // Commit everything, let the pushes land, and compare every free count with
   // the quota less the distinct registers the thread holds
+  // Each running thread's free count against its quota less the distinct
+  // registers it holds
+  function automatic void check_free_counts(string when);
+    for (int t = 0; t < active_threads; t++) begin
+      for (int c = 0; c < Classes; c++) begin
+        int want;
+        want = quota(c) - distinct_held(c, t);
+        if (available(c, t) != want)
+          fail($sformatf("%s: thread %0d class %0d has %0d free, expected %0d (%0d entries, %0d distinct)",
+                         when, t, c, available(c, t), want, entries_held(c, t),
+                         distinct_held(c, t)));
+      end
+    end
+  endfunction
+
   task automatic settle();
     int guard;
     guard = 0;
@@ -335,26 +350,9 @@ module tb_freelist_move;
     @(negedge clk);
     drive_quiet();
     #1;
+    check_free_counts("at rest");
     for (int t = 0; t < active_threads; t++) begin
       for (int c = 0; c < Classes; c++) begin
-        int want;
-        want = quota(c) - distinct_held(c, t);
-        if (available(c, t) != want)
-          fail($sformatf(
-               "thread %0d class %0d has %0d free, expected %0d (%0d entries, %0d distinct)",
-               t,
-               c,
-               available(
-                   c, t
-               ),
-               want,
-               entries_held(
-                   c, t
-               ),
-               distinct_held(
-                   c, t
-               )
-               ));
         if (entries_held(c, t) - distinct_held(c, t) > max_shared[c])
           max_shared[c] = entries_held(c, t) - distinct_held(c, t);
       end
@@ -407,22 +405,7 @@ module tb_freelist_move;
     active_threads = to_threads;
     repeat (2) @(negedge clk);
     #1;
-    for (int t = 0; t < active_threads; t++) begin
-      for (int c = 0; c < Classes; c++) begin
-        int want;
-        want = quota(c) - distinct_held(c, t);
-        if (available(c, t) != want)
-          fail($sformatf(
-               "after rebuild thread %0d class %0d has %0d free, expected %0d",
-               t,
-               c,
-               available(
-                   c, t
-               ),
-               want
-               ));
-      end
-    end
+    check_free_counts("after rebuild");
     rebuild_checks++;
   endtask
 
