@@ -144,7 +144,9 @@ rv64-run: $(SIM_BIN) $(RV64_HEX) $(RV64_REF_LOGS)
 RV64_MDP_RUN_DIR := $(BUILD)/rv64run-mdp
 
 .PHONY: rv64-run-mdp
-rv64-run-mdp:
+# The binary and images are made here, so that the inner make never builds
+# them at the same time as another target of the outer one
+rv64-run-mdp: $(SIM_BIN) $(RV64_HEX) $(RV64_REF_LOGS)
 	@status=0; $(MAKE) --no-print-directory rv64-run BUILD=$(BUILD) RV64_RUN_DIR=$(RV64_MDP_RUN_DIR) \
 		RV64_RUN_ARGS="$(RV64_RUN_ARGS) +MDP_ENABLE=1" || status=1; \
 	for set in $(RV64_RUN_SETS); do \
@@ -164,7 +166,7 @@ rv64-run-mdp:
 RV64_MOVE_RUN_DIR := $(BUILD)/rv64run-move
 
 .PHONY: rv64-run-move
-rv64-run-move:
+rv64-run-move: $(SIM_BIN) $(RV64_HEX) $(RV64_REF_LOGS)
 	@status=0; $(MAKE) --no-print-directory rv64-run BUILD=$(BUILD) RV64_RUN_DIR=$(RV64_MOVE_RUN_DIR) \
 		RV64_RUN_ARGS="$(RV64_RUN_ARGS) +MOVE_ENABLE=1" || status=1; \
 	for set in $(RV64_RUN_SETS); do \
