@@ -2214,9 +2214,9 @@ because the mark was rewritten to count distinct registers and its line is
 gone. The table holds 35 rows, 17 control and 18 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
-this release's RTL, came before the move-elimination rows. It killed 32 of
-the 33 rows, and the one survivor (m15) is waived. It took 30.9 minutes of
-CPU time and 12.3 minutes of wall-clock time beside the other CI targets on an 8-core machine. No row has been drawn yet
+this release's RTL and table, killed 34 of the 35 rows, and the one survivor
+(m15) is waived. It took 18.0 minutes of CPU time and 8.5 minutes of
+wall-clock time beside the other CI targets on an 8-core machine. No row has been drawn yet
 from nh_refcount or from the new lines of nh_mdp. Before that the four nh_mdp rows had been run on their own
 with ``make mutants MUTANT=m38,m39,m40,m41``, which also killed all four on
 seed 1.

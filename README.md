@@ -148,7 +148,7 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Renames and commits per cycle with the predictor enabled | 4 and 4 on one thread, at least 3.6 in SMT4 | 4.000 and 4.000, 4.000 in SMT4 | `make test TEST=mdp_throughput_smt1`, `mdp_throughput_smt4` |
 | RTL line and branch coverage | at least 90% each | 100.0% of lines (2657 of 2657), 100.0% of branches (960 of 960), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
 | Cover points | every point hit | 104 of 104 | `make coverage` |
-| Planted faults killed | every one, at most two waived | 32 of 33 killed, m15 waived | `make mutants` |
+| Planted faults killed | every one, at most two waived | 34 of 35 killed, m15 waived | `make mutants` |
 
 The alias kernel of the store-set predictor is a loop in which a store's
 address comes from a long divide and a later load reads the same address.
