@@ -57,10 +57,10 @@ module nh_lq_resend
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic entry_vec_t onehot_of(logic enable, lq_idx_t index);
+  function automatic entry_vec_t onehot_of(lq_idx_t index);
     entry_vec_t vector;
     vector = '0;
-    if (enable) vector[esel(index)] = 1'b1;
+    vector[esel(index)] = 1'b1;
     return vector;
   endfunction
 
@@ -135,8 +135,8 @@ module nh_lq_resend
     head_first_vec = '0;
     head_second_vec = '0;
     for (int unsigned t = 0; t < Threads; t++) begin
-      if (head_first[t]) head_first_vec = onehot_of(1'b1, prio_idx_i[t]);
-      if (head_second[t]) head_second_vec = onehot_of(1'b1, prio_idx_i[t]);
+      if (head_first[t]) head_first_vec = onehot_of(prio_idx_i[t]);
+      if (head_second[t]) head_second_vec = onehot_of(prio_idx_i[t]);
     end
 
     // Rotation picks
@@ -229,7 +229,7 @@ module nh_lq_resend
 
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      resend_served[t] = |(picked_o & onehot_of(1'b1, prio_idx_i[t]));
+      resend_served[t] = |(picked_o & onehot_of(prio_idx_i[t]));
     end
   end
 
