@@ -2005,17 +2005,16 @@ data, and a point with no data or no hit fails the target.
      - the walk starts while a kept register has a count, or while a
        register that is not kept has one
 
-``make coverage`` inside ``.ci/run`` on a clean clone of this release's RTL,
-with the branch-flush clear of the LFST and the reference counts, hit all 104
-cover points, the seven ``c_refcount`` points and the new ``c_mdp`` branch-clear
-points among them, with 2657 of 2657 lines and 960 of 960 branches after the
-exclusions. ``c_mdp_stale_rejected`` was dropped, because with the clear a
-valid LFST entry is never rejected by the age check, which ``a_lfst_entry_older``
-of nh_mdp asserts. The report counts nh_refcount's lines under "other".
-``c_move_chain_cut`` and ``c_move_from_zero`` were added after that run and
-have not been through ``make coverage`` yet. In the top-level binary of the
-coverage build, run alone, move_all_shared (seed 607) hit them 48 and 10
-times and move_flush (seed 611) 55 and 4 times. For moves, two releases of one
+``make coverage`` inside ``.ci/run`` on a clean clone of this release's RTL
+with move elimination hit all 106 cover points, ``c_move_chain_cut`` and
+``c_move_from_zero`` among them, with 2722 of 2722 lines and 981 of 982
+branches after the exclusions. The missed branch was the disabled arm of the
+one-hot helper in nh_lq_resend, whose callers all enable it. The enable was
+then removed, and the run was not repeated for that change alone.
+``c_mdp_stale_rejected`` was dropped earlier, because with the LFST clear a
+valid LFST entry is never rejected by the age check, which
+``a_lfst_entry_older`` of nh_mdp asserts. The report counts nh_refcount's
+lines under "other". For moves, two releases of one
 register in a group, a count at its bound and a rebuild with counts are the
 ``c_refcount`` points above.
 
