@@ -146,7 +146,7 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Aggregate commits per cycle of that stream, SMT4, elimination on | at least 3.6 | 4.000 | `make test TEST=move_throughput_smt4` |
 | Issue gap of the second `add` in `add; mv; add` (latency-1 adds), elimination on | 1 cycle | 1 in 100 of 100 links (2 with elimination off, `move_chain_off`) | `make test TEST=move_chain` |
 | Renames and commits per cycle with the predictor enabled | 4 and 4 on one thread, at least 3.6 in SMT4 | 4.000 and 4.000, 4.000 in SMT4 | `make test TEST=mdp_throughput_smt1`, `mdp_throughput_smt4` |
-| RTL line and branch coverage | at least 90% each | 100.0% of lines (2722 of 2722), 99.9% of branches (981 of 982, the miss a dead arm removed after the run), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
+| RTL line and branch coverage | at least 90% each | 100.0% of lines (2723 of 2723), 100.0% of branches (980 of 980), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
 | Cover points | every point hit | 106 of 106 | `make coverage` |
 | Planted faults killed | every one, at most two waived | 34 of 35 killed, m15 waived | `make mutants` |
 
@@ -494,4 +494,4 @@ scheduler changes above.
 | Move elimination open points | Move elimination is built and runs in the test list, the `_move` variants, `make rv64-run-move`, the unit testbenches and `make formal`. Open: it has no whole-block `make synth`, and nh_rename_proof and nh_freelist_proof are not laid out on its RTL. It adds 70.7 ps to nh_sched's failing input-to-register path (see Unit-level setup misses). `dv/unit/sched` has no move case, so the scheduler's two move changes (no entry, no not-ready mark) are checked only at the top level. The ME-1 case at the top level has its reconfiguration flush four cycles after the last commit, not in the cycle after it, so only unit-rename and unit-refcount start a walk right after the last commit. The top-level tests enable both classes only, and only unit-rename and the `reg_state` harness use the integer-only and FP-only settings. The counters are compared with the commit port in the `_move` tests and `make rv64-run-move` only. The leak probe of the move tests cannot run for integer registers in SMT1 and SMT2. nh_rename.sv has 612 non-comment lines, about 470 without its assertions. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | Store-set predictor open points | The LFST keeps only the youngest store of each set. In `mdp_lap_wrap`, whose hammock has a trained store on each side of a mispredicted branch, the wrong-path store displaces the older store of the set that is still waiting on a divide, the branch flush then clears the entry, and the correct-path store after the flush waits on nothing, so the load after the join passes the older store and flushes its thread. This gives about two thirds of the 10 to 22 order flushes per run (224 and 17 of 358 over 24 seeds, the rest being first trainings), and the branch-flush clear does not change it. Keeping one more store per set (about 512 flops) or a copy of the LFST per checkpoint (about 8,192) would remove it, and either needs a design review first. nh_mdp has no layout on its current RTL. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI, last run before this round), but only 4 of the 16 sets have any wait. The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
-| CI time on two cores not measured | `.ci/run` on a clean clone of the release candidate with an empty HOME passed in 17.4 minutes of wall time and 108.0 CPU-minutes (6187 s user and 293 s system, from `/usr/bin/time`) on 8 cores, with nothing else running. Spread evenly over 2 cores that would be about 54 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (16.7 CPU-minutes) and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
+| CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 16.8 minutes of wall time and 103.1 CPU-minutes (5908 s user and 279 s system, from `/usr/bin/time`) on 8 cores, with nothing else running. Spread evenly over 2 cores that would be about 52 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (15.9 CPU-minutes) and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
