@@ -4,7 +4,7 @@ UNIT ?= nh_smt
 SYN_UNITS := nh_rename nh_freelist nh_rob nh_recover nh_sched nh_replay \
 	nh_lq nh_sq nh_sb nh_reconfig nh_regs nh_mdp
 # Parts laid out on their own, as unit:instance in the joined netlist
-SYN_PARTS := nh_sched_bind:u_sched/u_bind
+SYN_PARTS := nh_sched_bind:u_sched/u_bind nh_rob:u_rob
 SYN_PART_ARGS = $(foreach part,$(SYN_PARTS),--part=$(firstword $(subst :, ,$(part))))
 SYN_JOBS ?= $(shell nproc)
 SYN_WORK := $(abspath $(BUILD))/syn

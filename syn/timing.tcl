@@ -126,10 +126,46 @@ proc nh_timed_values {values} {
   return $worst
 }
 
+proc nh_add_required {list_name pin} {
+  upvar $list_name requireds
+  foreach edge {rise fall} {
+    set arrival [get_property $pin arrival_max_$edge]
+    set slack [get_property $pin slack_max_$edge]
+    if {[string is double -strict $arrival] && [string is double -strict $slack]} {
+      lappend requireds [expr {$arrival + $slack}]
+    }
+  }
+}
+
+proc nh_put_part {unit instance arrivals requireds period} {
+  if {[llength $arrivals] == 0 || [llength $requireds] == 0} {
+    error "no timed boundary pin under $instance for $unit"
+  }
+  set latest [tcl::mathfunc::max {*}$arrivals]
+  set after [expr {$period - [tcl::mathfunc::min {*}$requireds]}]
+  puts "nh_part $unit $instance [format %.1f $latest] [format %.1f $after] [format %.1f $period]"
+}
+
 if {[info exists ::env(NH_JOINED_PARTS)]} {
   set period [get_property [get_clocks clk_i] period]
   foreach part $::env(NH_JOINED_PARTS) {
     lassign [split $part :] unit instance
+    set arrivals {}
+    set requireds {}
+
+    # A whole unit's boundary pins are already known from the through paths
+    if {[info exists unit_inputs($instance)]} {
+      foreach pin $unit_inputs($instance) {
+        lappend arrivals {*}[nh_timed_values [list \
+          [get_property $pin arrival_max_rise] [get_property $pin arrival_max_fall]]]
+      }
+      foreach pin $unit_outputs($instance) {
+        nh_add_required requireds $pin
+      }
+      nh_put_part $unit $instance $arrivals $requireds $period
+      continue
+    }
+
     set inside [dict create]
     # A part below the flow's keep size is flattened into its unit, with a
     # dot between its instance and cell names
@@ -139,8 +175,6 @@ if {[info exists ::env(NH_JOINED_PARTS)]} {
     if {[dict size $inside] == 0} {
       error "no cells under $instance for $unit"
     }
-    set arrivals {}
-    set requireds {}
     dict for {cell_name present} $inside {
       foreach pin [get_pins -of_objects [get_cells $cell_name]] {
         set net [get_nets -quiet -of_objects $pin]
@@ -162,22 +196,11 @@ if {[info exists ::env(NH_JOINED_PARTS)]} {
           lappend arrivals {*}[nh_timed_values [list \
             [get_property $pin arrival_max_rise] [get_property $pin arrival_max_fall]]]
         } else {
-          foreach edge {rise fall} {
-            set arrival [get_property $pin arrival_max_$edge]
-            set slack [get_property $pin slack_max_$edge]
-            if {[string is double -strict $arrival] && [string is double -strict $slack]} {
-              lappend requireds [expr {$arrival + $slack}]
-            }
-          }
+          nh_add_required requireds $pin
         }
       }
     }
-    if {[llength $arrivals] == 0 || [llength $requireds] == 0} {
-      error "no timed boundary pin under $instance for $unit"
-    }
-    set latest [tcl::mathfunc::max {*}$arrivals]
-    set after [expr {$period - [tcl::mathfunc::min {*}$requireds]}]
-    puts "nh_part $unit $instance [format %.1f $latest] [format %.1f $after] [format %.1f $period]"
+    nh_put_part $unit $instance $arrivals $requireds $period
   }
 }
 
