@@ -116,10 +116,11 @@ if {[info exists ::env(NH_JOINED_UNITS)]} {
 # outputs. The delay after an output is the period less the earliest
 # required time there, so it holds the capture flop's setup and the clock
 # uncertainty.
+# An untimed pin reads as an infinite arrival or slack, which we leave out
 proc nh_timed_values {values} {
   set worst ""
   foreach value $values {
-    if {[string is double -strict $value]} {
+    if {[string is double -strict $value] && abs($value) < 1e30} {
       lappend worst $value
     }
   }
@@ -131,7 +132,7 @@ proc nh_add_required {list_name pin} {
   foreach edge {rise fall} {
     set arrival [get_property $pin arrival_max_$edge]
     set slack [get_property $pin slack_max_$edge]
-    if {[string is double -strict $arrival] && [string is double -strict $slack]} {
+    if {[llength [nh_timed_values [list $arrival $slack]]] == 2} {
       lappend requireds [expr {$arrival + $slack}]
     }
   }
