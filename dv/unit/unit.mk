@@ -14,7 +14,8 @@ UNIT_REFCOUNT_SRCS := rtl/nh_pkg.sv rtl/nh_refcount.sv dv/unit/refcount/tb_refco
 UNIT_FL_MOVE_SRCS := rtl/nh_pkg.sv rtl/nh_refcount.sv rtl/nh_freelist_walk.sv \
 	rtl/nh_freelist_class.sv rtl/nh_freelist.sv dv/unit/refcount/tb_freelist_move.sv
 UNIT_SEEDS ?= 1 2 3
-UNIT_SCHED_TESTS := chain stream random muldiv flush room wait wait_thread
+UNIT_SCHED_TESTS := chain stream random muldiv flush room wait wait_thread move move_chain move_room \
+	move_scene
 
 .PHONY: unit unit-rename unit-rob unit-sched unit-lsq unit-sb unit-mdp unit-refcount
 

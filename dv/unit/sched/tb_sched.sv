@@ -4,7 +4,9 @@
 // miss return are modelled from the contract timing, and every issue is
 // checked against the cycle its sources were written. The wait tests add
 // predicted store waits and check them against the testbench's own model of
-// the D keep rule and of the release by the store port.
+// the D keep rule and of the release by the store port. The move tests add
+// eliminated moves, which must take no entry, leave the ready table alone and
+// never issue, and check the issue cycle of their readers.
 module tb_sched;
   import nh_pkg::*;
 
@@ -115,6 +117,7 @@ module tb_sched;
   int flush_gap;
   int room_cap;
   int wait_percent;
+  int move_percent;
   int errors;
 
   // Register state: cycle at the end of which a register was written
@@ -127,11 +130,18 @@ module tb_sched;
   int free_int[$];
   int free_fp[$];
 
+  // Committed mappings that hold each register. Register 0 is never counted.
+  int refs_int[Cfg.int_pregs];
+  int refs_fp[Cfg.fp_pregs];
+
   // ROB model
   typedef struct {
     logic valid;
     logic issued;
+    logic move;
     int complete_cycle;
+    int d_cycle;
+    int seq;
     thread_t thread;
     op_e op;
     lat_e lat;
@@ -182,6 +192,11 @@ module tb_sched;
     end
     result_busy[port][at] = 1;
   endfunction
+
+  // Architectural registers last written by an eliminated move of the group
+  // being built
+  logic move_wrote_int[32];
+  logic move_wrote_fp[32];
 
   // Build one uop of the random stream
   function automatic nh_ren_uop_t make_uop(int slot, bit chain, int last_dst);
@@ -250,7 +265,65 @@ module tb_sched;
       map_int[areg] = int'(uop.dst.idx);
       uop.dst_areg = '{valid: 1'b1, rclass: RC_INT, idx: areg_t'(areg)};
     end
+    if (uop.dst.valid) begin
+      if (uop.dst.rclass == RC_INT) move_wrote_int[int'(uop.dst_areg.idx)] = 1'b0;
+      else move_wrote_fp[int'(uop.dst_areg.idx)] = 1'b0;
+    end
     return uop;
+  endfunction
+
+  // Eliminated move as rename hands it on: the destination takes the source's
+  // register and nothing is popped. Rename lets a move execute instead when the
+  // youngest older writer of its source in the group is an eliminated move, so
+  // such a lane is left to the caller as an ordinary uop (valid clear here).
+  function automatic nh_ren_uop_t make_move(int source_areg, logic fp, int target_areg);
+    nh_ren_uop_t uop;
+    int source;
+    int target;
+    int shared;
+    uop = '0;
+    source = source_areg;
+    target = target_areg;
+    if (fp) begin
+      if (source < 0) source = $urandom_range(31);
+      if (target < 0) target = $urandom_range(31);
+      if (move_wrote_fp[source]) return uop;
+      shared = map_fp[source];
+      uop.op = OP_FP;
+      uop.port = PORT_FP;
+      uop.lat = LAT_4;
+      uop.src1 = '{valid: 1'b1, rclass: RC_FP, idx: preg_t'(shared)};
+      uop.dst = '{valid: 1'b1, rclass: RC_FP, idx: preg_t'(shared)};
+      uop.old_dst = preg_t'(map_fp[target]);
+      uop.dst_areg = '{valid: 1'b1, rclass: RC_FP, idx: areg_t'(target)};
+      map_fp[target] = shared;
+      move_wrote_fp[target] = 1'b1;
+    end else begin
+      if (source < 0) source = $urandom_range(31);
+      if (target < 0) target = $urandom_range(1, 31);
+      if (move_wrote_int[source]) return uop;
+      shared = map_int[source];
+      uop.op = OP_ALU;
+      uop.port = PORT_INT;
+      uop.lat = LAT_1;
+      uop.src1 = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(shared)};
+      uop.dst = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(shared)};
+      uop.old_dst = preg_t'(map_int[target]);
+      uop.dst_areg = '{valid: 1'b1, rclass: RC_INT, idx: areg_t'(target)};
+      map_int[target] = shared;
+      move_wrote_int[target] = 1'b1;
+    end
+    uop.valid = 1'b1;
+    uop.thread = '0;
+    uop.move = 1'b1;
+    return uop;
+  endfunction
+
+  function automatic void clear_move_writers();
+    for (int a = 0; a < 32; a++) begin
+      move_wrote_int[a] = 1'b0;
+      move_wrote_fp[a] = 1'b0;
+    end
   endfunction
 
   // Store queue model. Positions count allocations without wrapping, so the
@@ -324,7 +397,7 @@ module tb_sched;
     waits = '0;
     youngest = -1;
     for (int u = 0; u < GroupWidth; u++) begin
-      if (group[u].valid && (group[u].op == OP_LOAD || group[u].op == OP_STORE) &&
+      if (group[u].valid && (group[u].op == OP_LOAD || group[u].op == OP_STORE || group[u].move) &&
           $urandom_range(99) < wait_percent) begin
         if (youngest >= 0 && $urandom_range(1) == 0) begin
           waits[u] = '{valid: 1'b1, group: 1'b1, sq_idx: sq_position(youngest)};
@@ -355,6 +428,7 @@ module tb_sched;
   logic next_valid;
   int groups_sent;
   int last_chain_dst;
+  int last_chain_areg;
   int last_load_dst;
 
   task automatic build_group(output logic valid, output nh_ren_uop_t [GroupWidth-1:0] group);
@@ -366,10 +440,23 @@ module tb_sched;
     if (free_int.size() < 2 * GroupWidth || free_fp.size() < 2 * GroupWidth) return;
     if (sq_held[0] + GroupWidth > sq_span) return;
     chain = $urandom_range(99) < chain_percent;
+    clear_move_writers();
     for (int u = 0; u < GroupWidth; u++) begin
-      group[u] = make_uop(u, chain, last_chain_dst);
+      group[u] = '0;
+      if (move_percent > 0 && $urandom_range(99) < move_percent) begin
+        // A chain move copies the chain register half of the time
+        int source;
+        source = -1;
+        if (chain && last_chain_areg > 0 && map_int[last_chain_areg] == last_chain_dst &&
+            $urandom_range(1) == 0) begin
+          source = last_chain_areg;
+        end
+        group[u] = make_move(source, source < 0 && $urandom_range(3) == 0, -1);
+      end
+      if (!group[u].valid) group[u] = make_uop(u, chain, last_chain_dst);
       if (chain && group[u].dst.valid && group[u].dst.rclass == RC_INT) begin
         last_chain_dst = int'(group[u].dst.idx);
+        last_chain_areg = int'(group[u].dst_areg.idx);
       end
       // Stores of the wait test often read the last load, so that they are
       // selected on its speculative wakeup and then poisoned
@@ -473,6 +560,209 @@ module tb_sched;
     groups_sent++;
   endtask
 
+  // Chain through moves. Every lane that executes reads the chain register and
+  // writes the next one. A move copies the chain register or another one, and
+  // the chain may go on through the move's destination.
+  int chain_reg;
+  int chain_areg;
+
+  task automatic build_move_chain_group(output logic valid,
+                                        output nh_ren_uop_t [GroupWidth-1:0] group);
+    group = '0;
+    valid = 1'b0;
+    if (groups_sent >= groups_to_send) return;
+    if (rob_count > RobSize - 2 * GroupWidth) return;
+    if (free_int.size() < 2 * GroupWidth) return;
+    clear_move_writers();
+    for (int u = 0; u < GroupWidth; u++) begin
+      group[u] = '0;
+      if ($urandom_range(99) < move_percent) begin
+        int source;
+        source = -1;
+        if (map_int[chain_areg] == chain_reg && $urandom_range(3) != 0) source = chain_areg;
+        group[u] = make_move(source, 1'b0, -1);
+        if (group[u].valid && source >= 0 && $urandom_range(1) == 0) begin
+          chain_areg = int'(group[u].dst_areg.idx);
+        end
+      end
+      if (!group[u].valid) begin
+        int areg;
+        nh_ren_uop_t uop;
+        preg_ref_t other;
+        uop = '0;
+        uop.valid = 1'b1;
+        uop.op = OP_ALU;
+        uop.port = PORT_INT;
+        uop.lat = LAT_1;
+        other = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(map_int[$urandom_range(31)])};
+        uop.src1 = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(chain_reg)};
+        uop.src2 = other;
+        if ($urandom_range(1) == 0) begin
+          uop.src1 = other;
+          uop.src2 = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(chain_reg)};
+        end
+        areg = $urandom_range(1, 31);
+        uop.dst = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(free_int.pop_front())};
+        uop.old_dst = preg_t'(map_int[areg]);
+        uop.dst_areg = '{valid: 1'b1, rclass: RC_INT, idx: areg_t'(areg)};
+        map_int[areg] = int'(uop.dst.idx);
+        move_wrote_int[areg] = 1'b0;
+        chain_reg = int'(uop.dst.idx);
+        chain_areg = areg;
+        group[u] = uop;
+      end
+    end
+    valid = 1'b1;
+    groups_sent++;
+  endtask
+
+  // Move scenes, one at a time on an empty ROB. The first group starts with a
+  // producer (ALU, multiply or load hit). The second and third groups follow
+  // after random gaps and mix moves of its result and of ready registers with
+  // readers of the moves' destinations. Every reader is an ALU uop whose issue
+  // cycle is checked exactly.
+  typedef enum int {
+    SceneA,
+    SceneB,
+    SceneC,
+    SceneD,
+    SceneE,
+    SceneF,
+    SceneG,
+    SceneH,
+    SceneI,
+    SceneJ,
+    SceneK,
+    SceneR
+  } scene_reg_e;
+  int scene_areg[12];
+  int scene_step;
+  int scene_next;
+  int scene_start;
+  int scenes_done;
+  int scene_same;
+  int scene_kind_count[3];
+
+  function automatic nh_ren_uop_t scene_reader(int source, int target);
+    nh_ren_uop_t uop;
+    preg_ref_t read;
+    uop = '0;
+    uop.valid = 1'b1;
+    uop.op = OP_ALU;
+    uop.port = PORT_INT;
+    uop.lat = LAT_1;
+    read = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(map_int[source])};
+    uop.src1 = read;
+    uop.src2 = '{valid: 1'b1, rclass: RC_INT, idx: '0};
+    if ($urandom_range(1) == 0) begin
+      uop.src1 = uop.src2;
+      uop.src2 = read;
+    end
+    uop.dst = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(free_int.pop_front())};
+    uop.old_dst = preg_t'(map_int[target]);
+    uop.dst_areg = '{valid: 1'b1, rclass: RC_INT, idx: areg_t'(target)};
+    map_int[target] = int'(uop.dst.idx);
+    move_wrote_int[target] = 1'b0;
+    return uop;
+  endfunction
+
+  function automatic nh_ren_uop_t scene_move(int source, int target);
+    nh_ren_uop_t uop;
+    uop = make_move(source, 1'b0, target);
+    if (!uop.valid) $fatal(1, "scene move x%0d <- x%0d would not be eliminated", target, source);
+    return uop;
+  endfunction
+
+  function automatic nh_ren_uop_t scene_producer(int kind, int target);
+    nh_ren_uop_t uop;
+    uop = '0;
+    uop.valid = 1'b1;
+    uop.op = (kind == 0) ? OP_ALU : (kind == 1) ? OP_MUL : OP_LOAD;
+    uop.port = (kind == 0) ? PORT_INT : (kind == 1) ? PORT_MULDIV : PORT_LOAD;
+    uop.lat = (kind == 0) ? LAT_1 : (kind == 1) ? LAT_3 : LAT_4;
+    uop.src1 = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(map_int[$urandom_range(31)])};
+    if (kind != 2) begin
+      uop.src2 = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(map_int[$urandom_range(31)])};
+    end else begin
+      uop.sq_idx = sq_position(sq_pos[0]);
+    end
+    uop.dst = '{valid: 1'b1, rclass: RC_INT, idx: preg_t'(free_int.pop_front())};
+    uop.old_dst = preg_t'(map_int[target]);
+    uop.dst_areg = '{valid: 1'b1, rclass: RC_INT, idx: areg_t'(target)};
+    map_int[target] = int'(uop.dst.idx);
+    move_wrote_int[target] = 1'b0;
+    return uop;
+  endfunction
+
+  task automatic build_scene_group(output logic valid,
+                                   output nh_ren_uop_t [GroupWidth-1:0] group);
+    group = '0;
+    valid = 1'b0;
+    if (groups_sent >= groups_to_send) return;
+    if (cycle < scene_next) return;
+    if (scene_step == 0 && rob_count > 0) return;
+    if (free_int.size() < 2 * GroupWidth) return;
+    clear_move_writers();
+    case (scene_step)
+      0: begin
+        int kind;
+        int pool[$];
+        for (int r = 1; r < 32; r++) pool.push_back(r);
+        pool.shuffle();
+        for (int r = 0; r < 12; r++) scene_areg[r] = pool[r];
+        kind = $urandom_range(2);
+        scene_kind_count[kind]++;
+        scene_same = $urandom_range(1);
+        scene_start = cycle;
+        group[0] = scene_producer(kind, scene_areg[SceneA]);
+        if (scene_same) begin
+          group[1] = scene_move(scene_areg[SceneA], scene_areg[SceneB]);
+          group[2] = scene_reader(scene_areg[SceneB], scene_areg[SceneC]);
+          group[3] = scene_move(scene_areg[SceneC], scene_areg[SceneD]);
+        end else begin
+          group[1] = scene_move(scene_areg[SceneR], scene_areg[SceneD]);
+          group[2] = scene_reader(scene_areg[SceneD], scene_areg[SceneC]);
+          group[3] = scene_move(scene_areg[SceneR], scene_areg[SceneK]);
+        end
+        scene_next = cycle + 1 + $urandom_range(6);
+        scene_step = 1;
+      end
+      1: begin
+        // Two move-reader pairs, interleaved with each reader after its move
+        logic [GroupWidth-1:0] pair_b;
+        int seen_a;
+        int seen_b;
+        pair_b = '0;
+        while ($countones(pair_b) < 2) pair_b[$urandom_range(GroupWidth - 1)] = 1'b1;
+        seen_a = 0;
+        seen_b = 0;
+        for (int u = 0; u < GroupWidth; u++) begin
+          if (!pair_b[u]) begin
+            if (seen_a == 0) group[u] = scene_move(scene_areg[SceneA], scene_areg[SceneB]);
+            else group[u] = scene_reader(scene_areg[SceneB], scene_areg[SceneE]);
+            seen_a++;
+          end else begin
+            if (seen_b == 0) group[u] = scene_move(scene_areg[SceneR], scene_areg[SceneF]);
+            else group[u] = scene_reader(scene_areg[SceneF], scene_areg[SceneG]);
+            seen_b++;
+          end
+        end
+        scene_next = cycle + 1 + $urandom_range(4);
+        scene_step = 2;
+      end
+      default: begin
+        group[0] = scene_reader(scene_areg[SceneB], scene_areg[SceneH]);
+        group[1] = scene_move(scene_areg[SceneE], scene_areg[SceneI]);
+        group[2] = scene_reader(scene_areg[SceneI], scene_areg[SceneJ]);
+        group[3] = scene_move(scene_areg[SceneH], scene_areg[SceneK]);
+        scene_next = cycle + 1;
+        scene_step = 0;
+      end
+    endcase
+    valid = 1'b1;
+    groups_sent++;
+  endtask
+
   function automatic logic group_fits(nh_ren_uop_t [GroupWidth-1:0] group);
     int a_only;
     int total;
@@ -481,7 +771,7 @@ module tb_sched;
     a_only = 0;
     total  = 0;
     for (int u = 0; u < GroupWidth; u++) begin
-      if (!group[u].valid) continue;
+      if (!group[u].valid || group[u].move) continue;
       total++;
       if (group[u].port == PORT_STORE || group[u].port == PORT_BRANCH ||
           group[u].op == OP_FENCE) begin
@@ -495,6 +785,72 @@ module tb_sched;
   logic pending_valid;
   logic stream_mode;
   logic script_mode;
+  logic move_chain_mode;
+  logic scene_mode;
+  logic move_test;
+  int uop_seq;
+  int chain_members[$];
+
+  // Move cases met at D, counted from the testbench's own rename state
+  int moves_int;
+  int moves_fp;
+  int shares_ready;
+  int shares_busy;
+  int readers_same_group;
+  int readers_later_group;
+  int moves_between;
+  int moves_killed;
+  int moves_committed;
+  int move_waits;
+  logic shared_reg[int];
+
+  function automatic int reg_key(preg_ref_t ref_reg);
+    return (ref_reg.rclass == RC_FP) ? 1024 + int'(ref_reg.idx) : int'(ref_reg.idx);
+  endfunction
+
+  // A share is busy when its register is still to be written, by an uop in
+  // flight or by an older lane of the group
+  function automatic void count_move_cases(nh_ren_uop_t [GroupWidth-1:0] group, int d_cycle);
+    for (int u = 0; u < GroupWidth; u++) begin
+      if (!group[u].valid) continue;
+      if (group[u].move) begin
+        logic busy;
+        if (group[u].dst.rclass == RC_INT) moves_int++;
+        else moves_fp++;
+        busy = written_of(group[u].dst) >= d_cycle;
+        for (int o = 0; o < u; o++) begin
+          if (group[o].valid && !group[o].move && group[o].dst == group[u].dst) busy = 1'b1;
+        end
+        if (busy) shares_busy++;
+        else shares_ready++;
+      end else begin
+        preg_ref_t sources[2];
+        sources = '{group[u].src1, group[u].src2};
+        foreach (sources[k]) begin
+          logic in_group;
+          if (!sources[k].valid) continue;
+          in_group = 1'b0;
+          for (int m = 0; m < u; m++) begin
+            if (group[m].valid && group[m].move && group[m].dst == sources[k]) begin
+              in_group = 1'b1;
+              for (int o = 0; o < m; o++) begin
+                if (group[o].valid && !group[o].move && group[o].dst == sources[k]) moves_between++;
+              end
+            end
+          end
+          if (in_group) readers_same_group++;
+          else if (shared_reg.exists(reg_key(sources[k])) && reg_key(sources[k]) != 0) begin
+            readers_later_group++;
+          end
+        end
+      end
+    end
+    for (int u = 0; u < GroupWidth; u++) begin
+      if (!group[u].valid || !group[u].dst.valid) continue;
+      if (group[u].move) shared_reg[reg_key(group[u].dst)] = 1'b1;
+      else shared_reg.delete(reg_key(group[u].dst));
+    end
+  endfunction
 
   task automatic step_rename();
     begin
@@ -513,16 +869,23 @@ module tb_sched;
           end
         end
         while (store_history.size() > 16) void'(store_history.pop_front());
+        if (move_test) count_move_cases(pending_group, cycle + 1);
         for (int u = 0; u < GroupWidth; u++) begin
           nh_ren_uop_t uop;
           uop = pending_group[u];
           uop.rob_idx = rob_idx_t'(rob_tail_idx);
           disp[u] <= uop;
-          disp_payload[u] <= 64'(rob_tail_idx);
+          // A move's payload is marked so that an issue of it shows even
+          // after its ROB entry has been reused
+          disp_payload[u] <= uop.move ? {1'b1, 63'(rob_tail_idx)} : 64'(rob_tail_idx);
+          // An eliminated move is complete from D
           rob[rob_tail_idx] = '{
               valid: 1'b1,
-              issued: 1'b0,
-              complete_cycle: Never,
+              issued: uop.move,
+              move: uop.move,
+              complete_cycle: uop.move ? cycle + 1 : Never,
+              d_cycle: cycle + 1,
+              seq: uop_seq,
               thread: uop.thread,
               op: uop.op,
               lat: uop.lat,
@@ -531,7 +894,9 @@ module tb_sched;
               old_dst: int'(uop.old_dst),
               payload: rob_tail_idx
           };
-          set_written(uop.dst, Never);
+          if (move_chain_mode && !uop.move) chain_members.push_back(uop_seq);
+          uop_seq++;
+          if (!uop.move) set_written(uop.dst, Never);
           rob_tail_idx = (rob_tail_idx + 1) % RobSize;
           rob_count++;
         end
@@ -543,7 +908,12 @@ module tb_sched;
       if (!pending_valid) begin
         if (stream_mode) build_stream_group(pending_valid, pending_group);
         else if (script_mode) build_script_group(pending_valid, pending_group);
+        else if (move_chain_mode) build_move_chain_group(pending_valid, pending_group);
+        else if (scene_mode) build_scene_group(pending_valid, pending_group);
         else build_group(pending_valid, pending_group);
+        if (pending_valid && (move_chain_mode || scene_mode)) begin
+          for (int u = 0; u < GroupWidth; u++) pending_pos[u] = -1;
+        end
       end
       go = pending_valid && group_fits(pending_group);
       next_alloc = '0;
@@ -552,11 +922,11 @@ module tb_sched;
         next_alloc.thread = pending_group[0].thread;
         for (int u = 0; u < GroupWidth; u++) begin
           next_alloc.uop_valid[u] = pending_group[u].valid;
-          next_alloc.to_sched[u] = pending_group[u].valid;
-          next_alloc.is_load[u] = pending_group[u].op == OP_LOAD;
-          next_alloc.is_store[u] = pending_group[u].op == OP_STORE;
-          next_alloc.half_a_only[u] = pending_group[u].op == OP_STORE ||
-              pending_group[u].op == OP_FENCE;
+          next_alloc.to_sched[u] = pending_group[u].valid && !pending_group[u].move;
+          next_alloc.is_load[u] = pending_group[u].op == OP_LOAD && !pending_group[u].move;
+          next_alloc.is_store[u] = pending_group[u].op == OP_STORE && !pending_group[u].move;
+          next_alloc.half_a_only[u] = (pending_group[u].op == OP_STORE ||
+                                       pending_group[u].op == OP_FENCE) && !pending_group[u].move;
         end
       end
       alloc <= next_alloc;
@@ -602,12 +972,14 @@ module tb_sched;
         entry = int'(disp_wait[u].sq_idx[SqIdxW-1:0]);
         issuing = issue[ISSUE_ST].valid && issue[ISSUE_ST].thread == disp[u].thread &&
             int'(issue[ISSUE_ST].sq_idx[SqIdxW-1:0]) == entry;
-        expect_keep = disp_wait[u].valid && disp_out[u].valid &&
+        expect_keep = disp_wait[u].valid && disp_out[u].valid && !disp[u].move &&
             (disp_wait[u].group || (!sq_issued[entry] && !issuing));
         if (wait_kept[u] !== expect_keep) begin
           fail($sformatf("lane %0d wait kept %b, expected %b", u, wait_kept[u], expect_keep));
         end
-        if (disp_wait[u].valid && disp_out[u].valid) begin
+        if (disp_wait[u].valid && disp_out[u].valid && disp[u].move) begin
+          move_waits++;
+        end else if (disp_wait[u].valid && disp_out[u].valid) begin
           if (disp_wait[u].group) kept_group++;
           else if (sq_issued[entry]) dropped_issued++;
           else if (issuing) dropped_issuing++;
@@ -637,6 +1009,51 @@ module tb_sched;
     end
   endtask
 
+  // Exact issue of the scene uops on the integer ports. A uop written in D is
+  // selected at the earliest in the next cycle and issues in the one after, and
+  // a source written in cycle W lets it issue in W+1. It may issue later only
+  // in cycles in which its port issued an older uop or an earlier issue's
+  // result lands there.
+  int scene_issue_seq[NumExecPorts][int];
+  int scene_lands[NumExecPorts][int];
+  int scene_exact;
+  int scene_held;
+
+  function automatic void check_scene_issue(int port, int idx);
+    int earliest;
+    int lands;
+    earliest = rob[idx].d_cycle + 2;
+    if (issue[port].src1.valid && written_of(issue[port].src1) + 1 > earliest) begin
+      earliest = written_of(issue[port].src1) + 1;
+    end
+    if (issue[port].src2.valid && written_of(issue[port].src2) + 1 > earliest) begin
+      earliest = written_of(issue[port].src2) + 1;
+    end
+    lands = cycle + ((issue[port].lat == LAT_3) ? 2 : 0);
+    if (cycle < earliest) begin
+      fail($sformatf("port %0d issued entry %0d at %0d, before its earliest cycle %0d", port, idx,
+                     cycle, earliest));
+    end else if (cycle == earliest) begin
+      scene_exact++;
+    end else begin
+      for (int t = earliest; t < cycle; t++) begin
+        logic older_issue;
+        logic landing;
+        older_issue = scene_issue_seq[port].exists(t) && scene_issue_seq[port][t] < rob[idx].seq;
+        landing = scene_lands[port].exists(t + ((issue[port].lat == LAT_3) ? 2 : 0)) &&
+            scene_lands[port][t+((issue[port].lat == LAT_3) ? 2 : 0)] < t;
+        if (!older_issue && !landing) begin
+          fail($sformatf("port %0d issued entry %0d at %0d, ready to issue at %0d", port, idx,
+                         cycle, t));
+          break;
+        end
+      end
+      scene_held++;
+    end
+    scene_issue_seq[port][cycle] = rob[idx].seq;
+    scene_lands[port][lands] = cycle;
+  endfunction
+
   // Issue checks and execution
   task automatic step_execute();
     begin
@@ -645,8 +1062,14 @@ module tb_sched;
           int idx;
           idx = int'(issue[p].rob_idx);
           issued_total++;
+          if (issue_payload[p][63]) begin
+            fail($sformatf("port %0d issued the eliminated move of ROB entry %0d", p,
+                           int'(issue_payload[p][62:0])));
+          end
           if (!rob[idx].valid) fail($sformatf("port %0d issued a free ROB entry %0d", p, idx));
+          else if (rob[idx].move) fail($sformatf("port %0d issued eliminated move %0d", p, idx));
           else if (rob[idx].issued) fail($sformatf("ROB entry %0d issued twice", idx));
+          if (scene_mode && p <= int'(ISSUE_INT2)) check_scene_issue(p, idx);
           rob[idx].issued = 1'b1;
           if (waiters.exists(idx)) begin
             if (waiters[idx].released < 0 || waiters[idx].released > cycle - 2) begin
@@ -763,6 +1186,30 @@ module tb_sched;
     end
   endtask
 
+  // The committed mapping takes a reference to the new register and drops
+  // one from the old, which is freed when no committed mapping holds it
+  function automatic void commit_mapping(preg_ref_t dst, int areg, int old_dst);
+    int fresh;
+    fresh = int'(dst.idx);
+    if (dst.rclass == RC_INT) begin
+      committed_int[areg] = fresh;
+      if (fresh != 0) refs_int[fresh]++;
+      if (old_dst != 0) begin
+        if (refs_int[old_dst] < 1) fail($sformatf("release of p%0d with no reference", old_dst));
+        refs_int[old_dst]--;
+        if (refs_int[old_dst] == 0) free_int.push_back(old_dst);
+      end
+    end else begin
+      committed_fp[areg] = fresh;
+      if (fresh != 0) refs_fp[fresh]++;
+      if (old_dst != 0) begin
+        if (refs_fp[old_dst] < 1) fail($sformatf("release of f%0d with no reference", old_dst));
+        refs_fp[old_dst]--;
+        if (refs_fp[old_dst] == 0) free_fp.push_back(old_dst);
+      end
+    end
+  endfunction
+
   // In-order commit of up to four completed uops
   task automatic step_commit();
     begin
@@ -770,14 +1217,9 @@ module tb_sched;
         if (rob_count == 0) break;
         if (!rob[rob_head_idx].issued || rob[rob_head_idx].complete_cycle > cycle) break;
         if (rob[rob_head_idx].dst.valid) begin
-          if (rob[rob_head_idx].dst.rclass == RC_INT) begin
-            committed_int[rob[rob_head_idx].areg] = int'(rob[rob_head_idx].dst.idx);
-            if (rob[rob_head_idx].old_dst != 0) free_int.push_back(rob[rob_head_idx].old_dst);
-          end else begin
-            committed_fp[rob[rob_head_idx].areg] = int'(rob[rob_head_idx].dst.idx);
-            if (rob[rob_head_idx].old_dst != 0) free_fp.push_back(rob[rob_head_idx].old_dst);
-          end
+          commit_mapping(rob[rob_head_idx].dst, rob[rob_head_idx].areg, rob[rob_head_idx].old_dst);
         end
+        if (rob[rob_head_idx].move) moves_committed++;
         if (rob[rob_head_idx].op == OP_STORE) sq_held[int'(rob[rob_head_idx].thread)]--;
         rob[rob_head_idx].valid = 1'b0;
         rob_head_idx = (rob_head_idx + 1) % RobSize;
@@ -814,7 +1256,7 @@ module tb_sched;
         next_flush  = cycle + $urandom_range(flush_gap / 4, flush_gap);
         flush_cycle = cycle + 1;
         while (rob_count > 0) begin
-          release_dst(rob[rob_head_idx].dst);
+          if (!rob[rob_head_idx].move) release_dst(rob[rob_head_idx].dst);
           rob[rob_head_idx].valid = 1'b0;
           rob_head_idx = (rob_head_idx + 1) % RobSize;
           rob_count--;
@@ -822,7 +1264,7 @@ module tb_sched;
         end
         if (pending_valid) begin
           for (int u = 0; u < GroupWidth; u++) begin
-            release_dst(pending_group[u].dst);
+            if (!pending_group[u].move) release_dst(pending_group[u].dst);
             killed_total++;
           end
           pending_valid = 1'b0;
@@ -831,6 +1273,7 @@ module tb_sched;
         map_int = committed_int;
         map_fp = committed_fp;
         last_chain_dst = 0;
+        last_chain_areg = 0;
         last_load_dst = 0;
         sq_pos[0] -= sq_held[0];
         sq_held[0] = 0;
@@ -889,12 +1332,40 @@ module tb_sched;
     flush_last = 1'b0;
     issued_total = 0;
     committed_total = 0;
+    for (int r = 0; r < Cfg.int_pregs; r++) refs_int[r] = 0;
+    for (int r = 0; r < Cfg.fp_pregs; r++) refs_fp[r] = 0;
+    clear_move_writers();
+    last_chain_areg = 0;
+    chain_reg = 0;
+    chain_areg = 0;
+    chain_members.delete();
+    uop_seq = 0;
+    shared_reg.delete();
+    moves_int = 0;
+    moves_fp = 0;
+    shares_ready = 0;
+    shares_busy = 0;
+    readers_same_group = 0;
+    readers_later_group = 0;
+    moves_between = 0;
+    moves_killed = 0;
+    moves_committed = 0;
+    move_waits = 0;
+    scene_step = 0;
+    scene_next = 0;
+    scene_start = -1;
+    scenes_done = 0;
+    scene_kind_count = '{default: 0};
+    scene_exact = 0;
+    scene_held = 0;
   endtask
 
   // Each uop of a dependent ALU chain must issue the cycle after its producer
   int chain_issue[int];
+  int chain_seq_issue[int];
   int window_issued;
   int killed_at_dispatch;
+  logic abort;
 
   always @(posedge clk) begin
     if (!rst_ni) begin
@@ -911,9 +1382,11 @@ module tb_sched;
     end else begin
       for (int u = 0; u < GroupWidth; u++) begin
         if (disp_raw_valid[u] && !disp_out[u].valid) killed_at_dispatch++;
+        if (disp_raw_valid[u] && !disp_out[u].valid && disp[u].move) moves_killed++;
       end
       for (int p = 0; p < NumIssuePorts; p++) begin
         if (issue[p].valid && p < 3) chain_issue[int'(issue[p].rob_idx)] = cycle;
+        if (issue[p].valid && p < 3) chain_seq_issue[rob[int'(issue[p].rob_idx)].seq] = cycle;
         if (issue[p].valid && cycle >= 50 && cycle < 350) window_issued++;
       end
       step_wait();
@@ -922,6 +1395,17 @@ module tb_sched;
       step_rename();
       step_flush();
       step_inputs();
+      // Scene watchdog
+      if (scene_mode && scene_start >= 0 && cycle - scene_start > 300) begin
+        fail($sformatf("scene started at %0d not done, %0d uops left", scene_start, rob_count));
+        for (int k = 0; k < rob_count; k++) begin
+          int r;
+          r = (rob_head_idx + k) % RobSize;
+          $display("  ROB %0d: op %s move %b issued %b dst p%0d, D at %0d", r, rob[r].op.name(),
+                   rob[r].move, rob[r].issued, rob[r].dst.idx, rob[r].d_cycle);
+        end
+        abort = 1'b1;
+      end
       cycle++;
     end
   end
@@ -957,9 +1441,9 @@ module tb_sched;
       written = 0;
       for (int p = 0; p < NumIssuePorts; p++) if (issue[p].valid) issued++;
       for (int u = 0; u < GroupWidth; u++) begin
-        if (disp_raw_valid[u]) d_group++;
+        if (disp_raw_valid[u] && !disp[u].move) d_group++;
         if (alloc.to_sched[u]) r2_group++;
-        if (disp_out[u].valid) written++;
+        if (disp_out[u].valid && !disp[u].move) written++;
       end
       held = room_held - issued;
       if (room_primed && !flushing) begin
@@ -973,6 +1457,11 @@ module tb_sched;
             fail($sformatf("room for %0d shown as %b/%b, expected %0d free", k,
                            room_all[0][k-1], room_a[0][k-1], room));
           end
+        end
+        // The entries' valid bits are the one internal signal read here
+        if ($countones(u_sched.half_valid) != held) begin
+          fail($sformatf("%0d scheduler entries valid, expected %0d",
+                         $countones(u_sched.half_valid), held));
         end
         room_checked++;
         if (room_flushed) room_after_flush++;
@@ -1008,6 +1497,11 @@ module tb_sched;
     sq_span = Cfg.sq_entries;
     stream_mode = 1'b0;
     script_mode = 1'b0;
+    move_chain_mode = 1'b0;
+    scene_mode = 1'b0;
+    move_percent = 0;
+    move_test = test_name.substr(0, 3) == "move";
+    abort = 1'b0;
     if (test_name == "stream") begin
       stream_mode = 1'b1;
       groups_to_send = 400;
@@ -1050,6 +1544,28 @@ module tb_sched;
       groups_to_send = 60;
       miss_percent = 100;
       reserve_percent = 0;
+    end else if (test_name == "move") begin
+      move_percent = 20;
+      wait_percent = 20;
+      flush_gap = 150;
+    end else if (test_name == "move_chain") begin
+      move_chain_mode = 1'b1;
+      groups_to_send = 80;
+      move_percent = 40;
+      miss_percent = 0;
+      reserve_percent = 0;
+    end else if (test_name == "move_room") begin
+      groups_to_send = 1500;
+      load_percent = 0;
+      miss_percent = 0;
+      flush_gap = 60;
+      room_cap = 20;
+      move_percent = 25;
+    end else if (test_name == "move_scene") begin
+      scene_mode = 1'b1;
+      groups_to_send = 3 * 300;
+      miss_percent = 0;
+      reserve_percent = 0;
     end else if (test_name != "random") begin
       $fatal(1, "unknown test %s", test_name);
     end
@@ -1074,7 +1590,8 @@ module tb_sched;
     window_issued = 0;
     killed_at_dispatch = 0;
     timeout = 0;
-    while ((groups_sent < groups_to_send || rob_count > 0 || pending_valid) && timeout < 200000) begin
+    while ((groups_sent < groups_to_send || rob_count > 0 || pending_valid) && timeout < 200000 &&
+           !abort) begin
       @(posedge clk);
       timeout++;
     end
@@ -1135,6 +1652,54 @@ module tb_sched;
                "chain uop %0d issued in %0d, producer in %0d", i, chain_issue[i], chain_issue[i-1]
                ));
         end
+      end
+    end
+
+    if (move_test) begin
+      $display("%s: %0d integer and %0d FP moves, %0d committed, %0d killed at dispatch",
+               test_name, moves_int, moves_fp, moves_committed, moves_killed);
+      $display("%s: shared register ready in %0d moves and busy in %0d", test_name, shares_ready,
+               shares_busy);
+      $display("%s: move destinations read %0d times in the group and %0d times later, %0d %s",
+               test_name, readers_same_group, readers_later_group, moves_between,
+               "reads with the move between two dependent lanes");
+      if (moves_int == 0 || moves_committed == 0 || shares_ready == 0 || shares_busy == 0 ||
+          readers_same_group == 0 || readers_later_group == 0 || moves_between == 0) begin
+        fail("a move case was never met");
+      end
+    end
+    if (test_name == "move") begin
+      $display("move: %0d waits offered on moves", move_waits);
+      if (moves_fp == 0 || moves_killed == 0 || move_waits == 0) begin
+        fail("no FP move, move killed at dispatch or wait on a move");
+      end
+    end
+    if (test_name == "move_room") begin
+      $display("move_room: checked in %0d cycles, %0d of them right after a flush", room_checked,
+               room_after_flush);
+      if (room_checked < 1000 || room_after_flush < 10 || moves_killed == 0) begin
+        fail("room checked too rarely or no move killed at dispatch");
+      end
+    end
+    if (test_name == "move_chain") begin
+      $display("move_chain: %0d uops in the chain", chain_members.size());
+      for (int k = 1; k < chain_members.size(); k++) begin
+        if (!chain_seq_issue.exists(chain_members[k]) ||
+            chain_seq_issue[chain_members[k]] != chain_seq_issue[chain_members[k-1]] + 1) begin
+          fail($sformatf("chain uop %0d issued in %0d, producer in %0d", chain_members[k],
+                         chain_seq_issue[chain_members[k]], chain_seq_issue[chain_members[k-1]]));
+        end
+      end
+    end
+    if (test_name == "move_scene") begin
+      $display("move_scene: %0d scenes (%0d ALU, %0d multiply, %0d load producers)",
+               scene_kind_count.sum(), scene_kind_count[0], scene_kind_count[1],
+               scene_kind_count[2]);
+      $display("move_scene: %0d issues on their earliest cycle, %0d held by %s", scene_exact,
+               scene_held, "an older uop or a result");
+      if (scene_kind_count.sum() != groups_to_send / 3 || scene_kind_count[0] == 0 ||
+          scene_kind_count[1] == 0 || scene_kind_count[2] == 0) begin
+        fail("scene count or producer mix short");
       end
     end
 
