@@ -1037,7 +1037,40 @@ has both, on seeds 1 to 3. Each has its own program-order model of its unit.
        dropped on the issued bit and on a store issuing in D, and a poisoned
        store select under a wait must each occur. The wait_thread test runs
        SMT2 scenes in which thread 1 issues a store on the SQ entry that a
-       thread 0 load waits on, which must not release it
+       thread 0 load waits on, which must not release it.
+
+       The four move tests send eliminated moves as rename gives them: ``move``
+       set, ``dst`` naming the source's register, ``to_sched`` clear, and a
+       move that would copy an eliminated move's destination in its own group
+       left to execute. The testbench keeps reference counts of its committed
+       mappings, marks a move's ROB entry complete at D and never marks its
+       register as unwritten. No port may issue a move (its payload is tagged,
+       so this holds after its ROB entry is reused), and no move may keep a
+       wait. In these tests every other uop except a fence or a waiting one must
+       issue within a stall limit (100 cycles unless given below) of the cycle
+       its sources allow. The limit is kept under the flush gap, because a
+       flush would otherwise hide a reader that never wakes. The move test is
+       the random mix with a fifth of the lanes moves (about a fifth of those
+       FP), waits on a fifth of the loads, stores and moves, a thread flush
+       every 37 to 150 cycles and a stall limit of 40. The move_room test is
+       the room test with a quarter of the lanes moves and a stall limit of
+       25, and also compares the number of valid scheduler entries with the
+       testbench's count in every checked cycle. Both require moves killed at
+       dispatch, and the move test requires FP moves and waits offered on
+       moves. The move_chain test is a chain in which
+       every executing uop reads the last one's result and 40% of the lanes
+       are moves, of the chain register or another one, and each uop of the
+       chain must issue exactly one cycle after the one before it. The
+       move_scene test runs 300 scenes on an empty ROB. A producer (ALU,
+       multiply or load hit) is followed after random gaps by groups that
+       move its result and ready registers and read the moves' destinations
+       in the same and later groups. Every issue on an integer port must come
+       exactly in the cycle after the later of its D cycle plus one and its
+       sources' write cycles, unless its port issued an older uop or a result
+       landed on the port in each cycle between. Each move test must meet
+       moves with a ready and with a busy register, readers of a move's
+       destination in its own group and in a later one, and a move between a
+       producer and its reader in one group
    * - unit-lsq
      - nh_lq with nh_sq: every committed load against memory as its thread's
        older stores left it, forwarding, failed forwards, misses, retries,

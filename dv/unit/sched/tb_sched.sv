@@ -139,9 +139,12 @@ module tb_sched;
     logic valid;
     logic issued;
     logic move;
+    logic stall_seen;
     int complete_cycle;
     int d_cycle;
     int seq;
+    preg_ref_t src1;
+    preg_ref_t src2;
     thread_t thread;
     op_e op;
     lat_e lat;
@@ -883,6 +886,9 @@ module tb_sched;
               valid: 1'b1,
               issued: uop.move,
               move: uop.move,
+              stall_seen: 1'b0,
+              src1: uop.src1,
+              src2: uop.src2,
               complete_cycle: uop.move ? cycle + 1 : Never,
               d_cycle: cycle + 1,
               seq: uop_seq,
@@ -1009,6 +1015,39 @@ module tb_sched;
     end
   endtask
 
+  // Every uop but a fence or a waiting one must issue within stall_limit
+  // cycles of the cycle its sources allow. The limit is kept below the flush
+  // gap, because a flush would otherwise hide a reader that never wakes, such
+  // as one whose register a move marked not ready.
+  int stall_limit;
+  int stall_checked;
+  int stall_longest;
+
+  function automatic int allowed_cycle(int r);
+    int ready;
+    ready = rob[r].d_cycle + 2;
+    if (written_of(rob[r].src1) + 1 > ready) ready = written_of(rob[r].src1) + 1;
+    if (written_of(rob[r].src2) + 1 > ready) ready = written_of(rob[r].src2) + 1;
+    return ready;
+  endfunction
+
+  task automatic check_stalls();
+    for (int k = 0; k < rob_count; k++) begin
+      int r;
+      int ready;
+      r = (rob_head_idx + k) % RobSize;
+      if (rob[r].issued || rob[r].stall_seen || rob[r].op == OP_FENCE) continue;
+      if (waiters.exists(r)) continue;
+      ready = allowed_cycle(r);
+      if (ready < Never && cycle > ready + stall_limit) begin
+        fail($sformatf("ROB entry %0d (%s) not issued %0d cycles after its sources allowed it", r,
+                       rob[r].op.name(), cycle - ready));
+        rob[r].stall_seen = 1'b1;
+      end
+    end
+    stall_checked++;
+  endtask
+
   // Exact issue of the scene uops on the integer ports. A uop written in D is
   // selected at the earliest in the next cycle and issues in the one after, and
   // a source written in cycle W lets it issue in W+1. It may issue later only
@@ -1069,6 +1108,10 @@ module tb_sched;
           if (!rob[idx].valid) fail($sformatf("port %0d issued a free ROB entry %0d", p, idx));
           else if (rob[idx].move) fail($sformatf("port %0d issued eliminated move %0d", p, idx));
           else if (rob[idx].issued) fail($sformatf("ROB entry %0d issued twice", idx));
+          if (move_test && rob[idx].valid && rob[idx].op != OP_FENCE && !waiters.exists(idx) &&
+              cycle - allowed_cycle(idx) > stall_longest) begin
+            stall_longest = cycle - allowed_cycle(idx);
+          end
           if (scene_mode && p <= int'(ISSUE_INT2)) check_scene_issue(p, idx);
           rob[idx].issued = 1'b1;
           if (waiters.exists(idx)) begin
@@ -1358,6 +1401,8 @@ module tb_sched;
     scene_kind_count = '{default: 0};
     scene_exact = 0;
     scene_held = 0;
+    stall_checked = 0;
+    stall_longest = 0;
   endtask
 
   // Each uop of a dependent ALU chain must issue the cycle after its producer
@@ -1391,6 +1436,7 @@ module tb_sched;
       end
       step_wait();
       step_execute();
+      if (move_test) check_stalls();
       step_commit();
       step_rename();
       step_flush();
@@ -1500,6 +1546,7 @@ module tb_sched;
     move_chain_mode = 1'b0;
     scene_mode = 1'b0;
     move_percent = 0;
+    stall_limit = 100;
     move_test = test_name.substr(0, 3) == "move";
     abort = 1'b0;
     if (test_name == "stream") begin
@@ -1548,6 +1595,7 @@ module tb_sched;
       move_percent = 20;
       wait_percent = 20;
       flush_gap = 150;
+      stall_limit = 40;
     end else if (test_name == "move_chain") begin
       move_chain_mode = 1'b1;
       groups_to_send = 80;
@@ -1561,6 +1609,7 @@ module tb_sched;
       flush_gap = 60;
       room_cap = 20;
       move_percent = 25;
+      stall_limit = 25;
     end else if (test_name == "move_scene") begin
       scene_mode = 1'b1;
       groups_to_send = 3 * 300;
@@ -1569,6 +1618,8 @@ module tb_sched;
     end else if (test_name != "random") begin
       $fatal(1, "unknown test %s", test_name);
     end
+
+    void'($value$plusargs("STALL_LIMIT=%d", stall_limit));
 
     live = '0;
     live.smt_mode = SMT1;
@@ -1667,6 +1718,11 @@ module tb_sched;
           readers_same_group == 0 || readers_later_group == 0 || moves_between == 0) begin
         fail("a move case was never met");
       end
+    end
+    if (move_test) begin
+      $display("%s: longest issue %0d cycles after the sources allowed it (limit %0d), %0d %s",
+               test_name, stall_longest, stall_limit, stall_checked, "cycles checked");
+      if (stall_checked == 0) fail("stall check never ran");
     end
     if (test_name == "move") begin
       $display("move: %0d waits offered on moves", move_waits);
