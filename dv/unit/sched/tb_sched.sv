@@ -642,7 +642,6 @@ module tb_sched;
   int scene_step;
   int scene_next;
   int scene_start;
-  int scenes_done;
   int scene_same;
   int scene_kind_count[3];
 
@@ -811,7 +810,7 @@ module tb_sched;
     return (ref_reg.rclass == RC_FP) ? 1024 + int'(ref_reg.idx) : int'(ref_reg.idx);
   endfunction
 
-  // A share is busy when its register is still to be written, by an uop in
+  // A share is busy when its register is still to be written, by a uop in
   // flight or by an older lane of the group
   function automatic void count_move_cases(nh_ren_uop_t [GroupWidth-1:0] group, int d_cycle);
     for (int u = 0; u < GroupWidth; u++) begin
@@ -1397,7 +1396,6 @@ module tb_sched;
     scene_step = 0;
     scene_next = 0;
     scene_start = -1;
-    scenes_done = 0;
     scene_kind_count = '{default: 0};
     scene_exact = 0;
     scene_held = 0;
