@@ -71,6 +71,15 @@ function automatic int move_enabled(int t, rclass_e rclass, longint unsigned tak
   return result;
 endfunction
 
+// A change is recorded only after its NH_COMMIT access returns, so the takes of the cycles
+// in between were judged before it was known. The decision of a take is rechecked at commit.
+function automatic bit move_settled(longint unsigned take_cycle);
+  foreach (move_switches[k])
+  if (take_cycle + 2 >= move_switches[k].cycle && take_cycle <= move_switches[k].cycle + 6)
+    return 0;
+  return 1;
+endfunction
+
 // Committed maps and holders of every register, from the commit reports
 bit move_on;
 preg_t move_map[Threads][2][32];
@@ -82,6 +91,17 @@ br_mask_t move_inflight_mask[2][MoveRegs];
 int move_holders_max[2];
 longint unsigned move_elim_commits[Threads];
 longint unsigned move_marked_commits[Threads];
+
+// Committed copies by class, and by the decision the mirror expected at their take
+localparam int MovePhases = 24;
+longint unsigned move_class_marked[Threads][2];
+longint unsigned move_class_elim[Threads][2];
+longint unsigned move_expect_count[Threads][2][3];
+longint unsigned move_phase_count[MovePhases][Threads][2][2];
+
+// Copies whose decision no grouping can change, by PC, and their commits
+int move_fixed[logic [63:0]];
+longint unsigned move_fixed_commits[Threads][2];
 
 // Situations counted at the ports
 longint unsigned seen_move_shared_release;
@@ -142,6 +162,14 @@ function automatic void move_start(smt_mode_e mode, bit mirror);
     move_reconfig_at[t] = 0;
     move_branch_flush_at[t] = 0;
     for (int c = 0; c < 2; c++) begin
+      move_class_marked[t][c] = 0;
+      move_class_elim[t][c] = 0;
+      move_fixed_commits[t][c] = 0;
+      for (int e = 0; e < 3; e++) move_expect_count[t][c][e] = 0;
+      for (int p = 0; p < MovePhases; p++) begin
+        move_phase_count[p][t][c][0] = 0;
+        move_phase_count[p][t][c][1] = 0;
+      end
       for (int a = 0; a < 32; a++) move_map[t][c][a] = '0;
       probe_lo[t][c] = '1;
       probe_hi[t][c] = '1;
@@ -158,6 +186,7 @@ function automatic void move_start(smt_mode_e mode, bit mirror);
       move_inflight[c][p] = 0;
     end
   end
+  move_fixed.delete();
   move_mirror_on = mirror;
   move_on = 1;
 endfunction
@@ -232,6 +261,27 @@ typedef struct {
 move_release_t move_released[$];
 longint unsigned move_branch_flush_at[Threads];
 
+function automatic bit move_class_selected(move_class_e classes, rclass_e rclass);
+  return classes == MOVE_CLASS_BOTH || (classes == MOVE_CLASS_INT && rclass == RC_INT) ||
+         (classes == MOVE_CLASS_FP && rclass == RC_FP);
+endfunction
+
+// Index of the setting that was live when a uop was taken
+function automatic int move_phase(longint unsigned take_cycle);
+  int phase;
+  phase = -1;
+  foreach (move_switches[k]) if (move_switches[k].cycle <= take_cycle) phase = k;
+  return phase;
+endfunction
+
+function automatic void move_class_tally(int t, rclass_e rclass, move_entry_t entry, bit moved);
+  int phase;
+  move_expect_count[t][rclass][entry.expect_elim+1]++;
+  if (entry.expect_elim < 0) return;
+  phase = move_phase(entry.take_cycle);
+  if (phase >= 0 && phase < MovePhases) move_phase_count[phase][t][rclass][moved]++;
+endfunction
+
 function automatic void move_commit(int slot);
   nh_commit_t report;
   int t;
@@ -243,7 +293,18 @@ function automatic void move_commit(int slot);
   t = int'(report.thread);
   insn = nh_tb_mem::read32(commit_tag[slot]);
   m = move_decode(insn);
-  if (m.is_move) move_marked_commits[t]++;
+  if (m.is_move) begin
+    move_marked_commits[t]++;
+    move_class_marked[t][m.rclass]++;
+    if (report.move) move_class_elim[t][m.rclass]++;
+    if (move_fixed.exists(commit_tag[slot])) begin
+      move_fixed_commits[t][m.rclass]++;
+      if (int'(report.move) != move_fixed[commit_tag[slot]])
+        nh_tb_log::error($sformatf("thread %0d %h (%08h) committed with move %0d, expected %0d",
+                                   t, commit_tag[slot], insn, report.move,
+                                   move_fixed[commit_tag[slot]]));
+    end
+  end
 
   // Mirror
   if (move_mirror_on && !move_lost[t]) begin
@@ -254,10 +315,12 @@ function automatic void move_commit(int slot);
     else begin
       move_entry_t entry;
       entry = move_rob[t].pop_front();
+      if (!move_settled(entry.take_cycle)) entry.expect_elim = -1;
       if (entry.expect_elim >= 0 && int'(report.move) != entry.expect_elim)
         nh_tb_log::error($sformatf(
                          "thread %0d %h (%08h, taken in cycle %0d) committed with move %0d, expected %0d",
                          t, commit_tag[slot], insn, entry.take_cycle, report.move, entry.expect_elim));
+      if (m.is_move) move_class_tally(t, m.rclass, entry, report.move);
     end
   end
 
@@ -1129,6 +1192,312 @@ task automatic run_move_reconfig_flush(int changes);
   move_require("shared_releases", seen_move_shared_release);
 endtask
 
+// Copies in every form of the table, and their neighbours in encoding that are no copies
+
+function automatic void emit_int_copy(int thread, int rd, int rs);
+  int form;
+  form = int'($urandom % 5);
+  unique case (form)
+    0: emit_mv(thread, rd, rs);
+    1: gen[thread].emit(enc_r(0, 0, rs, 0, rd, 'h33));
+    2: gen[thread].emit(enc_r(0, rs, 0, 0, rd, 'h33));
+    3: gen[thread].emit(enc_r(0, 0, rs, 6, rd, 'h33));
+    default: gen[thread].emit(enc_r(0, rs, 0, 6, rd, 'h33));
+  endcase
+endfunction
+
+function automatic void emit_near_copy(int thread);
+  int rd;
+  int rs;
+  int fd;
+  int fs;
+  int form;
+  rd = 1 + int'($urandom % 20);
+  rs = 1 + int'($urandom % 25);
+  fd = int'($urandom % 32);
+  fs = int'($urandom % 32);
+  form = int'($urandom % 12);
+  unique case (form)
+    0: emit_addi(thread, rd, rs, 1);
+    1: gen[thread].emit(enc_i(0, rs, 0, rd, 'h1B));
+    2: gen[thread].emit(enc_r(0, 0, rs, 4, rd, 'h33));
+    3: gen[thread].emit(enc_r('h20, 0, rs, 0, rd, 'h33));
+    4: gen[thread].emit(enc_i(0, rs, 6, rd, 'h13));
+    5: gen[thread].emit(enc_r(0, 0, rs, 0, 0, 'h33));
+    6: gen[thread].emit(enc_i(0, rs, 0, 0, 'h13));
+    7: gen[thread].emit(enc_r(0, 0, rs, 0, rd, 'h3B));
+    8: gen[thread].emit(enc_r(0, rs, rs, 6, rd, 'h33));
+    9: gen[thread].emit(enc_r('h11, (fs + 1) % 32, fs, 0, fd, 'h53));
+    10: gen[thread].emit(enc_r('h11, fs, fs, 1, fd, 'h53));
+    default: gen[thread].emit(enc_r('h11, fs, fs, 2, fd, 'h53));
+  endcase
+endfunction
+
+// Integer copies write x1 to x20 from x0 to x25, FP copies any register. Copies wait
+// behind loads and multiplies, and some follow each other in chains of three. There is
+// no divide, because the leak probe after the block needs divides of 300 cycles.
+function automatic void emit_class_block(int thread, int items);
+  for (int k = 0; k < items; k++) begin
+    int draw;
+    int rd;
+    int rs;
+    int fd;
+    int fs;
+    draw = int'($urandom % 100);
+    rd = 1 + int'($urandom % 20);
+    rs = $urandom % 8 == 0 ? 0 : 1 + int'($urandom % 25);
+    fd = int'($urandom % 32);
+    fs = int'($urandom % 32);
+    if (draw < 24) emit_int_copy(thread, rd, rs);
+    else if (draw < 44) emit_fmv(thread, fd, fs);
+    else if (draw < 56) begin
+      gen[thread].emit(enc_r($urandom % 2 == 0 ? 0 : 'h20, 1 + int'($urandom % 25),
+                             1 + int'($urandom % 25), 0, rd, 'h33));
+    end else if (draw < 64) begin
+      gen[thread].emit(enc_r($urandom % 2 == 0 ? 'h01 : 'h05, int'($urandom % 32), fs, 0, fd,
+                             'h53));
+    end else if (draw < 74) emit_near_copy(thread);
+    else if (draw < 80) begin
+      emit_ld(thread, rd, 8 * int'($urandom % 32), RegBase);
+      emit_int_copy(thread, 1 + int'($urandom % 20), rd);
+    end else if (draw < 85) begin
+      gen[thread].emit(enc_i(8 * int'($urandom % 32), RegBase, 3, fd, 'h07));
+      emit_fmv(thread, int'($urandom % 32), fd);
+    end else if (draw < 91) begin
+      int middle;
+      middle = 1 + int'($urandom % 20);
+      emit_int_copy(thread, middle, rs);
+      emit_int_copy(thread, rd, middle);
+      emit_int_copy(thread, 1 + int'($urandom % 20), rd);
+    end else if (draw < 96) begin
+      int middle;
+      middle = int'($urandom % 32);
+      emit_fmv(thread, middle, fs);
+      emit_fmv(thread, fd, middle);
+      emit_fmv(thread, int'($urandom % 32), fd);
+    end else begin
+      gen[thread].emit(enc_r(1, 1 + int'($urandom % 25), 21 + int'($urandom % 5), 0, rd, 'h33));
+      emit_int_copy(thread, 1 + int'($urandom % 20), rd);
+    end
+  end
+endfunction
+
+// Straight-line copies from index first on whose decision no grouping can change. A
+// copy of a selected class is eliminated when the youngest of the three instructions
+// before it that writes its source, if there is one, is not a copy, and a copy of the
+// other class always executes.
+function automatic void move_fix_section(int thread, int first, move_class_e classes);
+  for (int i = first; i < gen[thread].code.size(); i++) begin
+    move_insn_t m;
+    int fixed;
+    m = move_decode(gen[thread].code[i]);
+    if (!m.is_move) continue;
+    fixed = move_class_selected(classes, m.rclass) ? 1 : 0;
+    if (fixed == 1 && !(m.rclass == RC_INT && m.src == 0)) begin
+      for (int j = i - 1; j >= i - (int'(GroupWidth) - 1) && j >= 0; j--) begin
+        nh_uop_t older;
+        move_insn_t older_copy;
+        older = nh_tb_decode(gen[thread].code[j]);
+        older_copy = move_decode(gen[thread].code[j]);
+        if (older.dst.valid && older.dst.rclass == m.rclass && int'(older.dst.idx) == m.src) begin
+          if (older_copy.is_move) fixed = -1;
+          break;
+        end
+      end
+    end
+    if (fixed >= 0) move_fixed[gen[thread].code_base+64'(i*4)] = fixed;
+  end
+endfunction
+
+task automatic move_ctrl_readback(logic [3:0] enable, move_class_e classes);
+  logic [31:0] value;
+  nh_cfg_read(TbMoveCtrlAddr, value);
+  if (value != move_ctrl_value(enable, classes))
+    nh_tb_log::error($sformatf("NH_MOVE_CTRL reads %h, %h was written", value,
+                               move_ctrl_value(enable, classes)));
+endtask
+
+// SMT4, every thread runs straight-line copies of both classes with one class selected,
+// then the leak probe. NH_CNT_MOVE_ELIM must rise by exactly the selected class's
+// eliminated copies, and no copy of the other class may be eliminated.
+task automatic run_move_class(move_class_e classes, int blocks);
+  bit used[Threads];
+  logic [31:0] count_before[Threads];
+  rclass_e chosen;
+  rclass_e other;
+  chosen = classes == MOVE_CLASS_FP ? RC_FP : RC_INT;
+  other = chosen == RC_FP ? RC_INT : RC_FP;
+  set_mode(SMT4);
+  move_ctrl(4'hF, classes);
+  move_ctrl_readback(4'hF, classes);
+  move_start(SMT4, 1);
+  nh_tb_knobs::ld_miss_pct = 20;
+  nh_tb_knobs::div_lat_min = 300;
+  nh_tb_knobs::div_lat_max = 300;
+  for (int t = 0; t < Threads; t++) begin
+    int first;
+    used[t] = 1;
+    gen[t].use_fp = 1;
+    gen[t].start(t);
+    first = gen[t].code.size();
+    for (int b = 0; b < blocks; b++) emit_class_block(t, 16);
+    move_fix_section(t, first, classes);
+    emit_probe(t, 1, 1, move_quota(SMT4, RC_INT), move_quota(SMT4, RC_FP));
+    gen[t].finish();
+  end
+  for (int t = 0; t < Threads; t++) nh_cfg_read(move_elim_addr(t), count_before[t]);
+  start_programs(used);
+  wait_programs(200000);
+  finish_check();
+  move_test_counter_check();
+  for (int t = 0; t < Threads; t++) probe_check(t, SMT4);
+
+  for (int t = 0; t < Threads; t++) begin
+    logic [31:0] count_after;
+    nh_cfg_read(move_elim_addr(t), count_after);
+    $display("MEASURE move_class_t%0d int eliminated %0d of %0d, fp eliminated %0d of %0d, %0d fixed, %0d cut",
+             t, move_class_elim[t][RC_INT], move_class_marked[t][RC_INT],
+             move_class_elim[t][RC_FP], move_class_marked[t][RC_FP],
+             move_fixed_commits[t][chosen], move_expect_count[t][chosen][1]);
+    if (count_after - count_before[t] != 32'(move_class_elim[t][chosen]))
+      nh_tb_log::error($sformatf("NH_CNT_MOVE_ELIM(%0d) rose by %0d, %0d copies committed eliminated",
+                                 t, count_after - count_before[t], move_class_elim[t][chosen]));
+    if (move_class_elim[t][chosen] != move_expect_count[t][chosen][2])
+      nh_tb_log::error($sformatf("thread %0d committed %0d eliminated copies, rename should have eliminated %0d",
+                                 t, move_class_elim[t][chosen], move_expect_count[t][chosen][2]));
+    if (move_expect_count[t][chosen][0] != 0 || move_expect_count[t][other][0] != 0)
+      nh_tb_log::error($sformatf("thread %0d took copies next to an NH_MOVE_CTRL change", t));
+    if (move_class_elim[t][other] != 0)
+      nh_tb_log::error($sformatf("thread %0d eliminated %0d copies of the class left out", t,
+                                 move_class_elim[t][other]));
+    if (move_class_marked[t][other] == 0 || move_fixed_commits[t][chosen] == 0)
+      nh_tb_log::error($sformatf("thread %0d committed no copy of one class", t));
+  end
+  move_require("chain_cuts", seen_move_chain_cut);
+endtask
+
+// Setting changes of the switch test, in order, after integer only on every thread. A
+// fixed list gives every thread both classes on and off, and random settings follow.
+typedef struct {
+  logic [3:0] enable;
+  move_class_e classes;
+} move_setting_t;
+
+localparam int MovePhaseCopies = 4;
+
+// Two writes of the reserved class are refused and leave the shadow and the live setting
+// as they were. The traffic after them, and after an NH_COMMIT of the shadow, is checked
+// against the setting before, in phases of their own.
+task automatic move_refused_writes(logic [3:0] enable, move_class_e classes);
+  logic [31:0] refused[2];
+  logic [31:0] value;
+  bit err;
+  refused = '{32'h0000_0305, 32'h0000_030F};
+  repeat (100 + $urandom % 100) @(posedge clk);
+  foreach (refused[k]) begin
+    apb_transfer(1, TbMoveCtrlAddr, refused[k], value, err);
+    if (!err) nh_tb_log::error($sformatf("NH_MOVE_CTRL write of %h was not refused", refused[k]));
+  end
+  move_switches.push_back('{cycle: apb_access_cycle, enable: enable, classes: classes});
+  move_ctrl_readback(enable, classes);
+  nh_cfg_read(NH_STATUS, value);
+  if (!value[StatusErrorBit]) nh_tb_log::error("NH_STATUS.error is clear after a refused write");
+
+  repeat (250 + $urandom % 250) @(posedge clk);
+  wait_not_busy(200);
+  nh_cfg_write(NH_COMMIT, 1);
+  move_switches.push_back('{cycle: apb_access_cycle, enable: enable, classes: classes});
+  wait_config_done(200);
+  nh_cfg_read(NH_STATUS, value);
+  if (value[StatusErrorBit]) nh_tb_log::error("NH_STATUS.error is still set after NH_COMMIT");
+  move_ctrl_readback(enable, classes);
+endtask
+
+// SMT4, every thread loops over copies of both classes while NH_MOVE_CTRL goes through
+// per-thread enables and class selections with NH_COMMIT alone, then runs the leak probe.
+// Every phase between changes must show each thread's copies of each class decided as
+// its setting says, with the mirror judging every copy taken clear of a change.
+task automatic run_move_class_switch(int iterations);
+  bit used[Threads];
+  move_setting_t settings[17];
+  longint unsigned last_change;
+  settings[0] = '{4'b0101, MOVE_CLASS_INT};
+  settings[1] = '{4'b0101, MOVE_CLASS_FP};
+  settings[2] = '{4'b1010, MOVE_CLASS_BOTH};
+  settings[3] = '{4'b1111, MOVE_CLASS_FP};
+  settings[4] = '{4'b0011, MOVE_CLASS_INT};
+  settings[5] = '{4'b0000, MOVE_CLASS_BOTH};
+  settings[6] = '{4'b1100, MOVE_CLASS_FP};
+  settings[7] = '{4'b0110, MOVE_CLASS_INT};
+  settings[8] = '{4'b1111, MOVE_CLASS_BOTH};
+  for (int n = 9; n < 17; n++) settings[n] = '{4'($urandom), move_class_e'($urandom % 3)};
+  set_mode(SMT4);
+  move_ctrl(4'hF, MOVE_CLASS_INT);
+  move_start(SMT4, 1);
+  nh_tb_knobs::ld_miss_pct = 20;
+  nh_tb_knobs::div_lat_min = 300;
+  nh_tb_knobs::div_lat_max = 300;
+  for (int t = 0; t < Threads; t++) begin
+    longint unsigned loop_pc;
+    used[t] = 1;
+    gen[t].use_fp = 1;
+    gen[t].start(t);
+    emit_addi(t, RegLoop, 0, iterations);
+    loop_pc = next_pc(t);
+    for (int b = 0; b < 3; b++) emit_class_block(t, 12);
+    emit_addi(t, RegLoop, RegLoop, -1);
+    gen[t].emit(enc_b(int'(loop_pc - next_pc(t)), 0, RegLoop, 1));
+    emit_probe(t, 1, 1, move_quota(SMT4, RC_INT), move_quota(SMT4, RC_FP));
+    gen[t].finish();
+  end
+  start_programs(used);
+
+  foreach (settings[n]) begin
+    repeat (250 + $urandom % 250) @(posedge clk);
+    for (int t = 0; t < Threads; t++)
+    if (thread_done[t] || probe_first_take[t][RC_INT] != 0)
+      nh_tb_log::error($sformatf("thread %0d left its loop before setting change %0d", t, n));
+    move_ctrl(settings[n].enable, settings[n].classes);
+    move_ctrl_readback(settings[n].enable, settings[n].classes);
+    if (n == 2) move_refused_writes(settings[n].enable, settings[n].classes);
+  end
+  last_change = cycle;
+  measure("last_change_cycle", real'(last_change));
+  wait_programs(400000);
+  measure("cycles_after_last_change", real'(cycle - last_change));
+  finish_check();
+  move_test_counter_check();
+  for (int t = 0; t < Threads; t++) probe_check(t, SMT4);
+
+  for (int p = 0; p < move_switches.size() && p < MovePhases; p++) begin
+    for (int t = 0; t < Threads; t++) begin
+      for (int c = 0; c < 2; c++) begin
+        longint unsigned eliminated;
+        longint unsigned executed;
+        bit enabled;
+        eliminated = move_phase_count[p][t][c][1];
+        executed = move_phase_count[p][t][c][0];
+        enabled = move_switches[p].enable[t] &&
+            move_class_selected(move_switches[p].classes, rclass_e'(c));
+        $display("MEASURE move_phase %0d enable %b class %0d t%0d %s eliminated %0d executed %0d",
+                 p, move_switches[p].enable, move_switches[p].classes, t, c == RC_FP ? "fp" : "int",
+                 eliminated, executed);
+        if (eliminated + executed < MovePhaseCopies)
+          nh_tb_log::error($sformatf("phase %0d: thread %0d committed %0d %s copies taken clear of a change",
+                                     p, t, eliminated + executed, c == RC_FP ? "FP" : "integer"));
+        else if (enabled && eliminated == 0)
+          nh_tb_log::error($sformatf("phase %0d: thread %0d eliminated no %s copy with its class enabled",
+                                     p, t, c == RC_FP ? "FP" : "integer"));
+        else if (!enabled && eliminated != 0)
+          nh_tb_log::error($sformatf("phase %0d: thread %0d eliminated %0d %s copies with its class disabled",
+                                     p, t, eliminated, c == RC_FP ? "FP" : "integer"));
+      end
+    end
+  end
+  if (move_switches.size() > MovePhases)
+    nh_tb_log::error($sformatf("%0d phases, the tally holds %0d", move_switches.size(), MovePhases));
+endtask
+
 // The move tests set their own mix, so the task below is called for them only
 function automatic bit is_move_test(string name);
   return name.len() > 5 && name.substr(0, 4) == "move_";
@@ -1152,6 +1521,9 @@ task automatic run_move_test(string name, output bit found);
     "move_disable_shared": run_move_disable_shared();
     "move_flush": run_move_flush(150);
     "move_reconfig_flush": run_move_reconfig_flush(40);
+    "move_class_int": run_move_class(MOVE_CLASS_INT, 150);
+    "move_class_fp": run_move_class(MOVE_CLASS_FP, 150);
+    "move_class_switch": run_move_class_switch(280);
     default: found = 0;
   endcase
 endtask
