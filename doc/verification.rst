@@ -705,6 +705,40 @@ and that NH_CNT_SB_STALL never goes back.
        the leak probe. Fails unless some reconfiguration flush killed an
        eliminated move. Two seeds
      -
+   * - move_class_int, move_class_fp
+     - SMT4 with every thread enabled and one class selected. Each thread
+       runs about 3,300 straight-line instructions, 2,200 of them copies:
+       integer copies in all five forms of the table (some from ``x0``),
+       ``fmv.d`` copies, copies behind loads that miss 20% of the time and
+       behind multiplies, chains of three copies in each class, and
+       near-copies that must execute
+       (``addi rd, rs, 1``, ``addiw`` and ``addw``, ``xor``, ``sub`` and
+       ``ori`` with ``x0``, ``or rd, rs, rs``, copies to ``x0``, ``fsgnj.d``
+       with two sources, ``fsgnjn.d`` and ``fsgnjx.d``). The leak probe
+       follows. Apart from the mirror, the test works out from the program
+       alone which copies no grouping can cut (no copy is the last of the
+       three instructions before them to write their source), and these must
+       commit eliminated. Fails if a copy of the other class commits
+       eliminated, or unless each thread's NH_CNT_MOVE_ELIM rises by exactly
+       its committed eliminated copies, which must equal the mirror's count.
+       Two seeds each
+     -
+   * - move_class_switch
+     - SMT4, every thread loops over the same mix while NH_MOVE_CTRL is
+       changed 17 times with NH_COMMIT and no quiesce, 250 to 500 cycles
+       apart. Nine fixed settings turn each class on and off for every
+       thread (with enables such as 0101 and 1010), and eight random ones
+       follow. After the third change, writes of the reserved class 3
+       (0x305 and 0x30F) must be refused with PSLVERR and set
+       NH_STATUS.error, and NH_MOVE_CTRL must read back unchanged. The
+       traffic after them, and after an NH_COMMIT of the unchanged shadow,
+       is checked against the setting before. In every phase between
+       changes, each thread must commit at least four copies of each class
+       taken clear of a change, with none eliminated where its setting is
+       off and some where it is on. The leak probe runs after the last
+       change, and each NH_CNT_MOVE_ELIM must equal its thread's committed
+       ``move`` slots. Two seeds
+     -
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
@@ -763,8 +797,10 @@ holds it and no other live uop has it. The same tests follow each taken group
 through a ROB mirror and work out from the specification's rule which marked
 moves rename must eliminate, the youngest older writer of a source deciding a
 chain cut. A commit whose ``move`` bit differs fails, except for groups taken
-within a few cycles of an NH_MOVE_CTRL change. NH_CNT_MOVE_ELIM of each thread
-must equal the moves committed with ``move`` set.
+from two cycles before to six cycles after the NH_COMMIT access of an
+NH_MOVE_CTRL change. The testbench learns of a change only after the access
+returns, so this window is applied again at commit. NH_CNT_MOVE_ELIM of each
+thread must equal the moves committed with ``move`` set.
 
 The leak probe ends each move test's program. It rewrites every register with
 an instruction that is not a copy (``xori r, r, 0`` and ``fsgnjx.d``), takes a
