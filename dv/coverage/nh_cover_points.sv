@@ -412,7 +412,8 @@ module nh_cover_refcount
 
 endmodule
 
-// Move elimination at the block's ports: chain cuts and moves from register 0
+// Move elimination at the block's ports: chain cuts, moves from register 0, moves under
+// one class and refused writes of the reserved class
 module nh_cover_move
   import nh_pkg::*;
 #(
@@ -440,6 +441,9 @@ module nh_cover_move
   logic write_done;
   logic chain_cut;
   logic from_zero;
+  logic int_only_move;
+  logic fp_only_move;
+  logic class_refused;
   nh_uop_t [GroupWidth-1:0] group;
 
   assign write_done = psel_i && penable_i && pready_o && pwrite_i && !pslverr_o;
@@ -473,13 +477,25 @@ module nh_cover_move
     end
 
     from_zero = 1'b0;
+    int_only_move = 1'b0;
+    fp_only_move = 1'b0;
     for (int unsigned s = 0; s < CommitWidth; s++) begin
       if (commit_o[s].valid && commit_o[s].move && commit_o[s].dst.idx == '0) from_zero = 1'b1;
+      if (commit_o[s].valid && commit_o[s].move) begin
+        if (ctrl_live_q[MoveCtrlClassLsb+:2] == 2'(MOVE_CLASS_INT)) int_only_move = 1'b1;
+        if (ctrl_live_q[MoveCtrlClassLsb+:2] == 2'(MOVE_CLASS_FP)) fp_only_move = 1'b1;
+      end
     end
+
+    class_refused = psel_i && penable_i && pready_o && pwrite_i && pslverr_o &&
+        paddr_i == NH_MOVE_CTRL && pwdata_i[MoveCtrlClassLsb+:2] == 2'd3;
   end
 
   c_move_chain_cut : cover property (@(posedge clk_i) disable iff (!rst_ni) chain_cut);
   c_move_from_zero : cover property (@(posedge clk_i) disable iff (!rst_ni) from_zero);
+  c_move_int_only : cover property (@(posedge clk_i) disable iff (!rst_ni) int_only_move);
+  c_move_fp_only : cover property (@(posedge clk_i) disable iff (!rst_ni) fp_only_move);
+  c_move_class_refused : cover property (@(posedge clk_i) disable iff (!rst_ni) class_refused);
 
 endmodule
 
