@@ -1192,7 +1192,7 @@ task automatic run_move_reconfig_flush(int changes);
   move_require("shared_releases", seen_move_shared_release);
 endtask
 
-// Copies in every form of the table, and their neighbours in encoding that are no copies
+// Copies in every form of the table, and their neighbours in encoding that are not copies
 
 function automatic void emit_int_copy(int thread, int rd, int rs);
   int form;
