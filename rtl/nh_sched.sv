@@ -88,6 +88,25 @@ module nh_sched
 
 
 
+  // Registered copy of the live fields we read. It lags live_i by a cycle,
+  // which nothing sees: a field only moves for threads that are stopped or
+  // outside the mode, and those take nothing in that cycle.
+  logic [ CountW-1:0] live_limit_q;
+  logic [Threads-1:0] live_active_q;
+  cap_t [Threads-1:0] live_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_limit_q  <= '0;
+      live_active_q <= '0;
+      live_cap_q    <= '0;
+    end else begin
+      live_limit_q  <= CountW'(Entries >> nh_mode_shift(live_i.smt_mode));
+      live_active_q <= live_i.active[Threads-1:0];
+      live_cap_q    <= live_i.cap_sched[Threads-1:0];
+    end
+  end
+
   // Half state seen by dispatch and by the counters
   logic [1:0][Entries-1:0] half_valid;
   logic [1:0][Entries-1:0][Threads-1:0] half_thread;
@@ -119,7 +138,6 @@ module nh_sched
   logic [GroupWidth-1:0] disp_half_b;
   logic [GroupWidth-1:0] disp_fits;
   logic [GroupWidth-1:0][1:0] disp_rank;
-  logic [CountW-1:0] half_limit;
   nh_ren_uop_t [GroupWidth-1:0] disp_raw;
   logic [GroupWidth-1:0] disp_live;
 
@@ -141,7 +159,7 @@ module nh_sched
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .disp_uop_i    (disp_raw),
-      .half_limit_i  (half_limit),
+      .half_limit_i  (live_limit_q),
       .port_count_i  (port_count_q),
       .thread_count_i(thread_count_q),
       .placed_count_i(placed_count_q),
@@ -657,7 +675,9 @@ module nh_sched
   ) u_room (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .live_i        (live_i),
+      .half_limit_i  (live_limit_q),
+      .active_i      (live_active_q),
+      .cap_sched_i   (live_cap_q),
       .alloc_i       (alloc_i),
       .half_thread_i (half_thread),
       .drop_i        (half_drop),
@@ -666,7 +686,6 @@ module nh_sched
       .write_thread_i(write_thread),
       .waiting_i     (waiting),
       .placed_count_i(placed_count_d),
-      .half_limit_o  (half_limit),
       .port_count_o  (port_count_q),
       .thread_count_o(thread_count_q),
       .placed_count_o(placed_count_q),
@@ -723,23 +742,28 @@ module nh_sched
       alloc_sched_q
   )));
 
-  // Room of every thread in every cycle, so also in the one after a flush.
-  // It is worked out at full width from the entries, the D group and the R2
-  // group of this cycle, with a new mode or cap seen one cycle late. A cap
-  // change of any thread holds back the room of every thread for that cycle.
+  // Room of every thread in every cycle, so also in the one after a flush or
+  // a change. It is worked out at full width from the entries, the D group
+  // and the R2 group of this cycle and from live_i itself. A thread whose own
+  // fields move in this cycle is left out, because it takes nothing then
+  // (a_live_lag_no_take below).
   logic check_primed_q;
   smt_mode_e check_mode_q;
+  logic [Threads-1:0] check_active_q;
   cap_t [Threads-1:0] check_cap_q;
+  logic [Threads-1:0] check_moved;
   logic [Threads-1:0] room_exact;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_primed_q <= 1'b0;
       check_mode_q   <= SMT1;
+      check_active_q <= '0;
       check_cap_q    <= '0;
     end else begin
       check_primed_q <= 1'b1;
       check_mode_q   <= live_i.smt_mode;
+      check_active_q <= live_i.active[Threads-1:0];
       check_cap_q    <= live_i.cap_sched[Threads-1:0];
     end
   end
@@ -796,13 +820,15 @@ module nh_sched
         room_all = (room_thread < room_a + room_b) ? room_thread : room_a + room_b;
       else room_all = (room_thread < room_b) ? room_thread : room_b;
       avail_a = (room_a < room_all) ? room_a : room_all;
-      fresh = check_primed_q && check_mode_q == live_i.smt_mode &&
-          check_cap_q == live_i.cap_sched[Threads-1:0] && live_i.active[t];
+      fresh = check_primed_q && live_i.active[t];
+      check_moved[t] = live_i.smt_mode != check_mode_q || live_i.active[t] != check_active_q[t] ||
+          live_i.cap_sched[t] != check_cap_q[t];
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         expect_a[k-1]   = fresh && avail_a >= int'(k);
         expect_all[k-1] = fresh && room_all >= int'(k);
       end
-      room_exact[t] = sched_room_a_o[t] == expect_a && sched_room_o[t] == expect_all;
+      room_exact[t] = check_moved[t] ||
+          (sched_room_a_o[t] == expect_a && sched_room_o[t] == expect_all);
     end
   end
 
@@ -813,6 +839,34 @@ module nh_sched
         "scheduler room of threads %b differs from the entries and groups of this cycle",
         ~room_exact
     );
+
+  // The copy of the live fields lags live_i by a cycle. A thread whose mode,
+  // active bit or cap differs in that cycle has no group in R2 or D and takes
+  // none, so neither the old half limit in bind nor its old room is used.
+  logic [Threads-1:0] live_lag;
+  logic [Threads-1:0] check_in_r2;
+  logic [Threads-1:0] check_in_d;
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      live_lag[t] = live_limit_q != CountW'(Entries >> nh_mode_shift(live_i.smt_mode)) ||
+          live_active_q[t] != live_i.active[t] || live_cap_q[t] != live_i.cap_sched[t];
+      check_in_r2[t] = (alloc_i.valid || |alloc_i.to_sched) && alloc_i.thread == thread_t'(t);
+      check_in_d[t] = 1'b0;
+      for (int unsigned u = 0; u < GroupWidth; u++) begin
+        if (disp_raw_valid_i[u] && disp_uop_i[u].thread == thread_t'(t)) check_in_d[t] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_lag_check
+    a_live_lag_unseen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        live_lag[t] |-> !check_in_r2[t] && !check_in_d[t])
+    else $error("thread %0d has a group in R2 or D while the live copy lags", t);
+    a_live_lag_no_take :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live_lag[t] |=> !check_in_r2[t])
+    else $error("thread %0d was taken on a room made from a lagging live copy", t);
+  end
 
   // Threads left out by a repartition hold no entries
   logic [Threads-1:0] thread_present;

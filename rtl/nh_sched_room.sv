@@ -19,9 +19,12 @@ module nh_sched_room
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the mode, the active mask and the scheduler caps matter here
+    // Registered copy of the live half limit, active mask and scheduler caps
+    input logic [ CountW-1:0] half_limit_i,
+    input logic [Threads-1:0] active_i,
+    input cap_t [Threads-1:0] cap_sched_i,
+
     /* verilator lint_off UNUSEDSIGNAL */
-    input nh_live_t  live_i,
     input nh_alloc_t alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -33,7 +36,6 @@ module nh_sched_room
     input logic [NumIssuePorts-1:0][Entries-1:0] waiting_i,
     input logic [Threads-1:0][1:0][CountW-1:0] placed_count_i,
 
-    output logic [CountW-1:0] half_limit_o,
     output logic [NumIssuePorts-1:0][CountW-1:0] port_count_o,
     output logic [Threads-1:0][1:0][CountW-1:0] thread_count_o,
     output logic [Threads-1:0][1:0][CountW-1:0] placed_count_o,
@@ -156,10 +158,8 @@ module nh_sched_room
   logic primed_q;
   logic [CountW-1:0] half_limit_q;
   cap_t [Threads-1:0] cap_q;
-  logic rooms_stale;
 
-  assign half_limit   = Entries >> nh_mode_shift(live_i.smt_mode);
-  assign half_limit_o = CountW'(half_limit);
+  assign half_limit = 32'(half_limit_i);
 
   // Group counts at the worst split. Every uop that is not half-A-only may
   // land in either half, so it is charged to both.
@@ -227,7 +227,7 @@ module nh_sched_room
       end
       bound_a_d[t] = bound_left(half_limit, d_all);
       bound_b_d[t] = bound_left(half_limit, d_any);
-      bound_thread_d[t] = bound_left(32'(live_i.cap_sched[t]), d_all);
+      bound_thread_d[t] = bound_left(32'(cap_sched_i[t]), d_all);
       clear_a_d[t] = margin_t'(bound_a_d[t]) - margin_t'(held_early_d[t][0]);
       clear_b_d[t] = margin_t'(bound_b_d[t]) - margin_t'(held_early_d[t][1]);
       clear_thread_d[t] = margin_t'(bound_thread_d[t]) - margin_t'(held_total_early_d[t]);
@@ -265,14 +265,31 @@ module nh_sched_room
       clear_b_q          <= clear_b_d;
       clear_thread_q     <= clear_thread_d;
       primed_q           <= 1'b1;
-      half_limit_q       <= CountW'(half_limit);
-      cap_q              <= live_i.cap_sched[Threads-1:0];
+      half_limit_q       <= half_limit_i;
+      cap_q              <= cap_sched_i;
     end
   end
 
-  // The bounds were made with the last cycle's limits
-  assign rooms_stale = !primed_q || half_limit_q != CountW'(half_limit) ||
-      cap_q != live_i.cap_sched[Threads-1:0];
+  // The bounds were made with the last cycle's limits. A new half limit or
+  // cap is only given to threads that are stopped or outside the mode and
+  // hold nothing, so in its first cycle here the bound is the limit or cap
+  // itself. Taking that from the copy spares every thread a cycle with no room.
+  logic limit_moved;
+  logic [Threads-1:0] cap_moved;
+  margin_t [Threads-1:0] clear_a;
+  margin_t [Threads-1:0] clear_b;
+  margin_t [Threads-1:0] clear_thread;
+
+  assign limit_moved = half_limit_q != half_limit_i;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      cap_moved[t] = cap_q[t] != cap_sched_i[t];
+      clear_a[t] = limit_moved ? margin_t'(half_limit_i) : clear_a_q[t];
+      clear_b[t] = limit_moved ? margin_t'(half_limit_i) : clear_b_q[t];
+      clear_thread[t] = cap_moved[t] ? margin_t'(cap_sched_i[t]) : clear_thread_q[t];
+    end
+  end
 
   // Room thermometers. With k at most a group, the half-B and thread checks
   // together give the room for all uops, because a group that fits in B as a
@@ -288,10 +305,10 @@ module nh_sched_room
       mine = alloc_i.thread == thread_t'(t);
       r2_all = r2_onehot(mine, now_all_count);
       r2_any = r2_onehot(mine, now_any_count);
-      free_a = free_steps(clear_a_q[t], TotalW'(dropped_count[t][0]));
-      free_b = free_steps(clear_b_q[t], TotalW'(dropped_count[t][1]));
-      free_thread = free_steps(clear_thread_q[t],
-                               TotalW'(dropped_count[t][0]) + TotalW'(dropped_count[t][1]));
+      free_a = free_steps(clear_a[t], TotalW'(dropped_count[t][0]));
+      free_b = free_steps(clear_b[t], TotalW'(dropped_count[t][1]));
+      free_thread =
+          free_steps(clear_thread[t], TotalW'(dropped_count[t][0]) + TotalW'(dropped_count[t][1]));
 
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         logic fits_a;
@@ -304,7 +321,7 @@ module nh_sched_room
         sched_room_a_o[t][k-1] = fits_a && fits_b && fits_thread;
       end
 
-      if (!live_i.active[t] || rooms_stale) begin
+      if (!active_i[t] || !primed_q) begin
         sched_room_o[t]   = '0;
         sched_room_a_o[t] = '0;
       end
@@ -339,6 +356,19 @@ module nh_sched_room
         held[t] == valid_count &&
         held_total[t] == TotalW'(valid_count[0]) + TotalW'(valid_count[1]))
     else $error("held count of thread %0d differs from its valid entries", t);
+  end
+
+  // A thread whose half limit or cap moves had nothing charged to its bounds
+  for (genvar t = 0; t < Threads; t++) begin : gen_moved_check
+    a_limit_moved_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        primed_q && limit_moved |->
+        clear_a_q[t] == margin_t'(half_limit_q) && clear_b_q[t] == margin_t'(half_limit_q))
+    else $error("half limit moved while thread %0d held entries or groups", t);
+    a_cap_moved_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        primed_q && cap_moved[t] |-> clear_thread_q[t] == margin_t'(cap_q[t]))
+    else $error("scheduler cap of thread %0d moved while it held entries or groups", t);
   end
 
   // Thermometers, and the A-only room never above the whole room
