@@ -343,10 +343,20 @@ free places up to eight, where each step compares the summed parts with a
 threshold made from the registered bound alone, and the size of the R2 group
 only picks one bit of it for each k. The take therefore waits neither for an
 entry count nor for the R2 group's split. The room is
-exact in every cycle, including the one after a flush. The bounds are made
-with the last cycle's limits, so in the first cycle after reset, and in the
-first cycle of a new mode or scheduler cap, no thread is offered room. A mode
-or cap change leaves the counts alone, because every entry keeps its thread.
+exact in every cycle, including the one after a flush.
+
+The scheduler reads the mode, the active mask and the scheduler caps from its
+own register copy of ``live``, so no path starts at that port. The copy is one
+cycle late, and nothing sees it. These fields change only for threads that are
+stopped or outside the mode and hold nothing, and nh_reconfig keeps such a
+thread stopped for one cycle after a cap change and for at least five after a
+mode change. So in the cycle the copy lags, those threads have no group in R2
+or D, and rename takes none of their groups on that cycle's room. The bounds
+are made with the last cycle's limits, so in the first cycle after reset no
+thread is offered room. In the first cycle of a new half limit or cap in the
+copy, a thread's bound is that limit or cap itself, because nothing is charged
+to it, and no thread is held back by the change. A mode or cap change leaves
+the counts alone, because every entry keeps its thread.
 
 Each port books the result cycle of every uop it issues, and select skips a uop
 whose result would land on a booked cycle. A variable-latency unit (divide, FP
