@@ -184,18 +184,21 @@ module nh_sched_room
     end
   end
 
-  // Entries held at the next edge, less the drops of this cycle. The drop
-  // bits settle at the end of the select-to-wakeup loop, with room for a
-  // count of four entries and no more, so we register one count per four
-  // entries and sum the parts after the edge. Registering the bits alone would
-  // leave the whole count to the room's output, which feeds the take path.
+  // Drops and writes of this cycle. The drop bits settle at the end of the
+  // select-to-wakeup loop, with room for a count of four entries and no more,
+  // so we register one count per four entries and sum the parts after the
+  // edge. Registering the bits alone would leave the whole count to the room's
+  // output, which feeds the take path.
+  logic [Threads-1:0][1:0][GroupCntW-1:0] entering;
+  logic [Threads-1:0][GroupCntW-1:0] entering_any;
+
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      logic [1:0][GroupCntW-1:0] entering;
+      logic [1:0][GroupWidth-1:0] mine_in;
       for (int unsigned h = 0; h < 2; h++) begin
-        logic [GroupWidth-1:0] mine_in;
         for (int unsigned u = 0; u < GroupWidth; u++) begin
-          mine_in[u] = write_valid_i[h][u] && write_live_i[u] && write_thread_i[u] == thread_t'(t);
+          mine_in[h][u] = write_valid_i[h][u] && write_live_i[u] &&
+              write_thread_i[u] == thread_t'(t);
         end
         for (int unsigned part = 0; part < Parts; part++) begin
           dropped_d[t][h][part] = '0;
@@ -204,21 +207,27 @@ module nh_sched_room
                                             half_thread_i[h][part*PartEntries+i][t]);
           end
         end
-        entering[h] = nh_group_count(mine_in);
-        held_early_d[t][h] = held[t][h] + CountW'(entering[h]);
+        entering[t][h] = nh_group_count(mine_in[h]);
       end
-      held_total_early_d[t] = held_total[t] + TotalW'(entering[0]) + TotalW'(entering[1]);
+      entering_any[t] = nh_group_count(mine_in[0] | mine_in[1]);
     end
     for (int unsigned p = 0; p < NumIssuePorts; p++) begin
       port_count_d[p] = count_ones(waiting_i[p]);
     end
   end
 
-  // Bounds of the next cycle, with this R2 group as its D group
+  // Entries held at the next edge, less the drops of this cycle, and the
+  // bounds of the next cycle, with this R2 group as its D group. The write
+  // bits are the last input to settle, at the end of the port binding, so
+  // each value is made for every write count up to a group and the count of
+  // this cycle only picks one.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       int unsigned d_all;
       int unsigned d_any;
+      margin_t base_a;
+      margin_t base_b;
+      margin_t base_thread;
       d_all = 0;
       d_any = 0;
       if (alloc_i.valid && alloc_i.thread == thread_t'(t)) begin
@@ -228,9 +237,29 @@ module nh_sched_room
       bound_a_d[t] = bound_left(half_limit, d_all);
       bound_b_d[t] = bound_left(half_limit, d_any);
       bound_thread_d[t] = bound_left(32'(cap_sched_i[t]), d_all);
-      clear_a_d[t] = margin_t'(bound_a_d[t]) - margin_t'(held_early_d[t][0]);
-      clear_b_d[t] = margin_t'(bound_b_d[t]) - margin_t'(held_early_d[t][1]);
-      clear_thread_d[t] = margin_t'(bound_thread_d[t]) - margin_t'(held_total_early_d[t]);
+      base_a = margin_t'(bound_a_d[t]) - margin_t'(held[t][0]);
+      base_b = margin_t'(bound_b_d[t]) - margin_t'(held[t][1]);
+      base_thread = margin_t'(bound_thread_d[t]) - margin_t'(held_total[t]);
+
+      held_early_d[t] = held[t];
+      held_total_early_d[t] = held_total[t];
+      clear_a_d[t] = base_a;
+      clear_b_d[t] = base_b;
+      clear_thread_d[t] = base_thread;
+      for (int unsigned k = 1; k <= GroupWidth; k++) begin
+        if (entering[t][0] == GroupCntW'(k)) begin
+          held_early_d[t][0] = held[t][0] + CountW'(k);
+          clear_a_d[t] = base_a - margin_t'(k);
+        end
+        if (entering[t][1] == GroupCntW'(k)) begin
+          held_early_d[t][1] = held[t][1] + CountW'(k);
+          clear_b_d[t] = base_b - margin_t'(k);
+        end
+        if (entering_any[t] == GroupCntW'(k)) begin
+          held_total_early_d[t] = held_total[t] + TotalW'(k);
+          clear_thread_d[t] = base_thread - margin_t'(k);
+        end
+      end
     end
   end
 
