@@ -88,9 +88,9 @@ module nh_sched
 
 
 
-  // Registered copy of the live fields we read. It lags live_i by a cycle,
-  // which nothing sees: a field only moves for threads that are stopped or
-  // outside the mode, and those take nothing in that cycle.
+  // Registered copy of the live fields we read. Nothing sees its lag of one
+  // cycle, because a field only moves for threads that are stopped or outside
+  // the mode, and those take nothing in that cycle.
   logic [ CountW-1:0] live_limit_q;
   logic [Threads-1:0] live_active_q;
   cap_t [Threads-1:0] live_cap_q;
