@@ -88,22 +88,35 @@ module nh_sched
 
 
 
-  // Registered copy of the live fields we read. Nothing sees its lag of one
-  // cycle, because a field only moves for threads that are stopped or outside
-  // the mode, and those take nothing in that cycle.
-  logic [ CountW-1:0] live_limit_q;
+  // Registered copy of the live fields we read, with a flag for each field
+  // that moved at the last edge. Nothing sees the copy's lag of one cycle,
+  // because a field only moves for threads that are stopped or outside the
+  // mode, and those take nothing in that cycle. The flags are registered so
+  // that the room's bound select starts at a flop.
+  logic [CountW-1:0] live_limit;
+  logic [CountW-1:0] live_limit_q;
   logic [Threads-1:0] live_active_q;
   cap_t [Threads-1:0] live_cap_q;
+  logic live_limit_moved_q;
+  logic [Threads-1:0] live_cap_moved_q;
+
+  assign live_limit = CountW'(Entries >> nh_mode_shift(live_i.smt_mode));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_limit_q  <= '0;
-      live_active_q <= '0;
-      live_cap_q    <= '0;
+      live_limit_q       <= '0;
+      live_active_q      <= '0;
+      live_cap_q         <= '0;
+      live_limit_moved_q <= 1'b0;
+      live_cap_moved_q   <= '0;
     end else begin
-      live_limit_q  <= CountW'(Entries >> nh_mode_shift(live_i.smt_mode));
-      live_active_q <= live_i.active[Threads-1:0];
-      live_cap_q    <= live_i.cap_sched[Threads-1:0];
+      live_limit_q       <= live_limit;
+      live_active_q      <= live_i.active[Threads-1:0];
+      live_cap_q         <= live_i.cap_sched[Threads-1:0];
+      live_limit_moved_q <= live_limit != live_limit_q;
+      for (int unsigned t = 0; t < Threads; t++) begin
+        live_cap_moved_q[t] <= live_i.cap_sched[t] != live_cap_q[t];
+      end
     end
   end
 
@@ -678,6 +691,8 @@ module nh_sched
       .half_limit_i  (live_limit_q),
       .active_i      (live_active_q),
       .cap_sched_i   (live_cap_q),
+      .limit_moved_i (live_limit_moved_q),
+      .cap_moved_i   (live_cap_moved_q),
       .alloc_i       (alloc_i),
       .half_thread_i (half_thread),
       .drop_i        (half_drop),
@@ -848,7 +863,7 @@ module nh_sched
   logic [Threads-1:0] check_in_d;
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      live_lag[t] = live_limit_q != CountW'(Entries >> nh_mode_shift(live_i.smt_mode)) ||
+      live_lag[t] = live_limit_q != live_limit ||
           live_active_q[t] != live_i.active[t] || live_cap_q[t] != live_i.cap_sched[t];
       check_in_r2[t] = (alloc_i.valid || |alloc_i.to_sched) && alloc_i.thread == thread_t'(t);
       check_in_d[t] = 1'b0;

@@ -19,10 +19,13 @@ module nh_sched_room
     input logic clk_i,
     input logic rst_ni,
 
-    // Registered copy of the live half limit, active mask and scheduler caps
+    // Registered copy of the live half limit, active mask and scheduler caps,
+    // and whether each differs from the copy of the cycle before
     input logic [ CountW-1:0] half_limit_i,
     input logic [Threads-1:0] active_i,
     input cap_t [Threads-1:0] cap_sched_i,
+    input logic               limit_moved_i,
+    input logic [Threads-1:0] cap_moved_i,
 
     /* verilator lint_off UNUSEDSIGNAL */
     input nh_alloc_t alloc_i,
@@ -156,8 +159,6 @@ module nh_sched_room
   margin_t [Threads-1:0] clear_b_q;
   margin_t [Threads-1:0] clear_thread_q;
   logic primed_q;
-  logic [CountW-1:0] half_limit_q;
-  cap_t [Threads-1:0] cap_q;
 
   assign half_limit = 32'(half_limit_i);
 
@@ -278,8 +279,6 @@ module nh_sched_room
       clear_b_q          <= '0;
       clear_thread_q     <= '0;
       primed_q           <= 1'b0;
-      half_limit_q       <= '0;
-      cap_q              <= '0;
     end else begin
       held_early_q       <= held_early_d;
       held_total_early_q <= held_total_early_d;
@@ -294,8 +293,6 @@ module nh_sched_room
       clear_b_q          <= clear_b_d;
       clear_thread_q     <= clear_thread_d;
       primed_q           <= 1'b1;
-      half_limit_q       <= half_limit_i;
-      cap_q              <= cap_sched_i;
     end
   end
 
@@ -303,20 +300,15 @@ module nh_sched_room
   // cap is only given to threads that are stopped or outside the mode and
   // hold nothing, so in its first cycle here the bound is the limit or cap
   // itself. Taking that from the copy spares every thread a cycle with no room.
-  logic limit_moved;
-  logic [Threads-1:0] cap_moved;
   margin_t [Threads-1:0] clear_a;
   margin_t [Threads-1:0] clear_b;
   margin_t [Threads-1:0] clear_thread;
 
-  assign limit_moved = half_limit_q != half_limit_i;
-
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      cap_moved[t] = cap_q[t] != cap_sched_i[t];
-      clear_a[t] = limit_moved ? margin_t'(half_limit_i) : clear_a_q[t];
-      clear_b[t] = limit_moved ? margin_t'(half_limit_i) : clear_b_q[t];
-      clear_thread[t] = cap_moved[t] ? margin_t'(cap_sched_i[t]) : clear_thread_q[t];
+      clear_a[t] = limit_moved_i ? margin_t'(half_limit_i) : clear_a_q[t];
+      clear_b[t] = limit_moved_i ? margin_t'(half_limit_i) : clear_b_q[t];
+      clear_thread[t] = cap_moved_i[t] ? margin_t'(cap_sched_i[t]) : clear_thread_q[t];
     end
   end
 
@@ -387,16 +379,37 @@ module nh_sched_room
     else $error("held count of thread %0d differs from its valid entries", t);
   end
 
-  // A thread whose half limit or cap moves had nothing charged to its bounds
+  // The moved flags against the copy of the cycle before, and nothing
+  // charged to a bound whose half limit or cap moves
+  logic [ CountW-1:0] check_limit_q;
+  cap_t [Threads-1:0] check_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_limit_q <= '0;
+      check_cap_q   <= '0;
+    end else begin
+      check_limit_q <= half_limit_i;
+      check_cap_q   <= cap_sched_i;
+    end
+  end
+
+  a_limit_moved_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      primed_q |-> limit_moved_i == (half_limit_i != check_limit_q));
+
   for (genvar t = 0; t < Threads; t++) begin : gen_moved_check
+    a_cap_moved_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        primed_q |-> cap_moved_i[t] == (cap_sched_i[t] != check_cap_q[t]));
     a_limit_moved_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        primed_q && limit_moved |->
-        clear_a_q[t] == margin_t'(half_limit_q) && clear_b_q[t] == margin_t'(half_limit_q))
+        primed_q && limit_moved_i |->
+        clear_a_q[t] == margin_t'(check_limit_q) && clear_b_q[t] == margin_t'(check_limit_q))
     else $error("half limit moved while thread %0d held entries or groups", t);
     a_cap_moved_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        primed_q && cap_moved[t] |-> clear_thread_q[t] == margin_t'(cap_q[t]))
+        primed_q && cap_moved_i[t] |-> clear_thread_q[t] == margin_t'(check_cap_q[t]))
     else $error("scheduler cap of thread %0d moved while it held entries or groups", t);
   end
 
