@@ -19,9 +19,15 @@ module nh_sched_room
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the mode, the active mask and the scheduler caps matter here
+    // Registered copy of the live half limit, active mask and scheduler caps,
+    // and whether each differs from the copy of the cycle before
+    input logic [ CountW-1:0] half_limit_i,
+    input logic [Threads-1:0] active_i,
+    input cap_t [Threads-1:0] cap_sched_i,
+    input logic               limit_moved_i,
+    input logic [Threads-1:0] cap_moved_i,
+
     /* verilator lint_off UNUSEDSIGNAL */
-    input nh_live_t  live_i,
     input nh_alloc_t alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -33,7 +39,6 @@ module nh_sched_room
     input logic [NumIssuePorts-1:0][Entries-1:0] waiting_i,
     input logic [Threads-1:0][1:0][CountW-1:0] placed_count_i,
 
-    output logic [CountW-1:0] half_limit_o,
     output logic [NumIssuePorts-1:0][CountW-1:0] port_count_o,
     output logic [Threads-1:0][1:0][CountW-1:0] thread_count_o,
     output logic [Threads-1:0][1:0][CountW-1:0] placed_count_o,
@@ -154,12 +159,8 @@ module nh_sched_room
   margin_t [Threads-1:0] clear_b_q;
   margin_t [Threads-1:0] clear_thread_q;
   logic primed_q;
-  logic [CountW-1:0] half_limit_q;
-  cap_t [Threads-1:0] cap_q;
-  logic rooms_stale;
 
-  assign half_limit   = Entries >> nh_mode_shift(live_i.smt_mode);
-  assign half_limit_o = CountW'(half_limit);
+  assign half_limit = 32'(half_limit_i);
 
   // Group counts at the worst split. Every uop that is not half-A-only may
   // land in either half, so it is charged to both.
@@ -184,18 +185,21 @@ module nh_sched_room
     end
   end
 
-  // Entries held at the next edge, less the drops of this cycle. The drop
-  // bits settle at the end of the select-to-wakeup loop, with room for a
-  // count of four entries and no more, so we register one count per four
-  // entries and sum the parts after the edge. Registering the bits alone would
-  // leave the whole count to the room's output, which feeds the take path.
+  // Drops and writes of this cycle. The drop bits settle at the end of the
+  // select-to-wakeup loop, with room for a count of four entries and no more,
+  // so we register one count per four entries and sum the parts after the
+  // edge. Registering the bits alone would leave the whole count to the room's
+  // output, which feeds the take path.
+  logic [Threads-1:0][1:0][GroupCntW-1:0] entering;
+  logic [Threads-1:0][GroupCntW-1:0] entering_any;
+
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
-      logic [1:0][GroupCntW-1:0] entering;
+      logic [1:0][GroupWidth-1:0] mine_in;
       for (int unsigned h = 0; h < 2; h++) begin
-        logic [GroupWidth-1:0] mine_in;
         for (int unsigned u = 0; u < GroupWidth; u++) begin
-          mine_in[u] = write_valid_i[h][u] && write_live_i[u] && write_thread_i[u] == thread_t'(t);
+          mine_in[h][u] = write_valid_i[h][u] && write_live_i[u] &&
+              write_thread_i[u] == thread_t'(t);
         end
         for (int unsigned part = 0; part < Parts; part++) begin
           dropped_d[t][h][part] = '0;
@@ -204,21 +208,27 @@ module nh_sched_room
                                             half_thread_i[h][part*PartEntries+i][t]);
           end
         end
-        entering[h] = nh_group_count(mine_in);
-        held_early_d[t][h] = held[t][h] + CountW'(entering[h]);
+        entering[t][h] = nh_group_count(mine_in[h]);
       end
-      held_total_early_d[t] = held_total[t] + TotalW'(entering[0]) + TotalW'(entering[1]);
+      entering_any[t] = nh_group_count(mine_in[0] | mine_in[1]);
     end
     for (int unsigned p = 0; p < NumIssuePorts; p++) begin
       port_count_d[p] = count_ones(waiting_i[p]);
     end
   end
 
-  // Bounds of the next cycle, with this R2 group as its D group
+  // Entries held at the next edge, less the drops of this cycle, and the
+  // bounds of the next cycle, with this R2 group as its D group. The write
+  // bits are the last input to settle, at the end of the port binding, so
+  // each value is made for every write count up to a group and the count of
+  // this cycle only picks one.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       int unsigned d_all;
       int unsigned d_any;
+      margin_t base_a;
+      margin_t base_b;
+      margin_t base_thread;
       d_all = 0;
       d_any = 0;
       if (alloc_i.valid && alloc_i.thread == thread_t'(t)) begin
@@ -227,10 +237,30 @@ module nh_sched_room
       end
       bound_a_d[t] = bound_left(half_limit, d_all);
       bound_b_d[t] = bound_left(half_limit, d_any);
-      bound_thread_d[t] = bound_left(32'(live_i.cap_sched[t]), d_all);
-      clear_a_d[t] = margin_t'(bound_a_d[t]) - margin_t'(held_early_d[t][0]);
-      clear_b_d[t] = margin_t'(bound_b_d[t]) - margin_t'(held_early_d[t][1]);
-      clear_thread_d[t] = margin_t'(bound_thread_d[t]) - margin_t'(held_total_early_d[t]);
+      bound_thread_d[t] = bound_left(32'(cap_sched_i[t]), d_all);
+      base_a = margin_t'(bound_a_d[t]) - margin_t'(held[t][0]);
+      base_b = margin_t'(bound_b_d[t]) - margin_t'(held[t][1]);
+      base_thread = margin_t'(bound_thread_d[t]) - margin_t'(held_total[t]);
+
+      held_early_d[t] = held[t];
+      held_total_early_d[t] = held_total[t];
+      clear_a_d[t] = base_a;
+      clear_b_d[t] = base_b;
+      clear_thread_d[t] = base_thread;
+      for (int unsigned k = 1; k <= GroupWidth; k++) begin
+        if (entering[t][0] == GroupCntW'(k)) begin
+          held_early_d[t][0] = held[t][0] + CountW'(k);
+          clear_a_d[t] = base_a - margin_t'(k);
+        end
+        if (entering[t][1] == GroupCntW'(k)) begin
+          held_early_d[t][1] = held[t][1] + CountW'(k);
+          clear_b_d[t] = base_b - margin_t'(k);
+        end
+        if (entering_any[t] == GroupCntW'(k)) begin
+          held_total_early_d[t] = held_total[t] + TotalW'(k);
+          clear_thread_d[t] = base_thread - margin_t'(k);
+        end
+      end
     end
   end
 
@@ -249,8 +279,6 @@ module nh_sched_room
       clear_b_q          <= '0;
       clear_thread_q     <= '0;
       primed_q           <= 1'b0;
-      half_limit_q       <= '0;
-      cap_q              <= '0;
     end else begin
       held_early_q       <= held_early_d;
       held_total_early_q <= held_total_early_d;
@@ -265,14 +293,24 @@ module nh_sched_room
       clear_b_q          <= clear_b_d;
       clear_thread_q     <= clear_thread_d;
       primed_q           <= 1'b1;
-      half_limit_q       <= CountW'(half_limit);
-      cap_q              <= live_i.cap_sched[Threads-1:0];
     end
   end
 
-  // The bounds were made with the last cycle's limits
-  assign rooms_stale = !primed_q || half_limit_q != CountW'(half_limit) ||
-      cap_q != live_i.cap_sched[Threads-1:0];
+  // The bounds were made with the last cycle's limits. A new half limit or
+  // cap is only given to threads that are stopped or outside the mode and
+  // hold nothing, so in its first cycle here the bound is the limit or cap
+  // itself. Taking that from the copy spares every thread a cycle with no room.
+  margin_t [Threads-1:0] clear_a;
+  margin_t [Threads-1:0] clear_b;
+  margin_t [Threads-1:0] clear_thread;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
+      clear_a[t] = limit_moved_i ? margin_t'(half_limit_i) : clear_a_q[t];
+      clear_b[t] = limit_moved_i ? margin_t'(half_limit_i) : clear_b_q[t];
+      clear_thread[t] = cap_moved_i[t] ? margin_t'(cap_sched_i[t]) : clear_thread_q[t];
+    end
+  end
 
   // Room thermometers. With k at most a group, the half-B and thread checks
   // together give the room for all uops, because a group that fits in B as a
@@ -288,10 +326,10 @@ module nh_sched_room
       mine = alloc_i.thread == thread_t'(t);
       r2_all = r2_onehot(mine, now_all_count);
       r2_any = r2_onehot(mine, now_any_count);
-      free_a = free_steps(clear_a_q[t], TotalW'(dropped_count[t][0]));
-      free_b = free_steps(clear_b_q[t], TotalW'(dropped_count[t][1]));
-      free_thread = free_steps(clear_thread_q[t],
-                               TotalW'(dropped_count[t][0]) + TotalW'(dropped_count[t][1]));
+      free_a = free_steps(clear_a[t], TotalW'(dropped_count[t][0]));
+      free_b = free_steps(clear_b[t], TotalW'(dropped_count[t][1]));
+      free_thread =
+          free_steps(clear_thread[t], TotalW'(dropped_count[t][0]) + TotalW'(dropped_count[t][1]));
 
       for (int unsigned k = 1; k <= GroupWidth; k++) begin
         logic fits_a;
@@ -304,7 +342,7 @@ module nh_sched_room
         sched_room_a_o[t][k-1] = fits_a && fits_b && fits_thread;
       end
 
-      if (!live_i.active[t] || rooms_stale) begin
+      if (!active_i[t] || !primed_q) begin
         sched_room_o[t]   = '0;
         sched_room_a_o[t] = '0;
       end
@@ -339,6 +377,40 @@ module nh_sched_room
         held[t] == valid_count &&
         held_total[t] == TotalW'(valid_count[0]) + TotalW'(valid_count[1]))
     else $error("held count of thread %0d differs from its valid entries", t);
+  end
+
+  // The moved flags against the copy of the cycle before, and nothing
+  // charged to a bound whose half limit or cap moves
+  logic [ CountW-1:0] check_limit_q;
+  cap_t [Threads-1:0] check_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_limit_q <= '0;
+      check_cap_q   <= '0;
+    end else begin
+      check_limit_q <= half_limit_i;
+      check_cap_q   <= cap_sched_i;
+    end
+  end
+
+  a_limit_moved_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      primed_q |-> limit_moved_i == (half_limit_i != check_limit_q));
+
+  for (genvar t = 0; t < Threads; t++) begin : gen_moved_check
+    a_cap_moved_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        primed_q |-> cap_moved_i[t] == (cap_sched_i[t] != check_cap_q[t]));
+    a_limit_moved_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        primed_q && limit_moved_i |->
+        clear_a_q[t] == margin_t'(check_limit_q) && clear_b_q[t] == margin_t'(check_limit_q))
+    else $error("half limit moved while thread %0d held entries or groups", t);
+    a_cap_moved_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        primed_q && cap_moved_i[t] |-> clear_thread_q[t] == margin_t'(check_cap_q[t]))
+    else $error("scheduler cap of thread %0d moved while it held entries or groups", t);
   end
 
   // Thermometers, and the A-only room never above the whole room
