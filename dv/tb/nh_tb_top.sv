@@ -1340,6 +1340,7 @@ module nh_tb_top;
   `include "nh_tb_flush_check.svh"
   `include "nh_tb_tests.svh"
   `include "nh_tb_move_tests.svh"
+  `include "nh_tb_move_stress.svh"
 
   initial begin
     int max_cycles;
@@ -1372,7 +1373,8 @@ module nh_tb_top;
         apply_reset(5);
         clear_run();
         move_test_found = 0;
-        if (is_move_test(test_name)) run_move_test(test_name, move_test_found);
+        if (is_move_stress_test(test_name)) run_move_stress_test(test_name, move_test_found);
+        else if (is_move_test(test_name)) run_move_test(test_name, move_test_found);
         if (!move_test_found) begin
           move_variant_start(test_name, run_name);
           run_test(run_name);
