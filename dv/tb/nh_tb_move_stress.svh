@@ -1,6 +1,7 @@
 // Random move stress with enable changes and a mode change, included in nh_tb_top
 
 bit storm_on;
+smt_mode_e storm_from_mode;
 smt_mode_e storm_mode;
 logic [Threads-1:0] storm_active;
 bit storm_rebase[Threads];
@@ -37,11 +38,15 @@ endfunction
 // Sampled at the falling edge, so the mirror holds what the rising edge will act on.
 // A mode change restarts every thread at the base of its new partition, so the mirror
 // takes the new geometry at each thread's first take after the active mask changes.
+// The maps of the threads that leave are cleared at that change too. NH_STATUS.done is
+// read a few cycles after the restart, and a register they held can be issued again by
+// then.
 always @(negedge clk) begin
   if (rst_n && storm_on) begin
     if (active != storm_active) begin
       storm_active = active;
       foreach (storm_rebase[t]) storm_rebase[t] = 1;
+      if (storm_mode != storm_from_mode) move_mode_change(storm_from_mode, storm_mode);
       if (trace) $display("%0d storm active %b", cycle, active);
     end
 
@@ -123,6 +128,7 @@ task automatic run_move_storm(smt_mode_e from_mode, smt_mode_e to_mode, int leng
   to_count   = mode_threads(to_mode);
   $display("move_storm: %s to %s", from_mode.name(), to_mode.name());
   set_mode(from_mode);
+  storm_from_mode = from_mode;
   storm_mode = from_mode;
   nh_tb_knobs::pred_random_pct = 35;
   nh_tb_knobs::ld_miss_pct = 25;
@@ -154,7 +160,10 @@ task automatic run_move_storm(smt_mode_e from_mode, smt_mode_e to_mode, int leng
   for (int t = 0; t < from_count; t++)
     if (thread_done[t]) nh_tb_log::error($sformatf("thread %0d ended before the mode change", t));
   storm_mode = to_mode;
-  move_set_mode(from_mode, to_mode);
+  nh_cfg_write(NH_SMT_MODE, 32'(to_mode));
+  wait_not_busy(400);
+  nh_cfg_write(NH_COMMIT, 1);
+  finish_reconfig(apb_access_cycle);
   measure("mode_change_cycle", real'(cycle));
   for (int t = to_count; t < Threads; t++) begin
     thread_used[t] = 0;
