@@ -705,6 +705,22 @@ and that NH_CNT_SB_STALL never goes back.
        the leak probe. Fails unless some reconfiguration flush killed an
        eliminated move. Two seeds
      -
+   * - move_storm
+     - Random programs in which about a quarter of the generator's picks are
+       copies of every kind it makes, FP copies included, under 35% random
+       predictions, 25% load misses, divides of 6 to 40 cycles, traps,
+       store-load pairs, invalidations and backpressure. The seed
+       draws SMT4 to SMT2 or SMT2 to SMT4, and the change comes 1200 to 1800
+       cycles after the programs start. Going up, threads 2 and 3 start their programs after the
+       change. Every 150 to 400 cycles one thread's enable is flipped with
+       NH_COMMIT, and one change in four also draws a new class field. The
+       ROB mirror of the move tests runs throughout and takes each thread's
+       new partition at its first take after the change. Fails unless enables
+       changed with eliminated moves in flight, branch and thread flushes
+       killed eliminated moves, FP moves and moves of register 0 committed
+       eliminated, and chain cuts, shared releases and two releases of one
+       register in a cycle were seen. Three seeds
+     -
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is
