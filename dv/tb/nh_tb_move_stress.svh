@@ -17,6 +17,7 @@ longint unsigned storm_zero_moves;
 longint unsigned storm_toggles;
 longint unsigned storm_toggles_inflight;
 longint unsigned storm_rebases;
+longint unsigned storm_taken_moves[3];
 
 // Eliminated moves the mirror holds behind ROB entry rob of a thread, the entry included
 function automatic int storm_killed(int t, int rob, bit from_head);
@@ -66,6 +67,18 @@ always @(negedge clk) begin
       if (commit[s].valid && commit[s].move) begin
         if (commit[s].dst_areg.rclass == RC_FP) storm_fp_moves++;
         if (commit[s].dst.idx == 0) storm_zero_moves++;
+      end
+    end
+
+    // Marked moves by the decision the mirror expects, -1 being too close to an enable change
+    if (fe_take_valid) begin
+      int t;
+      t = int'(fe_take_thread);
+      for (int i = 0; i < int'(fe_take_count); i++) begin
+        move_insn_t m;
+        m = move_decode(fe_payload[t][i].insn);
+        if (m.is_move && !fe_uop[t][i].fe_exc)
+          storm_taken_moves[move_enabled(t, m.rclass, cycle)+1]++;
       end
     end
 
@@ -197,6 +210,9 @@ task automatic run_move_storm(smt_mode_e from_mode, smt_mode_e to_mode, int leng
                 move_marked_commits[3] - move_elim_commits[0] - move_elim_commits[1] -
                 move_elim_commits[2] - move_elim_commits[3]));
   measure("mirror_rebases", real'(storm_rebases));
+  measure("moves_taken_to_eliminate", real'(storm_taken_moves[2]));
+  measure("moves_taken_to_execute", real'(storm_taken_moves[1]));
+  measure("moves_taken_unchecked", real'(storm_taken_moves[0]));
   move_require("enable_changes", storm_toggles);
   move_require("enable_change_with_eliminated_move_in_flight", storm_toggles_inflight);
   move_require("branch_flush_kills_eliminated_move", storm_branch_kills);
