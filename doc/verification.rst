@@ -710,8 +710,8 @@ and that NH_CNT_SB_STALL never goes back.
        copies of every kind it makes, FP copies included, under 35% random
        predictions, 25% load misses, divides of 6 to 40 cycles, traps,
        store-load pairs, invalidations and backpressure. The seed
-       draws SMT4 to SMT2 or SMT2 to SMT4, and the change comes 1200 to 1800
-       cycles after the programs start. Going up, threads 2 and 3 start their programs after the
+       draws SMT4 to SMT2 or SMT2 to SMT4, and the change comes once threads
+       0 and 1 have each committed 1200 to 2000 uops. Going up, threads 2 and 3 start their programs after the
        change. Every 150 to 400 cycles one thread's enable is flipped with
        NH_COMMIT, and one change in four also draws a new class field. The
        ROB mirror of the move tests runs throughout and takes each thread's

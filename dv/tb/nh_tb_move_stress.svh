@@ -115,15 +115,23 @@ task automatic storm_toggle();
   storm_toggles++;
 endtask
 
-task automatic storm_toggles_for(int cycles, int spacing_min, int spacing_max);
-  longint unsigned end_cycle;
-  end_cycle = cycle + longint'(cycles);
-  while (cycle < end_cycle) begin
-    bit all_done;
-    repeat (spacing_min + int'($urandom % (spacing_max - spacing_min + 1))) @(posedge clk);
-    all_done = 1;
-    for (int t = 0; t < Threads; t++) if (thread_used[t] && !thread_done[t]) all_done = 0;
-    if (all_done) break;
+// A phase ends once threads 0 and 1 have each committed target uops, or with a target of 0
+// once every program is done. A thread that ends early also ends the phase.
+function automatic bit storm_phase_over(int target);
+  bit all_done;
+  all_done = 1;
+  for (int t = 0; t < Threads; t++) if (thread_used[t] && !thread_done[t]) all_done = 0;
+  if (all_done || target == 0) return all_done;
+  return (commits[0] >= longint'(target) && commits[1] >= longint'(target)) || thread_done[0] ||
+      thread_done[1];
+endfunction
+
+task automatic storm_toggles_until(int target, int spacing_min, int spacing_max);
+  forever begin
+    repeat (spacing_min + int'($urandom % (spacing_max - spacing_min + 1))) begin
+      @(posedge clk);
+      if (storm_phase_over(target)) return;
+    end
     storm_toggle();
   end
 endtask
@@ -131,8 +139,8 @@ endtask
 // SMT4 to SMT2 or SMT2 to SMT4 partway through programs rich in copies, under random
 // mispredicts, traps, order and snoop flushes, with one thread's enable flipped every few
 // hundred cycles. Going up, threads 2 and 3 start their programs after the change.
-task automatic run_move_storm(smt_mode_e from_mode, smt_mode_e to_mode, int length,
-                              int change_after, int spacing_min, int spacing_max);
+task automatic run_move_storm(smt_mode_e from_mode, smt_mode_e to_mode, int length, int change_at,
+                              int spacing_min, int spacing_max);
   bit used[Threads];
   logic [Threads-1:0] running;
   int from_count;
@@ -169,7 +177,9 @@ task automatic run_move_storm(smt_mode_e from_mode, smt_mode_e to_mode, int leng
   start_programs(used);
   for (int t = from_count; t < Threads; t++) u_fe.running[t] = 0;
 
-  storm_toggles_for(change_after, spacing_min, spacing_max);
+  storm_toggles_until(change_at, spacing_min, spacing_max);
+  measure("commits_at_change_t0", real'(commits[0]));
+  measure("commits_at_change_t1", real'(commits[1]));
   for (int t = 0; t < from_count; t++)
     if (thread_done[t]) nh_tb_log::error($sformatf("thread %0d ended before the mode change", t));
   storm_mode = to_mode;
@@ -190,7 +200,7 @@ task automatic run_move_storm(smt_mode_e from_mode, smt_mode_e to_mode, int leng
     for (int t = from_count; t < to_count; t++) u_fe.start(t, start_pc[t], exit_pc[t]);
   end
 
-  storm_toggles_for(400000, spacing_min, spacing_max);
+  storm_toggles_until(0, spacing_min, spacing_max);
   wait_programs(400000);
   backpressure_check();
   finish_check();
@@ -234,8 +244,8 @@ task automatic run_move_stress_test(string name, output bit found);
   unique case (name)
     "move_storm": begin
       if ($urandom % 2 == 0)
-        run_move_storm(SMT4, SMT2, 3000, 1200 + int'($urandom % 600), 150, 400);
-      else run_move_storm(SMT2, SMT4, 3000, 1200 + int'($urandom % 600), 150, 400);
+        run_move_storm(SMT4, SMT2, 3000, 1200 + int'($urandom % 801), 150, 400);
+      else run_move_storm(SMT2, SMT4, 3000, 1200 + int'($urandom % 801), 150, 400);
     end
     default: found = 0;
   endcase
