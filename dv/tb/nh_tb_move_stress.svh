@@ -19,7 +19,8 @@ longint unsigned storm_toggles_inflight;
 longint unsigned storm_rebases;
 longint unsigned storm_taken_moves[3];
 
-// Eliminated moves the mirror holds behind ROB entry rob of a thread, the entry included
+// Eliminated moves the mirror holds after ROB entry rob of a thread, or from it on for a
+// flush from the head. A thread flush that names no live entry counts them all.
 function automatic int storm_killed(int t, int rob, bit from_head);
   int k;
   int killed;
