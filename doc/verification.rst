@@ -843,13 +843,15 @@ match the maps and that each thread's registers add up to its quota.
 its place and a leak) and fails unless each is reported.
 
 The ``_move`` variants of the random and mode-change tests (three seeds each)
-and ``model_crosscheck_move`` write NH_MOVE_CTRL with every thread enabled,
-and the random generator then adds copies: single moves, chains, moves from
+write NH_MOVE_CTRL with every thread enabled, and the random generator then
+adds copies: single moves, chains, moves from
 ``x0`` and from registers that hold a copy of ``x0``, moves behind divides,
 multiplies and loads, several copies of one source or onto one destination,
 and FP copies up to 31 onto one register. Each fails if a thread that ran a
 program eliminated nothing or if its NH_CNT_MOVE_ELIM differs from the moves
-seen at the commit port. ``make rv64-run-move`` runs the 16 RV64 sets again
+seen at the commit port. ``model_crosscheck_move`` runs programs with the
+same copies on the execution helpers and the reference model only, so it
+checks the model's copies and eliminates nothing. ``make rv64-run-move`` runs the 16 RV64 sets again
 with elimination enabled on every thread and fails the same way. At the unit
 level ``make unit-refcount`` also runs ``tb_freelist_move``, which drives the
 whole nh_freelist with committed moves, shares every FP register (count 31)

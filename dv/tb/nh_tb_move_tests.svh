@@ -695,14 +695,21 @@ function automatic int mode_threads(smt_mode_e mode);
   return mode == SMT1 ? 1 : mode == SMT2 ? 2 : 4;
 endfunction
 
+// The leaving threads' maps are cleared at the rebuild, when the active mask
+// changes. NH_STATUS.done is read a few cycles after the restart, and a
+// register they held can be taken again by then.
 task automatic move_set_mode(smt_mode_e from_mode, smt_mode_e to_mode);
   longint unsigned begin_cycle;
+  logic [Threads-1:0] active_before;
+  active_before = active;
   nh_cfg_write(NH_SMT_MODE, 32'(to_mode));
   wait_not_busy(400);
   nh_cfg_write(NH_COMMIT, 1);
   begin_cycle = apb_access_cycle;
-  finish_reconfig(begin_cycle);
+  while (active == active_before && cycle - begin_cycle < 20000) @(negedge clk);
+  if (active == active_before) nh_tb_log::error("the active mask did not change at the mode change");
   move_mode_change(from_mode, to_mode);
+  finish_reconfig(begin_cycle);
 endtask
 
 // Tests

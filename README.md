@@ -324,10 +324,24 @@ tree (59.4 to 132.4 ps), the 50 ps uncertainty and the 20 ps repair margin.
 | nh_sb | 25619 | 0 | 3376 | 33.4 | +386.9 | +26.8 | +574.6 | +16.2 | 0 | 0 | 109.7 | 109.7 |
 | nh_sq_proof (proof size) | 14481 | 0 | 1712 | 45.0 | +62.4 | +24.2 | +422.6 | +16.4 | 0 | 0 | 82.6 | 82.6 |
 | nh_lq_proof (proof size) | 21772 | 0 | 2474 | 33.5 | +75.6 | +23.2 | +428.3 | +13.0 | 0 | 0 | 98.0 | 98.0 |
-| nh_freelist_proof (proof size) | 20795 | 0 | 2350 | 43.4 | +41.9 | +89.3 | +415.1 | +16.1 | 0 | 0 | | |
+| nh_rename_proof (proof size) | 27056 | 0 | 2993 | 37.6 | +31.4 | +31.3 | +382.6 | +10.6 | 0 | 0 | 99.7 | 99.7 |
+| nh_freelist_proof (proof size) | 26036 | 0 | 3027 | 42.4 | +51.2 | +30.6 | +415.8 | +15.1 | 0 | 0 | 94.8 | 94.8 |
 | nh_rob_proof (proof size, fails) | 20519 | 0 | 2527 | 34.5 | -11.4 | +32.7 | +375.4 | +17.1 | 0 | 0 | 93.6 | 93.6 |
 | nh_sched_exec | 1571 | 0 | 160 | 62.5 | +323.8 | +51.3 | +539.5 | +17.8 | 0 | 0 | | |
 | nh_sched_bind (fails) | 2299 | 0 | 230 | 55.7 | -317.7 | +156.1 | +243.5 | +98.7 | 0 | 0 | | |
+
+nh_rename_proof and nh_freelist_proof were laid out side by side on this
+release's RTL of nh_rename and nh_freelist, with move elimination, with three
+cores each (`make pnr UNIT=nh_rename_proof`, `make pnr
+UNIT=nh_freelist_proof`). nh_rename_proof ran at 30% and 0.45 and
+nh_freelist_proof at the default utilization. Both are clean. With the input
+clock latency, clock-tree synthesis repaired hold with 5,322 buffers on 1,929
+endpoints of nh_rename_proof and 1,629 on 893 of nh_freelist_proof, and global
+route then added 15 and 5. Detailed route needs 7.8 to 8.4 GB for either, and
+the kernel's out-of-memory handler killed it twice in nh_rename_proof and
+once in nh_freelist_proof while simulation builds shared the machine. Each restart resumed from the global-route
+results, and the last, with the simulation builds made the handler's first
+choice, took 44 minutes for both.
 
 nh_sq_proof and nh_lq_proof were laid out on this release's RTL of nh_sq and
 of the split nh_lq (`make pnr UNIT=nh_sq_proof`, `make pnr UNIT=nh_lq_proof`),
@@ -354,12 +368,12 @@ run's final database and parasitics, outside `make pnr`), register to
 register has +886.1 ps, input to register +618.0 ps and register to output
 +241.5 ps, so only the port-to-port group fails.
 
-Three more runs did not reach the final report, so they have no row in the
-table above. Their figures at the last stage each reached are below, from
-the flow's own metrics (worst setup slack at the slow corner and worst hold
-slack at the fast corner, before extraction). The first two were made on the
-RTL of the last release before the input clock latency, and the third on this
-release's nh_mdp with it.
+Three more runs did not reach the final report. Their figures at the last
+stage each reached are below, from the flow's own metrics (worst setup slack
+at the slow corner and worst hold slack at the fast corner, before
+extraction). The first two were made on the RTL of the last release before
+the input clock latency, and the third on this release's nh_mdp with it.
+nh_rename_proof has since been laid out clean (first table).
 
 | Run | Last stage reached | Utilization (%) | Setup | Hold | Detailed-route violations | How it ended |
 |---|---|---|---|---|---|---|
@@ -384,12 +398,7 @@ kernel's out-of-memory handler at 12.5 GB, while a second layout and several
 simulations shared the 24 GB machine.
 
 nh_recover was laid out from its RTL with the per-thread flush copy, in 35
-minutes and 3.6 GB. nh_sq and nh_freelist were laid out at the proof size, in
-2 hours and 2 hours 25 minutes on 2 cores each of a machine shared with
-synthesis and simulation (`make pnr UNIT=nh_sq_proof`, `make pnr
-UNIT=nh_freelist_proof`). nh_sq has since gained the store's `pc` and an issued
-bit in every entry for the predictor and was not laid out again, so its row is
-from the RTL before them.
+minutes and 3.6 GB.
 
 nh_sched_exec and nh_sched_bind, two parts of the scheduler (see below), were
 laid out at full size (`make pnr UNIT=nh_sched_exec`, `make pnr
@@ -475,7 +484,8 @@ from the same files. After synthesis these are 11,070 cells (nh_sq, before
 the predictor state), 18,667 (nh_lq), 16,923 (nh_rob), 18,571 (nh_rename) and
 19,208 (nh_freelist), and their layouts took one to two and a half hours
 each on a shared machine. nh_rob_proof of this release is in the first table
-above, and the earlier runs of nh_lq_proof and nh_rename_proof in the second. nh_lq_proof had 27,434 cells without
+above, and the earlier runs of nh_lq_proof and nh_rename_proof in the second
+(both have since been laid out clean). nh_lq_proof had 27,434 cells without
 taps and end caps after global route, 3,073 of them hold buffers, and its
 worst setup path was port to port (`alloc_i` to `alloc_lq_idx_o`, with +964 ps
 register to register). The proof-size whole block was 170,112 cells before the
