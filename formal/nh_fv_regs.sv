@@ -458,7 +458,10 @@ module nh_fv_regs
     for (int unsigned s = 0; s < CommitWidth; s++) begin
       release_frees[s] = release_valid_q[s] && entries_of(release_preg_q[s]) == '0;
       for (int unsigned j = 0; j < s; j++) begin
-        if (release_valid_q[j] && release_preg_q[j] == release_preg_q[s]) release_frees[s] = 1'b0;
+        if (release_valid_q[j] && release_preg_q[j].rclass == release_preg_q[s].rclass &&
+            release_preg_q[j].idx == release_preg_q[s].idx) begin
+          release_frees[s] = 1'b0;
+        end
       end
     end
   end
@@ -1309,6 +1312,7 @@ module nh_fv_regs
           r2_move[j] = uop.valid && u_rename.r2_payload_q[j].eligible && !r2_move[i];
         end
       end
+      if (u_rename.r2_elim_q[j] != r2_move[j]) r2_ok = 1'b0;
       want_int = writes && uop.dst.rclass == RC_INT && !r2_move[j];
       want_fp = writes && uop.dst.rclass == RC_FP && !r2_move[j];
       if (u_rename.r2_pop_int_q[j] != want_int || u_rename.r2_pop_fp_q[j] != want_fp) r2_ok = 1'b0;
@@ -1328,6 +1332,25 @@ module nh_fv_regs
       end
       if (!writes) bypass = '0;
       if (u_rename.r2_bypass_q[j][2] != bypass) r2_ok = 1'b0;
+
+      // Source bypass and the payload, which an eliminated move copies
+      for (int unsigned f = 0; f < 2; f++) begin
+        areg_ref_t field;
+        logic [GroupWidth-1:0] source_bypass;
+        field = (f == 0) ? uop.src1 : uop.src2;
+        source_bypass = '0;
+        for (int unsigned i = 0; i < j; i++) begin
+          if (r2_write[i] && field.valid && u_rename.r2_uop_q[i].dst.rclass == field.rclass &&
+              u_rename.r2_uop_q[i].dst.idx == field.idx) begin
+            source_bypass = GroupWidth'(1) << i;
+          end
+        end
+        if (u_rename.r2_bypass_q[j][f] != source_bypass) r2_ok = 1'b0;
+      end
+      if (u_rename.r2_payload_q[j].src != uop.src1 ||
+          (u_rename.r2_payload_q[j].eligible && (!uop.is_move || uop.fe_exc))) begin
+        r2_ok = 1'b0;
+      end
     end
     if (u_rename.r2_ckpt_valid_q && (!u_rename.r2_uop_q[u_rename.r2_ckpt_slot_q].valid ||
                                      32'(u_rename.r2_ckpt_q) >= Ckpts)) begin
@@ -1520,6 +1543,10 @@ module nh_fv_regs
       assert (reg_ok);
 `ifdef NH_FV_REG_FREE_LIST
       assert (free_ok);
+`endif
+`ifdef NH_FV_REG_LEMMAS
+      assert (build_ok);
+      assert (list_ok);
 `endif
 `ifdef NH_FV_REG_INVARIANTS
       assert (free_ok);
