@@ -752,6 +752,20 @@ module nh_fv_regs
     return seq_t'(position + preg_t'(Quota) - from);
   endfunction
 
+  // A uop as the environment above shapes it
+  function automatic logic shaped(nh_uop_t uop);
+    logic ok;
+    ok = 32'(uop.src1.idx) < Aregs && 32'(uop.src2.idx) < Aregs && 32'(uop.dst.idx) < Aregs;
+    if (uop.is_move) begin
+      ok = ok && uop.dst.valid && !(uop.dst.rclass == RC_INT && uop.dst.idx == '0) &&
+          uop.op == (uop.dst.rclass == RC_INT ? OP_ALU : OP_FP) && !uop.needs_ckpt &&
+          uop.src1.valid && uop.src1.rclass == uop.dst.rclass && !uop.src2.valid && !uop.marker_begin;
+    end else begin
+      ok = ok && uop.needs_ckpt == (uop.op == OP_BRANCH) && !(uop.op == OP_BRANCH && uop.dst.valid);
+    end
+    return ok;
+  endfunction
+
   function automatic logic legal(preg_t preg);
     return preg != '0 && 32'(preg) < Regs;
   endfunction
@@ -1347,6 +1361,7 @@ module nh_fv_regs
         end
         if (u_rename.r2_bypass_q[j][f] != source_bypass) r2_ok = 1'b0;
       end
+      if (!shaped(uop)) r2_ok = 1'b0;
       if (u_rename.r2_payload_q[j].src != uop.src1 ||
           (u_rename.r2_payload_q[j].eligible && (!uop.is_move || uop.fe_exc))) begin
         r2_ok = 1'b0;
