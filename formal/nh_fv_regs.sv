@@ -1559,10 +1559,6 @@ module nh_fv_regs
 `ifdef NH_FV_REG_FREE_LIST
       assert (free_ok);
 `endif
-`ifdef NH_FV_REG_LEMMAS
-      assert (build_ok);
-      assert (list_ok);
-`endif
 `ifdef NH_FV_REG_INVARIANTS
       assert (free_ok);
       assert (build_ok);

@@ -6,8 +6,8 @@
 # push stage at step 16, one step past this depth, so only the Verilator run
 # and make formal-deep check a register there.
 #
-# Whether each free register is in its list (free_ok) is left to the deep run,
-# because following the list contents keeps step 15 busy for over 20 minutes.
+# With bitwuzla the check that each free register is in its list (free_ok)
+# fits in this run. Yices needed over 20 minutes for step 15 with it.
 # The strengthening invariants are asserted only with -D NH_FV_REG_INVARIANTS,
 # because no induction with them has closed and they slow the BMC down.
 
@@ -16,10 +16,10 @@ mode bmc
 depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang --unroll-limit 100000 -D SYNTHESIS -D FORMAL -f rtl/nh_smt.f nh_fv_regs.sv --top nh_fv_regs
+read_slang --unroll-limit 100000 -D SYNTHESIS -D FORMAL -D NH_FV_REG_FREE_LIST -f rtl/nh_smt.f nh_fv_regs.sv --top nh_fv_regs
 prep -top nh_fv_regs
 
 [files]
