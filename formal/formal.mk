@@ -7,12 +7,26 @@ FORMAL_JOBS ?= 1
 
 # The deep register-state BMC, outside CI. A run that reaches the limit fails.
 FORMAL_DEEP_TIMEOUT ?= 5400
+# The register-state induction, outside CI. UNKNOWN or the limit fails.
+FORMAL_INDUCT_TIMEOUT ?= 1800
+FORMAL_INDUCT_DIR = $(abspath $(FORMAL_DIR))/reg_state_induct
 
-.PHONY: formal formal-deep
+.PHONY: formal formal-deep formal-induct
 
 formal-deep:
 	@mkdir -p $(FORMAL_DIR)
 	FORMAL_TIMEOUT=$(FORMAL_DEEP_TIMEOUT) $(FORMAL_RUN) reg_state_deep $(FORMAL_DIR)
+
+# The harness's SVA run belongs to make formal and formal-deep, so this
+# target runs the proof alone
+formal-induct:
+	@mkdir -p $(FORMAL_DIR); rm -rf $(FORMAL_INDUCT_DIR); start=$$(date +%s); \
+	(cd formal && timeout $(FORMAL_INDUCT_TIMEOUT) sby -f -d $(FORMAL_INDUCT_DIR) reg_state_induct.sby) \
+		>$(FORMAL_DIR)/reg_state_induct.log 2>&1; \
+	status=$$(awk '{print $$1; exit}' $(FORMAL_INDUCT_DIR)/status 2>/dev/null); \
+	[ -n "$$status" ] || status=TIMEOUT; \
+	echo "reg_state_induct     proof $$status $$(($$(date +%s) - start))s wall"; \
+	[ "$$status" = PASS ]
 
 ifdef PROP
 formal:

@@ -9,7 +9,7 @@
 // committed, awaiting its push), that its reference count agrees with that
 // state, and that each thread's free count plus the distinct registers it
 // holds is its quota. Whether a free register is in its list is checked
-// apart (free_ok), because it is the costly part of the proof.
+// apart (free_ok).
 module nh_fv_regs
   import nh_pkg::*;
 #(
@@ -941,9 +941,8 @@ module nh_fv_regs
   end
 
   // The free slots of the lists hold exactly the registers in no other
-  // state, each once. Following the list contents makes the bounded proof
-  // several times slower, so sby checks this only in the deep run and with
-  // the invariants.
+  // state, each once. Following the list contents is the costly part of the
+  // bounded proof, and yices could not do it at depth 16 in 20 minutes.
   logic free_ok;
 
   always_comb begin
@@ -1556,11 +1555,8 @@ module nh_fv_regs
     assume (rst_ni == !init_q);
     if (rst_ni) begin
       assert (reg_ok);
-`ifdef NH_FV_REG_FREE_LIST
       assert (free_ok);
-`endif
 `ifdef NH_FV_REG_INVARIANTS
-      assert (free_ok);
       assert (build_ok);
       assert (list_ok);
       assert (group_ok);

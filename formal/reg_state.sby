@@ -19,7 +19,7 @@ depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang --unroll-limit 100000 -D SYNTHESIS -D FORMAL -D NH_FV_REG_FREE_LIST -f rtl/nh_smt.f nh_fv_regs.sv --top nh_fv_regs
+read_slang --unroll-limit 100000 -D SYNTHESIS -D FORMAL -f rtl/nh_smt.f nh_fv_regs.sv --top nh_fv_regs
 prep -top nh_fv_regs
 
 [files]

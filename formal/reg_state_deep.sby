@@ -1,7 +1,7 @@
 # The reg_state BMC to depth 28, outside make formal. Two laps of a thread's
 # 11-register SMT2 list are 22 pops of one class, and the 22nd pop comes in
 # cycle 27 at the earliest, so this depth covers two laps after the reset
-# build. It also checks that each free register is in its list.
+# build.
 #
 # Bitwuzla is the fastest engine here by far: it clears step 15 in about
 # 30 s where yices needed 24 minutes. Steps past 16 still take several times
@@ -15,7 +15,7 @@ depth 28
 smtbmc bitwuzla
 
 [script]
-read_slang --unroll-limit 100000 -D SYNTHESIS -D FORMAL -D NH_FV_REG_FREE_LIST -f rtl/nh_smt.f nh_fv_regs.sv --top nh_fv_regs
+read_slang --unroll-limit 100000 -D SYNTHESIS -D FORMAL -f rtl/nh_smt.f nh_fv_regs.sv --top nh_fv_regs
 prep -top nh_fv_regs
 
 [files]
