@@ -1216,9 +1216,9 @@ simulation.
      - ``nh_rename`` and ``nh_freelist`` from the reset build, with an
        in-order ROB model, marked moves and free move enables. Four
        register states with reference counts (see Register states)
-     - smtbmc yices
+     - smtbmc bitwuzla
      - bounded to depth 16
-     - 200 s, 251 s
+     - 92 s, 129 s
 
 The times are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
 402 s of wall time and, by ``/usr/bin/time -v``, 617 s of CPU time (user and
@@ -1230,8 +1230,9 @@ so its wall times are longer than an idle machine needs. With
 ``FORMAL_JOBS=1`` at most two processes per property run at once (the proof
 and the simulation build), so two cores are enough. The ``reg_state`` row is
 from a later ``make formal PROP=reg_state`` on a machine with a load of
-about 14, after the four-state harness, and is 52 s of CPU more than the
-row it replaced (145 s and 199 s). The whole of ``make formal`` was not run again.
+about 9, with bitwuzla and the list check (see Runs). Before that, with
+yices and no list check, it took 200 s and 251 s. The whole of ``make
+formal`` was not run again.
 
 Commit order
 ~~~~~~~~~~~~
@@ -1468,8 +1469,11 @@ with ``-D NH_FV_REG_INVARIANTS``.
   snapshots and branch masks are those after each branch.
 * The R2 and D groups eliminate exactly the lanes that R1 must eliminate:
   every eligible move, unless the youngest older lane of the group that
-  writes its source is itself an eliminated move. The R2 pop bits, ranks and
-  destination bypass follow from that.
+  writes its source is itself an eliminated move. The R2 pop bits,
+  elimination bits, ranks and bypass selects follow from that.
+* Every R2 uop is shaped as the front end offers it: a move has one source
+  in its own class and no checkpoint, only a branch asks for a checkpoint,
+  and the payload carries the uop's first source.
 
 The last item checks R1's decision itself. The harness takes the
 eligibility from the lane's payload, which it sets in the cycle of the take
@@ -1508,10 +1512,15 @@ and CPU (sby process time) on a machine with a load of 13 to 18.
      - smtbmc yices
      - passed
      - 279 s, 198 s
-   * - ``make formal PROP=reg_state`` as committed
+   * - ``make formal PROP=reg_state`` without the list check
      - smtbmc yices
      - bounded to depth 16
      - 200 s, 200 s (251 s for the target)
+   * - ``make formal PROP=reg_state`` with the list check, as committed
+     - smtbmc bitwuzla
+     - bounded to depth 16
+     - 89 s, 81 s (92 s and 129 s for the target). An earlier run of the
+       same model at a load of about 12 took 168 s and 96 s
    * - BMC to depth 28, RTL copy without elimination, stopped by hand to
        run it on the RTL with elimination
      - smtbmc yices
@@ -1526,13 +1535,15 @@ and CPU (sby process time) on a machine with a load of 13 to 18.
      - smtbmc yices
      - FAIL, proof ``TIMEOUT``
      - 109 s
+@@DEEPRUN@@
 
-The list check makes step 15, the first with a release in the count stage,
-the costly one, so ``reg_state.sby`` leaves ``free_ok`` to the deep run and
-the invariants. Every run of the Verilator testbench checks it. When the deep run
-stopped, it had checked steps 0 to 15 with ``free_ok`` and found no failure,
-but a run cut short is no pass, and no BMC has finished the push stage
-(step 16). A run that times out reports only the CPU time
+With yices the list check makes step 15, the first with a release in the
+count stage, the costly one, so ``reg_state.sby`` first left ``free_ok`` to
+the deep run. Bitwuzla checks it at depth 16 in less time than yices took
+without it, so both runs now assert it. Every run of the Verilator
+testbench checks it as well. The push stage (step 16) has been checked only
+by the bitwuzla runs of the next section, which passed depth 17 and 18
+before they were stopped. A run that times out reports only the CPU time
 of the target's own processes, because the killed solver is not waited for,
 so the time-outs above give wall time only.
 
@@ -1571,10 +1582,61 @@ registers per class, so two laps of its list are 22 pops of one class, and
 a group pops at most four. Cover traces put a thread's first pop in cycle 12
 and the pops of its next group in cycle 15, so the 22nd pop comes in cycle
 27 at the earliest. ``make formal-deep`` runs this BMC outside ``make
-formal``, with ``free_ok`` asserted too and a limit of
+formal`` with smtbmc bitwuzla, with ``free_ok`` asserted too and a limit of
 ``FORMAL_DEEP_TIMEOUT`` seconds (5,400 by default), and fails when the limit
 is reached. The SMT1 list of 23 registers is not in
 the harness.
+
+Deep runs
+^^^^^^^^^
+
+We timed the engines that SymbiYosys offers here on the depth-28 BMC with
+``free_ok`` (``reg_state_deep.sby`` with its engine line changed), on the
+RTL with elimination, with a machine load of about 12 on 8 cores. Steps 0
+to 14 take under three minutes with every engine. The steps after that grow
+several times longer each. A depth below is the number of steps checked, so
+depth 17 means that steps 0 to 16 passed. Times are wall time from the
+start of sby. The largest process we saw was 1.3 GB (the abc run, by
+``/usr/bin/time``), and the bitwuzla solver was under 0.7 GB whenever we
+looked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Engine
+     - Depth reached and time
+     - Stopped
+   * - smtbmc yices (the earlier ``make formal-deep`` above)
+     - 16 in about 26 minutes
+     - by the limit, in step 16, at 3,601 s
+   * - abc bmc3
+     - 15 in 45 s of ABC time
+     - by hand, 10 minutes into step 15
+   * - smtbmc boolector
+     - 15 in 149 s
+     - by hand, 5 minutes into step 15
+   * - smtbmc bitwuzla
+     - 16 in 110 s, 17 in 385 s, 18 in 1,258 s
+     - by hand, 6 minutes into step 18
+   * - smtbmc bitwuzla, every invariant asserted as well, before the R2
+       items above
+     - 16 in 391 s
+     - by hand, 5 minutes into step 16
+   * - smtbmc bitwuzla, ``build_ok`` and ``list_ok`` asserted as well
+     - 16 in 227 s, 17 in 527 s, 18 in 1,319 s
+     - by hand, 1.5 minutes into step 18
+@@DEEPROW@@
+
+Bitwuzla is the fastest by far, so ``make formal-deep`` uses it. Because
+smtbmc assumes every assertion of the steps it has passed, we hoped that
+proved invariants would shorten the later steps. They do not, since every
+invariant must itself be proved at each step, and ``build_ok`` with
+``list_ok`` gave about the times of the plain run. Step 15 is the first
+with a release in the count stage and step 16 the first with a push. Step
+17 took about three times as long as step 16, and at that rate depth 28 is
+out of reach of this harness in hours, so no BMC has covered two laps of a
+list.
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -1615,9 +1677,53 @@ the second attempt failed its step after 69 s on ``a_reg_state_build`` and
 ``reg_ok``. In that counterexample, the harness's push stage and
 nh_refcount's push register disagree on one lane, from a state with
 increments and releases in the count stage. This was not looked into
-further, so the invariants are known not to be inductive with moves, and
-no unbounded result exists. Both attempts were run from a copy of the sby
-file kept outside the repository.
+further at the time. Both attempts were run from a copy of the sby file
+kept outside the repository.
+
+We then found one way for the harness's push stage to disagree with the
+push register outside the reachable states: its rule for the lowest lane
+that frees a register compared the whole register reference, including a
+valid bit that no invariant pinned. It now compares the class and index
+only, which changes nothing from reset. We did not rerun the yices attempt
+to see whether that was its cause. The next attempts ran
+``reg_state_induct.sby`` (one step, smtbmc bitwuzla, every invariant) with
+``--induction`` added to its engine line, so the base case was not run
+again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Invariants
+     - Result
+     - Counterexample
+   * - as above, with the lane rule fixed
+     - step failed after 142 s (174 s for sby)
+     - ``reg_ok``, ``free_ok``, ``order_ok`` and ``ckpt_ok`` fail. R2's
+       elimination bits were not pinned, so a group that popped in R2 could
+       reach D marked as eliminated moves with a register past the end.
+   * - R2's elimination bits, source bypass and payload pinned (see
+       Strengthening invariants)
+     - step failed after 255 s (291 s for sby)
+     - only ``order_ok`` fails. An R2 lane marked as a move had no valid
+       source and asked for a checkpoint, which the front end never offers,
+       and its eliminated move took register 0.
+   * - every R2 uop shaped as the front end offers it
+     - no answer, stopped by hand after 22 minutes (bitwuzla at 1 GB)
+     - none
+
+We also ran abc pdr on the harness with ``reg_ok`` and ``free_ok`` only
+(``mode prove``, no invariants). It had not converged when a limit of 900 s
+stopped it, in frame 11 after 22 of its own per-frame time-outs, and the
+run peaked at 1.3 GB.
+
+Each added invariant passed the Verilator run of the harness on seeds 1
+to 3 before it went into an attempt. So the invariants are still not known
+to be inductive, and no unbounded result exists. ``make formal-induct``
+runs ``reg_state_induct.sby`` outside ``make formal``, base case and step
+together, without the Verilator run, and fails unless sby reports ``PASS``
+within ``FORMAL_INDUCT_TIMEOUT`` seconds (1,800 by default). We ran it only
+with ``FORMAL_INDUCT_TIMEOUT=5``, to check that the limit fails it.
 
 Before the moves, k-induction over one step with the invariants had no
 answer after 16 CPU-minutes with yices or 8 with bitwuzla, and abc pdr had
