@@ -1535,7 +1535,11 @@ and CPU (sby process time) on a machine with a load of 13 to 18.
      - smtbmc yices
      - FAIL, proof ``TIMEOUT``
      - 109 s
-@@DEEPRUN@@
+   * - ``make formal-deep FORMAL_DEEP_TIMEOUT=2700``, as committed
+     - smtbmc bitwuzla
+     - FAIL, proof ``TIMEOUT`` in step 18 (depth 16 after 153 s, 17 after
+       835 s, 18 after 1,783 s). The simulation passed
+     - 2,701 s
 
 With yices the list check makes step 15, the first with a release in the
 count stage, the costly one, so ``reg_state.sby`` first left ``free_ok`` to
@@ -1626,7 +1630,10 @@ looked.
    * - smtbmc bitwuzla, ``build_ok`` and ``list_ok`` asserted as well
      - 16 in 227 s, 17 in 527 s, 18 in 1,319 s
      - by hand, 1.5 minutes into step 18
-@@DEEPROW@@
+   * - smtbmc bitwuzla, ``make formal-deep FORMAL_DEEP_TIMEOUT=2700`` as
+       committed, beside other proofs of ours
+     - 16 in 153 s, 17 in 835 s, 18 in 1,783 s
+     - by the limit, 15 minutes into step 18, at 2,701 s
 
 Bitwuzla is the fastest by far, so ``make formal-deep`` uses it. Because
 smtbmc assumes every assertion of the steps it has passed, we hoped that
