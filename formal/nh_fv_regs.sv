@@ -9,7 +9,7 @@
 // committed, awaiting its push), that its reference count agrees with that
 // state, and that each thread's free count plus the distinct registers it
 // holds is its quota. Whether a free register is in its list is checked
-// apart (free_ok), because it is the costly part of the proof.
+// apart (free_ok).
 module nh_fv_regs
   import nh_pkg::*;
 #(
@@ -458,7 +458,10 @@ module nh_fv_regs
     for (int unsigned s = 0; s < CommitWidth; s++) begin
       release_frees[s] = release_valid_q[s] && entries_of(release_preg_q[s]) == '0;
       for (int unsigned j = 0; j < s; j++) begin
-        if (release_valid_q[j] && release_preg_q[j] == release_preg_q[s]) release_frees[s] = 1'b0;
+        if (release_valid_q[j] && release_preg_q[j].rclass == release_preg_q[s].rclass &&
+            release_preg_q[j].idx == release_preg_q[s].idx) begin
+          release_frees[s] = 1'b0;
+        end
       end
     end
   end
@@ -749,6 +752,20 @@ module nh_fv_regs
     return seq_t'(position + preg_t'(Quota) - from);
   endfunction
 
+  // A uop as the environment above shapes it
+  function automatic logic shaped(nh_uop_t uop);
+    logic ok;
+    ok = 32'(uop.src1.idx) < Aregs && 32'(uop.src2.idx) < Aregs && 32'(uop.dst.idx) < Aregs;
+    if (uop.is_move) begin
+      ok = ok && uop.dst.valid && !(uop.dst.rclass == RC_INT && uop.dst.idx == '0) &&
+          uop.op == (uop.dst.rclass == RC_INT ? OP_ALU : OP_FP) && !uop.needs_ckpt &&
+          uop.src1.valid && uop.src1.rclass == uop.dst.rclass && !uop.src2.valid && !uop.marker_begin;
+    end else begin
+      ok = ok && uop.needs_ckpt == (uop.op == OP_BRANCH) && !(uop.op == OP_BRANCH && uop.dst.valid);
+    end
+    return ok;
+  endfunction
+
   function automatic logic legal(preg_t preg);
     return preg != '0 && 32'(preg) < Regs;
   endfunction
@@ -924,9 +941,8 @@ module nh_fv_regs
   end
 
   // The free slots of the lists hold exactly the registers in no other
-  // state, each once. Following the list contents makes the bounded proof
-  // several times slower, so sby checks this only in the deep run and with
-  // the invariants.
+  // state, each once. Following the list contents is the costly part of the
+  // bounded proof, and yices could not do it at depth 16 in 20 minutes.
   logic free_ok;
 
   always_comb begin
@@ -1309,6 +1325,7 @@ module nh_fv_regs
           r2_move[j] = uop.valid && u_rename.r2_payload_q[j].eligible && !r2_move[i];
         end
       end
+      if (u_rename.r2_elim_q[j] != r2_move[j]) r2_ok = 1'b0;
       want_int = writes && uop.dst.rclass == RC_INT && !r2_move[j];
       want_fp = writes && uop.dst.rclass == RC_FP && !r2_move[j];
       if (u_rename.r2_pop_int_q[j] != want_int || u_rename.r2_pop_fp_q[j] != want_fp) r2_ok = 1'b0;
@@ -1328,6 +1345,26 @@ module nh_fv_regs
       end
       if (!writes) bypass = '0;
       if (u_rename.r2_bypass_q[j][2] != bypass) r2_ok = 1'b0;
+
+      // Source bypass and the payload, which an eliminated move copies
+      for (int unsigned f = 0; f < 2; f++) begin
+        areg_ref_t field;
+        logic [GroupWidth-1:0] source_bypass;
+        field = (f == 0) ? uop.src1 : uop.src2;
+        source_bypass = '0;
+        for (int unsigned i = 0; i < j; i++) begin
+          if (r2_write[i] && field.valid && u_rename.r2_uop_q[i].dst.rclass == field.rclass &&
+              u_rename.r2_uop_q[i].dst.idx == field.idx) begin
+            source_bypass = GroupWidth'(1) << i;
+          end
+        end
+        if (u_rename.r2_bypass_q[j][f] != source_bypass) r2_ok = 1'b0;
+      end
+      if (!shaped(uop)) r2_ok = 1'b0;
+      if (u_rename.r2_payload_q[j].src != uop.src1 ||
+          (u_rename.r2_payload_q[j].eligible && (!uop.is_move || uop.fe_exc))) begin
+        r2_ok = 1'b0;
+      end
     end
     if (u_rename.r2_ckpt_valid_q && (!u_rename.r2_uop_q[u_rename.r2_ckpt_slot_q].valid ||
                                      32'(u_rename.r2_ckpt_q) >= Ckpts)) begin
@@ -1518,11 +1555,8 @@ module nh_fv_regs
     assume (rst_ni == !init_q);
     if (rst_ni) begin
       assert (reg_ok);
-`ifdef NH_FV_REG_FREE_LIST
       assert (free_ok);
-`endif
 `ifdef NH_FV_REG_INVARIANTS
-      assert (free_ok);
       assert (build_ok);
       assert (list_ok);
       assert (group_ok);
