@@ -575,8 +575,9 @@ counterexamples`` shows that each model check fails with its fix turned off.
      - ``make formal PROP=reg_state``, whose harness now has the four states
        and the count relation, bounded to depth 16, and the SVA simulation
        of the same harness that it runs, which also checks the push stage
-       and the free-list contents. ``make formal-deep`` (depth 28, outside CI) gave no
-       answer past step 15 in an hour
+       and the free-list contents. ``make formal-deep`` (depth 28, outside CI) passed
+       steps 0 to 17 and timed out in step 18 after 2,700 s, and one-step
+       induction (``make formal-induct``) gave no answer in 22 minutes
    * - ME-4
      - SMT4 to SMT2 with thread 0 continuing and all 32 FP registers on P.
        Counting mappings gives thread 0 a list of 111 - 32 = 79, so it owns
