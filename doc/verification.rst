@@ -2412,6 +2412,16 @@ rounds up to 2, so the minimum of 3 rows applies.
 because the mark was rewritten to count distinct registers and its line is
 gone. The table holds 35 rows, 17 control and 18 data.
 
+m37 left when the room came to work out its held counts and bounds for every
+count of writes, and its line is gone. ``draw.py --since 0a1890a --count 1
+--seed 45`` drew its replacement from the 23 candidate lines changed since
+then (the scheduler's live copy and the room), and gave m45 (data, the
+thread's clear count with the held entries added instead of taken off).
+The runner that ``make mutants MUTANT=<ids>`` calls, run on m45, m08 and m42
+with the moved lines of the last two, killed all three on seed 1, m45 in the
+room test of ``tb_sched``. The table
+still holds 35 rows, 17 control and 18 data.
+
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
 this release's RTL and table, killed 34 of the 35 rows, and the one survivor
 (m15) is waived. It took 15.9 minutes of CPU time and 7.0 minutes of

@@ -202,93 +202,97 @@ input-to-register and register-to-output paths, and prints its port-to-port
 path without judging it, because such a path lies between the flops of two
 other units. The joined block is judged on its worst slack, and the run
 prints each unit's worst port-to-port path with its slack in the joined
-netlist. A missing or unparsed report line fails the run. This verdict is
-new, and no whole-block run has been made with it. It was checked with
-`make synth UNIT=nh_replay`, and on small hand-made netlists for the
-joined-block part.
+netlist. A missing or unparsed report line fails the run.
 
-Move elimination changed nh_rename, nh_freelist, nh_rob, nh_sched, nh_regs and
-nh_reconfig, and nh_lq was split. These unit runs were made on this release's
-RTL, six at a time on an 8-core machine with nothing else running but
-simulations. The nh_mdp and nh_replay rows are the last release's runs, whose
-RTL has not changed since. Slack is in picoseconds against the 2778 ps period.
+The table below is one `make synth` run on this release's RTL, as it printed
+it. The nh_smt row is the joined netlist of the whole block and the other rows
+are the unit runs it joined. Slack is in picoseconds against the 2778 ps
+period. The run took 26.7 minutes with `SYN_JOBS=8` on an 8-core machine that
+also ran the CI script.
 
 | Run | Cells | Area (um2) | Flops | WNS | Reg-to-reg | In-to-reg | Reg-to-out | Port-to-port |
 |---|---|---|---|---|---|---|---|---|
-| `make synth UNIT=nh_rename` | 145473 | 18438 | 15773 | +121 | +1038 | +372 | +768 | +121 |
-| `make synth UNIT=nh_freelist` | 161175 | 18924 | 9548 | +148 | +1041 | +248 | +933 | +148 |
-| `make synth UNIT=nh_rob` | 176568 | 21740 | 19207 | -487 | +780 | +179 | +109 | -487 |
-| `make synth UNIT=nh_sched` | 236891 | 30028 | 16295 | -416 | +767 | -312 | +556 | -416 |
-| `make synth UNIT=nh_lq` | 121067 | 14159 | 7693 | +97 | +1066 | +122 | +129 | +97 |
-| `make synth UNIT=nh_regs` | 3833 | 544 | 573 | +140 | +1930 | +1033 | +1204 | +140 |
-| `make synth UNIT=nh_mdp` | 39684 | 5706 | 4910 | +136 | +760 | +136 | +1590 | none |
-| `make synth UNIT=nh_replay` | 773 | 126 | 191 | +464 | +2290 | +1426 | +1343 | +464 |
-
-Rename keeps +1038 ps register to register with the elimination decision in
-R1 and the extra bypass level in R2, and its take and room paths from the
-ports keep +372 ps. The free lists, with the increments in the count stage
-and the rebuild mark now counting distinct registers from registered RMT
-entries, keep +1041 ps. nh_lq, split into nh_lq and nh_lq_resend, now meets
-every path group, where the unsplit nh_lq of the last release failed input to
-register by 16.7 ps (`flush_i` to `redo_snoop_o`). nh_rob fails only on its
-port-to-port commit path, which the verdict leaves to the joined block.
-
-nh_sched fails input to register by 312.4 ps, on a path from `live_i` (the
-live SMT mode) through the room and the port binding into the pair bits of
-half A's age matrix. `make synth UNIT=nh_sched` on the RTL just before move elimination
-gives -241.7 ps on the same path, so the path already failed under the new
-verdict, and the move bit in the binding's entry test added 70.7 ps. In the
-block `live_i` comes from nh_reconfig's flops and changes only while every
-thread is stopped, so a register for the mode inside nh_sched would take the
-path off the 1000 ps input budget without costing a cycle. That change is
-not made. nh_reconfig changed by one field (`live.move`) and was not run
-again.
-
-The table below is from one `make synth` run on the RTL of the last release,
-as it printed it. The
-nh_smt row is the joined netlist of the whole block and the other rows are the
-unit runs it joined. Slack is in picoseconds against the 2778 ps period. The
-run took 2 hours 11 minutes with `SYN_JOBS=3` on a machine shared with five
-layouts, the CI run and several simulations.
-
-| Run | Cells | Area (um2) | Flops | RAM macros | WNS | TNS | Reg-to-reg WNS | Worst path |
-|---|---|---|---|---|---|---|---|---|
-| nh_smt | 955996 | 117680 | 81943 | 0 | +42 | 0 | +42 | `u_rob/u_window/window_valid_q` to `u_lq/u_ring/tail_q` |
-| nh_rename | 149452 | 18790 | 15765 | 0 | +139 | 0 | +1044 | |
-| nh_freelist | 110677 | 12339 | 6734 | 0 | +119 | 0 | +1073 | |
-| nh_rob | 175994 | 21629 | 18995 | 0 | -500 | -157420 | +836 | `lq_redo_i` to `commit_o`, port to port |
-| nh_recover | 6467 | 826 | 812 | 0 | +958 | 0 | +1858 | |
-| nh_sched | 236765 | 30021 | 16295 | 0 | -361 | -489805 | +774 | `rob_head_i` to `ld_select_o`, port to port |
-| nh_replay | 773 | 126 | 191 | 0 | +464 | 0 | +2290 | |
-| nh_lq | 120585 | 14122 | 7693 | 0 | -17 | -17 | +916 | `flush_i` to `redo_snoop_o` |
-| nh_sq | 89707 | 10398 | 6733 | 0 | +24 | 0 | +1544 | |
-| nh_sb | 21778 | 3032 | 2735 | 0 | +481 | 0 | +1545 | |
-| nh_reconfig | 3012 | 405 | 425 | 0 | +1019 | 0 | +1981 | |
-| nh_regs | 3050 | 427 | 439 | 0 | +195 | 0 | +2048 | |
-| nh_mdp | 37403 | 5444 | 4798 | 0 | +158 | 0 | +764 | `live_i` to the dropped-training counters |
+| nh_smt | 1008291 | 124644 | 85248 | +56 | +56 | +366 | +112 | +119 |
+| nh_rename | 145473 | 18438 | 15773 | +121 | +1038 | +372 | +768 | +121 |
+| nh_freelist | 161175 | 18924 | 9548 | +148 | +1041 | +248 | +933 | +148 |
+| nh_rob | 176568 | 21740 | 19207 | -487 | +780 | +179 | +109 | -487 |
+| nh_recover | 6467 | 826 | 812 | +958 | +1858 | +958 | +1519 | none |
+| nh_sched | 238350 | 30214 | 16304 | -398 | +632 | -228 | +562 | -398 |
+| nh_replay | 773 | 126 | 191 | +464 | +2290 | +1426 | +1343 | +464 |
+| nh_lq | 121067 | 14159 | 7693 | +97 | +1066 | +122 | +129 | +97 |
+| nh_sq | 89707 | 10398 | 6733 | +24 | +1544 | +721 | +856 | +24 |
+| nh_sb | 21778 | 3032 | 2735 | +481 | +1545 | +912 | +1278 | +481 |
+| nh_reconfig | 3079 | 416 | 437 | +1021 | +1966 | +1021 | +1524 | none |
+| nh_regs | 3833 | 544 | 573 | +140 | +1930 | +1033 | +1204 | +140 |
+| nh_mdp | 39684 | 5706 | 4910 | +136 | +760 | +136 | +1590 | none |
 
 The whole block closes 360 MHz at the slow corner before layout, with every
-endpoint met and +42 ps at worst. The run's RTL is that of this release except
-for the checker of one scheduler assertion, which synthesis does not see. The room's drop counts, which failed the
-last release's block by 233 ps, are now counted in parts of four entries
-before the edge and summed after it, and their worst path (from the LQ's
-`state_q` through the select-to-wakeup loop into `u_sched/u_room/dropped_q`)
-has +105 ps. The take ports have +213 ps (`fe_take_valid_o`), +164 ps
-(`fe_take_thread_o`) and +156 ps (`fe_take_count_o`), and every path into
-nh_mdp, its R1 read of the SSIT behind rename's thread select included, has at
-least +583 ps. These path figures come from an extra report on the joined
-netlist of the same run (`find_timing_paths` to each group of endpoints), which
-`make synth` does not print.
+endpoint met and +56 ps at worst, from `u_rob/u_window/window_valid_q` to
+`u_lq/u_ring/tail_q`. Every unit run meets its three judged groups except
+nh_sched, whose input-to-register group fails by 227.5 ps, so `make synth`
+exits with an error. Move elimination's own paths meet: rename keeps
++1038 ps register to register with the elimination decision in R1 and the
+extra bypass level in R2, and the free lists, with the increments in the
+count stage and the distinct-register mark, keep +1041 ps.
 
-`make synth` still exits with an error, because three unit runs fail on their
-own. A unit run charges 1000 ps at each unit port, so a path from one unit
-port to another is pessimistic where its source in the block is a flop.
-nh_rob (-500 ps, `lq_redo_i` to `commit_o`), nh_sched (-361 ps, `rob_head_i`
-to `ld_select_o`) and nh_lq (-17 ps, `flush_i` to `redo_snoop_o`) fail alone
-for that reason, and in the block none of their endpoints fails. nh_lq grew
-with the predictor's pcs and training from 109,496 to 120,585 cells, which
-took its unit slack from +73 to -17 ps. The scheduler's register-to-register
-figure rose from +334 to +774 ps with the room's parts of four.
+The scheduler now reads a registered copy of the live mode, active mask and
+caps, taken one cycle late, so no path starts at `live_i`. The lag cannot be
+seen, because a field only changes for threads that are stopped (a cap change
+leaves its thread stopped for one more cycle, and a mode change every thread
+for at least five), and assertions in nh_sched check that no such thread has
+a group in R2 or D while the copy differs. The room's held counts and bounds
+are also worked out for every count of writes, so the late write count only
+picks one. The old worst path, from `live_i` through the room and the port
+binding into the age matrix (-312.4 ps on the move-elimination RTL and
+-241.7 ps before it), now starts at `live_limit_q` with +632 ps. The inputs
+that still fail are below, each with its worst path from the same netlists
+(`find_timing_paths` from the input to every register, outside `make synth`).
+The last column is the RTL before move elimination, synthesized with
+`make synth UNIT=nh_sched` on the same flow.
+
+| Input | Endpoint | Slack | Before move elimination |
+|---|---|---|---|
+| `shadow_poison_i` | `u_room/dropped_q` | -227.5 | -186.1 |
+| `rob_head_i` | `u_room/dropped_q` | -187.3 | -210.6 |
+| `disp_uop_i` | `u_half_b/u_age/pair_q` | -160.9 | -107.4 |
+| `disp_raw_valid_i` | `u_half_b/u_age/pair_q` | -157.0 | -50.1 |
+| `sb_drained_i` | `u_room/dropped_q` | -17.5 | -27.1 |
+
+The first three end in the select-to-wakeup loop: the poison, the at-head
+check of serializing uops and the SB-drained wait decide which entries may
+issue, the age matrix picks, and the drop count of four entries is then
+registered. Registering any of these inputs would cost the replay window or
+every serializing uop a cycle. The D group's path runs through the port
+binding into the age matrix of the half it writes. In the joined block, where
+these inputs come from flops, the same endpoints meet (nh_replay's worst
+through path, into `u_sched/u_room/dropped_q`, has +293 ps).
+
+The port-to-port paths of each unit in the joined block, and the budgets for
+the parts laid out on their own, are below. A budget is the period less the
+latest arrival at any input of the part and the longest delay after any of
+its outputs. For nh_rob that is negative, because its latest input and its
+longest output lie on different paths, so `syn/through_sdc.py` refuses it and
+nh_rob_proof still has no budget.
+
+| Unit | Port-to-port slack in the joined block | Startpoint | Endpoint |
+|---|---|---|---|
+| nh_rename | +112.3 | `u_sched/u_room/dropped_q` | `fe_take_count_o` |
+| nh_freelist | +289.2 | `u_rename/fl_pop_thread_o` | `fe_take_count_o` |
+| nh_rob | +56.4 | `u_rob/u_window/window_valid_q` | `u_lq/u_ring/tail_q` |
+| nh_sched | +112.3 | `u_sched/u_room/dropped_q` | `fe_take_count_o` |
+| nh_replay | +293.3 | `u_lq/gen_pipe[1].u_pipe/outcome_o` | `u_sched/u_room/dropped_q` |
+| nh_lq | +134.1 | `u_rename/r2_valid_q` | `fe_take_count_o` |
+| nh_sq | +72.2 | `u_rob/u_window/window_valid_q` | `u_sb/block_q` |
+| nh_sb | +411.2 | `u_reconfig/live_o` | `u_lq/u_ring/tail_q` |
+| nh_reconfig | +1086.8 | `u_reconfig/active_before` | `fe_take_count_o` |
+| nh_regs | +139.5 | `paddr_i` | `prdata_o` |
+
+| Part | Latest input arrival | Longest delay after an output | Budget |
+|---|---|---|---|
+| nh_sched_bind (`u_sched/u_bind`) | 1108.8 | 1349.9 | 319.3 |
+| nh_rob (`u_rob`) | 1583.4 | 2015.3 | -820.7 |
+
+nh_recover and nh_mdp have no path from an input to an output.
 
 ### Layout at 360 MHz
 
