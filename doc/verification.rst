@@ -2206,9 +2206,10 @@ data, and a point with no data or no hit fails the target.
        register that is not kept has one
 
 ``make coverage`` inside ``.ci/run`` on a clean clone of this release's RTL
-with move elimination hit all 106 cover points, ``c_move_chain_cut`` and
-``c_move_from_zero`` among them, with 2723 of 2723 lines and 980 of 980
-branches after the exclusions. The run before it missed one branch, the
+hit all 109 cover points, ``c_move_chain_cut``, ``c_move_from_zero``,
+``c_move_int_only``, ``c_move_fp_only`` and ``c_move_class_refused`` among
+them, with 2738 of 2738 lines and 994 of 994 branches after the exclusions.
+An earlier run of the move-elimination RTL missed one branch, the
 disabled arm of the one-hot helper in nh_lq_resend, whose callers all enable
 it, and that enable was removed.
 ``c_mdp_stale_rejected`` was dropped earlier, because with the LFST clear a
@@ -2424,7 +2425,7 @@ still holds 35 rows, 17 control and 18 data.
 
 The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
 this release's RTL and table, killed 34 of the 35 rows, and the one survivor
-(m15) is waived. It took 15.9 minutes of CPU time and 7.0 minutes of
+(m15) is waived. It took 16.3 minutes of CPU time and 9.3 minutes of
 wall-clock time beside the other CI targets on an 8-core machine. No row has been drawn yet
 from nh_refcount or from the new lines of nh_mdp. Before that the four nh_mdp rows had been run on their own
 with ``make mutants MUTANT=m38,m39,m40,m41``, which also killed all four on

@@ -146,8 +146,8 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Aggregate commits per cycle of that stream, SMT4, elimination on | at least 3.6 | 4.000 | `make test TEST=move_throughput_smt4` |
 | Issue gap of the second `add` in `add; mv; add` (latency-1 adds), elimination on | 1 cycle | 1 in 100 of 100 links (2 with elimination off, `move_chain_off`) | `make test TEST=move_chain` |
 | Renames and commits per cycle with the predictor enabled | 4 and 4 on one thread, at least 3.6 in SMT4 | 4.000 and 4.000, 4.000 in SMT4 | `make test TEST=mdp_throughput_smt1`, `mdp_throughput_smt4` |
-| RTL line and branch coverage | at least 90% each | 100.0% of lines (2723 of 2723), 100.0% of branches (980 of 980), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
-| Cover points | every point hit | 106 of 106 | `make coverage` |
+| RTL line and branch coverage | at least 90% each | 100.0% of lines (2738 of 2738), 100.0% of branches (994 of 994), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
+| Cover points | every point hit | 109 of 109 | `make coverage` |
 | Planted faults killed | every one, at most two waived | 34 of 35 killed, m15 waived | `make mutants` |
 
 The alias kernel of the store-set predictor is a loop in which a store's
@@ -365,8 +365,9 @@ clean. nh_rob_proof fails setup by 11.4 ps at the slow corner on a path from
 the input `lq_redo_i` straight to the output `commit_tag_o`, the unit's
 port-to-port commit path, which the run charges 1000 ps at each end. Such a
 path lies between the flops of two other units, and may be given a budget
-from the joined block of a `make synth` run (`syn/through_sdc.py`), but no
-such run was made on this RTL, so the row fails as measured. Timed by path
+from the joined block of a `make synth` run (`syn/through_sdc.py`). The
+whole-block run of this release gives no usable budget for nh_rob (see
+Synthesis at 360 MHz), so the row fails as measured. Timed by path
 group on the routed netlist at the slow corner (`find_timing_paths` on the
 run's final database and parasitics, outside `make pnr`), register to
 register has +886.1 ps, input to register +618.0 ps and register to output
@@ -499,13 +500,13 @@ scheduler changes above.
 
 | Issue | Reason |
 |---|---|
-| Unit-level setup misses | Under the `make synth` verdict (see Synthesis at 360 MHz) a unit run must meet its register-to-register, input-to-register and register-to-output paths. `make synth UNIT=nh_sched` fails input to register by 312.4 ps, from `live_i` (the live SMT mode) through the room and the port binding into half A's age matrix. The same path gave -241.7 ps on the RTL before move elimination, so it already failed, and the move bit in the binding cost 70.7 ps. In the block `live_i` comes from nh_reconfig's flops and changes only while every thread is stopped, and registering the mode inside nh_sched would take the path off the 1000 ps input budget, but that is not done. nh_rob (-487 ps, `lq_redo_i` to `commit_o`) and nh_sched (-416 ps) also fail port to port, which the verdict leaves to the joined block. No whole-block `make synth` has been run on this release's RTL, so `make synth` has not passed on it, and the joined-block figures in the README are the last release's. |
+| Unit-level setup misses | Under the `make synth` verdict (see Synthesis at 360 MHz) a unit run must meet its register-to-register, input-to-register and register-to-output paths. In the whole-block `make synth` of this release every unit does except nh_sched, whose input-to-register group fails by 227.5 ps, so `make synth` exits with an error while the joined block closes with +56 ps. The failing inputs are `shadow_poison_i` (-227.5 ps), `rob_head_i` (-187.3), `disp_uop_i` (-160.9), `disp_raw_valid_i` (-157.0) and `sb_drained_i` (-17.5). The first three and the last end in the select-to-wakeup loop and its drop count, and failed by similar amounts before move elimination (-186.1, -210.6 and -27.1). The D group's path into the age matrix failed by 107.4 ps before move elimination, and the move bit in the binding's entry test now adds about 53 ps to it. Registering the loop's inputs would cost the replay window or every serializing uop a cycle, and no restructure of the loop or of the binding has been tried. The move-elimination path from `live_i`, which failed by 312.4 ps, is fixed by the scheduler's registered copy of the live fields. nh_rob (-487 ps, `lq_redo_i` to `commit_o`) and nh_sched (-398 ps) also fail port to port, which the verdict leaves to the joined block, where both meet. |
 | Coverage exclusions | The coverage figures leave out the lines and branches that `dv/coverage/exclusions.txt` lists, each with its reason there and in the Coverage part of the Verification document. Five branches of the last release cannot be reached by design. The row functions of nh_rob_ptr, rewritten without a modulo, have case arms that return a row at every mode change, which Verilator does not count (six lines), and a clamp of a mode shift above the largest built one, which cannot happen (two branches). The new exclusions were checked on one seed of the ROB unit testbench with the coverage report of that file alone. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
-| Register-state proof bounded | `reg_state`, now the four-state property of the Move elimination section with the reference counts and shared registers, holds to depth 16 only in `make formal`, about 7 cycles after the reset build, in SMT2. To fit the CI time, the depth-16 run checks the states, the counts and the quota, and leaves the check that the free-list slots hold exactly the free registers to the SVA simulation of the harness and to `make formal-deep`. `make formal-deep` (depth 28, about two laps of a thread's SMT2 list, outside CI) timed out in step 16 after 3,601 s, so it fails. One-step induction with the strengthening invariants made move-aware failed its step (UNKNOWN) after 69 s, on a disagreement between the harness's push stage and nh_refcount's push register that was not looked into, so there is still no unbounded proof. The depth-16 run reaches the count stage only in its last steps and never the push stage, which only the SVA simulation checks. |
-| Layout of most units not finished | Clean at 360 MHz on the current RTL: nh_replay, nh_regs, nh_recover and nh_sb at full size, nh_sq_proof and nh_lq_proof at the proof size, and nh_sched_exec. nh_reconfig is clean on the RTL before its one new field (`live.move`). nh_freelist_proof is clean on RTL that has changed twice since (the reference counts, then the move increments and the distinct-register mark). nh_rob_proof routes with no DRC but fails setup by 11.4 ps on its port-to-port path from `lq_redo_i` to `commit_tag_o`, while every path from or to a register meets timing, and its RTL has since gained the move bit. A port-to-port budget from the joined block (`syn/through_sdc.py`) needs a whole-block `make synth` on this RTL, which was not run. nh_sched_bind fails by 317.7 ps on a port-to-port path for the same reason. nh_mdp met setup and hold at global route but its detailed route was killed for want of memory. Not laid out on the current RTL: nh_rename_proof (failed global route twice before the input clock latency), nh_freelist_proof, nh_rob_proof, the nh_sched halves and ready table, and nh_sched's own logic and nh_sched_room, which no part yet contains. The input clock latency (see Layout at 360 MHz) now removes about 60 ps of the hold buffering of each registered input, not all of it. |
+| Register-state proof bounded | `reg_state`, the four-state property of the Move elimination section with the reference counts and shared registers, holds to depth 16 only in `make formal`, about 7 cycles after the reset build, in SMT2. The depth-16 run now uses bitwuzla and also checks that the free-list slots hold exactly the free registers. `make formal-deep` (depth 28, about two laps of a thread's SMT2 list, outside CI, bitwuzla) passed steps 0 to 17 and timed out in step 18 after 2,700 s, so it fails, and each further step took about three times as long as the one before. abc bmc3 and boolector stopped in step 15. One-step induction with the strengthening invariants (`make formal-induct`, outside CI) gave no answer in 22 minutes, and abc pdr did not converge in 900 s, so there is no unbounded proof and the invariants are not known to be inductive. The depth-16 run reaches the first push stage only in its last steps, and the SVA simulation of the harness checks the rest. |
+| Layout of most units not finished | Clean at 360 MHz on the current RTL: nh_replay, nh_recover and nh_sb at full size, nh_rename_proof, nh_freelist_proof, nh_sq_proof and nh_lq_proof at the proof size, and nh_sched_exec. nh_regs and nh_reconfig are clean on RTL from before the predictor's registers and move elimination, which both changed them, and neither was laid out again. nh_rob_proof routes with no DRC but fails setup by 11.4 ps on its port-to-port path from `lq_redo_i` to `commit_tag_o`, on its RTL before the move bit. The whole-block `make synth` of this release gives nh_rob a budget of -820.7 ps, because the budget takes the latest arrival at any input and the longest delay after any output, which lie on different paths, so `syn/through_sdc.py` refuses it, and a budget per path is not built. nh_sched_bind fails by 317.7 ps on a port-to-port path, on its RTL before the move bit, and its budget from the same run is 319.3 ps, against about 1,100 ps that the path takes, so the same applies. nh_mdp met setup and hold at global route but its detailed route was killed for want of memory (12.5 GB). Not laid out on the current RTL: nh_rob_proof, nh_mdp, nh_regs, nh_reconfig, nh_sched_bind, the nh_sched halves and ready table, and nh_sched's own logic and nh_sched_room, which no part yet contains. Detailed route of a proof-size unit needs 7.8 to 8.4 GB, and three of this release's routes were killed for want of memory while simulation builds shared the machine. |
 | Gate-level runs not on this release's netlist | No gate-level run was made on a netlist of this release, because no whole-block `make synth` was run on it. The last whole-block netlist is that of the last release, and nh_mdp, nh_freelist, nh_rename, nh_rob, nh_sched, nh_regs, nh_reconfig and nh_lq have changed since. `make netlist-regress` last passed all 22 runs of `dv/netlist/tests.txt` on the netlist of the release before that, with every unit behind a Verilator library wrapper, and `make netlist-reset` from X in Icarus last passed on the netlist of an earlier release. The predictor tests `mdp_train_smt1` and `mdp_isolation_wait` are now in the list and have run on no netlist. The gate-level build needs up to 6 GB a step and `make netlist-reset` about 11 GB in Icarus. |
-| Move elimination open points | Move elimination is built and runs in the test list, the `_move` variants, `make rv64-run-move`, the unit testbenches and `make formal`. Open: it has no whole-block `make synth`, and nh_rename_proof and nh_freelist_proof are not laid out on its RTL. It adds 70.7 ps to nh_sched's failing input-to-register path (see Unit-level setup misses). `dv/unit/sched` has no move case, so the scheduler's two move changes (no entry, no not-ready mark) are checked only at the top level. The ME-1 case at the top level has its reconfiguration flush four cycles after the last commit, not in the cycle after it, so only unit-rename and unit-refcount start a walk right after the last commit. The top-level tests enable both classes only, and only unit-rename and the `reg_state` harness use the integer-only and FP-only settings. The counters are compared with the commit port in the `_move` tests and `make rv64-run-move` only. The leak probe of the move tests cannot run for integer registers in SMT1 and SMT2. nh_rename.sv has 612 non-comment lines, about 470 without its assertions. |
+| Move elimination open points | Move elimination is built and runs in the test list, the `_move` variants, `move_storm`, `make rv64-run-move`, the unit testbenches and `make formal`, and the whole-block `make synth` closes with it (see Unit-level setup misses for the scheduler's unit run). The ME-1 case at the top level has its reconfiguration flush four cycles after the last commit, not in the cycle after it, because no thread flush can come sooner, so only unit-rename and unit-refcount start a walk right after the last commit. The class tests (`move_class_int`, `move_class_fp`, `move_class_switch`) run in SMT4 only, compare the counters with the commit port only at the end of each run, and try the reserved class once per run. The mode-change `_move` variants carry no FP copies across their mode change, and the random `_move` variants do not run the ROB mirror, so a copy that should have been eliminated but executed is caught only by the directed tests, the class tests and `move_storm`. The leak probe of the move tests cannot run for integer registers in SMT1 and SMT2. In `dv/unit/sched` the move cases run in SMT1 on thread 0 with thread flushes only, the exact issue timing is checked only with ALU, multiply and load-hit producers, and a move that wrongly marks its register not ready is caught by `move_scene` and by the stall limit of the random move tests but not by `move_chain`. nh_rename.sv has 612 non-comment lines, about 470 without its assertions. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | Store-set predictor open points | The LFST keeps only the youngest store of each set. In `mdp_lap_wrap`, whose hammock has a trained store on each side of a mispredicted branch, the wrong-path store displaces the older store of the set that is still waiting on a divide, the branch flush then clears the entry, and the correct-path store after the flush waits on nothing, so the load after the join passes the older store and flushes its thread. This gives about two thirds of the 10 to 22 order flushes per run (224 and 17 of 358 over 24 seeds, the rest being first trainings), and the branch-flush clear does not change it. Keeping one more store per set (about 512 flops) or a copy of the LFST per checkpoint (about 8,192) would remove it, and either needs a design review first. nh_mdp has no layout on its current RTL. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI, last run before this round), but only 4 of the 16 sets have any wait. The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
-| CI time on two cores not measured | `.ci/run` on a clean clone of main with an empty HOME passed in 16.8 minutes of wall time and 103.1 CPU-minutes (5908 s user and 279 s system, from `/usr/bin/time`) on 8 cores, with nothing else running. Spread evenly over 2 cores that would be about 52 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (15.9 CPU-minutes) and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
+| CI time on two cores not measured | `.ci/run` on a clean clone of this release's RTL and tests with an empty HOME passed in 22.0 minutes of wall time and 110.5 CPU-minutes (6334 s user and 295 s system, from `/usr/bin/time`) on 8 cores, beside a gate-level build. Spread evenly over 2 cores that would be about 55 minutes, inside the 120-minute limit, but that is an estimate and was not run on 2 cores. The heaviest parts are the mutants (16.3 CPU-minutes) and the test list and unit runs, which run once in `make test` and `make unit` and again in the coverage build. |
