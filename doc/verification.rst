@@ -2547,24 +2547,46 @@ commit in both. ``make netlist-regress`` runs the tests of
 ``make netlist-reset``, and writes each verdict with its time and peak memory
 to ``build/netlist/summary.txt``.
 
-No gate-level run has been made on the RTL with the store-set predictor.
-Its ``make synth`` run finished too late in the round for the gate-level
-build, which needs up to 6 GB a step (and about 11 GB for ``make
-netlist-reset`` in Icarus), so every result below is from earlier RTL.
-The predictor tests mdp_train_smt1 84 and mdp_isolation_wait 88 were added to
-``dv/netlist/tests.txt`` after these runs and have not run on any netlist.
+This release's netlist is the joined netlist of the whole-block ``make
+synth`` run on commit c5a5805, whose RTL is that of this release (1,008,291
+cells). ``make netlist-regress`` ran on it with every unit behind a library
+wrapper and the testbench of commit 0c356ae, from an empty build folder, with
+``-j2`` and ``SIM_JOBS=2``, beside the CI script, in 45 minutes (the first
+start, without ``-j2``, was stopped after four minutes and the second reused
+its outputs). All 24 runs of
+``dv/netlist/tests.txt`` pass, the predictor tests included.
 
-The RTL of the previous release (commit a65d3ab) was synthesized by
-one ``make synth`` run, and ``make netlist-regress`` ran on its joined netlist
-with the testbench of commit 9f90c3e. Only nh_lq, nh_rename, nh_sched and the
-top differed from the netlist of the runs further below, so only those were
-flattened and built again (the longest step is rename's library build, 11
-minutes, and the rebuild took about 45 minutes in all on the shared machine). All 22 runs then in ``dv/netlist/tests.txt`` pass, in 2.6 s
-(smoke) to 287 s (reconfig_smt4_to_smt2), at most 94 MB each, and
-sb_stall_region again gives 2,627 SB-full stall cycles against 11,501.
-The regress then started ``make netlist-reset`` on the same netlist, with enough
-memory free this time, but Icarus was still compiling the netlist when these
-results were written, so no reset result is given for it.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - smoke 1, random_smt4 26, 126 and 226, mispredict_mem 8, mode_change
+       28, load_miss_replay 7, mem_order 10, snoop_windows 11, fence_atomics
+       15, region_relaxed 17, exceptions 9, reset_midtraffic 23,
+       reconfig_smt4_to_smt2 11, random_smt2 25, store_miss 14, atomic_snoop
+       42, inval_completed_load 55, dual_flush_threads 54,
+       smt4_to_smt1_retained 45, retained_forward_miss 52
+     - every one passes, in 1.9 s (smoke) to 181 s (reconfig_smt4_to_smt2),
+       at most 111 MB
+   * - sb_stall_region 27
+     - passes, 2,627 SB-full stall cycles in REGION against 11,501 in
+       STRICT, the same as on the RTL, 109 s
+   * - mdp_train_smt1 84
+     - passes, 200 order flushes with the predictor off and 0 with it on,
+       0.154 and 1.678 committed uops per cycle, the same as on the RTL, 99 s
+   * - mdp_isolation_wait 88
+     - passes, 13 s
+   * - ``make netlist-reset`` on the same netlist, run by the regress
+     - passes, with NH_STATUS busy clear by cycle 87 (iverilog 68 s and
+       11.0 GB, vvp 129 s and 4.0 GB)
+
+The build steps took at most 95 s and 5.3 GB to flatten a unit (nh_sched),
+at most 720 s and 6.5 GB to build a unit's library (nh_sq), and 175 s and
+5.6 GB for the testbench.
+
+The results below are from earlier releases.
 
 The runs below used the joined netlist of ``make synth`` on the RTL of commit
 0e5c263 (SHA-1 ``0e5c263d685bb49997f4a1dfc7c27ca8adc5e419``) and the

@@ -294,6 +294,11 @@ nh_rob_proof still has no budget.
 
 nh_recover and nh_mdp have no path from an input to an output.
 
+The joined netlist of this run passes `make netlist-regress` (the 24 runs of
+`dv/netlist/tests.txt`, every unit behind a library wrapper) and
+`make netlist-reset` from X in Icarus. The Gate-level part of the
+Verification document gives each run's time.
+
 ### Layout at 360 MHz
 
 `make pnr UNIT=<unit>` takes one unit through the stock flow to the final
@@ -322,8 +327,8 @@ tree (59.4 to 132.4 ps), the 50 ps uncertainty and the 20 ps repair margin.
 | Run | Cells | RAM macros | Area (um2) | Utilization (%) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Earliest register clock | Input clock latency |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | nh_replay | 1925 | 0 | 206 | 66.6 | +277.5 | +52.3 | +515.7 | +15.6 | 0 | 0 | | |
-| nh_regs | 3921 | 0 | 465 | 53.2 | +62.6 | +64.2 | +423.3 | +16.9 | 0 | 0 | | |
-| nh_reconfig | 5540 | 0 | 580 | 60.7 | +563.7 | +68.6 | +1216.6 | +16.1 | 0 | 0 | | |
+| nh_regs | 6006 | 0 | 699 | 51.7 | +27.7 | +17.1 | +401.9 | +15.8 | 0 | 0 | 65.3 | 65.3 |
+| nh_reconfig | 5164 | 0 | 564 | 54.5 | +656.4 | +16.2 | +1260.9 | +13.9 | 0 | 0 | 65.9 | 65.9 |
 | nh_recover | 10821 | 0 | 1151 | 56.3 | +387.7 | +94.2 | +1109.8 | +14.7 | 0 | 0 | | |
 | nh_sb | 25619 | 0 | 3376 | 33.4 | +386.9 | +26.8 | +574.6 | +16.2 | 0 | 0 | 109.7 | 109.7 |
 | nh_sq_proof (proof size) | 14481 | 0 | 1712 | 45.0 | +62.4 | +24.2 | +422.6 | +16.4 | 0 | 0 | 82.6 | 82.6 |
@@ -333,6 +338,12 @@ tree (59.4 to 132.4 ps), the 50 ps uncertainty and the 20 ps repair margin.
 | nh_rob_proof (proof size, fails) | 20519 | 0 | 2527 | 34.5 | -11.4 | +32.7 | +375.4 | +17.1 | 0 | 0 | 93.6 | 93.6 |
 | nh_sched_exec | 1571 | 0 | 160 | 62.5 | +323.8 | +51.3 | +539.5 | +17.8 | 0 | 0 | | |
 | nh_sched_bind (fails) | 2299 | 0 | 230 | 55.7 | -317.7 | +156.1 | +243.5 | +98.7 | 0 | 0 | | |
+
+nh_regs and nh_reconfig were laid out again on this release's RTL, with the
+predictor's and the move-elimination registers, side by side at the default
+utilization with three cores each (`make pnr UNIT=nh_regs`, `make pnr
+UNIT=nh_reconfig`), in 8 and 6 minutes. Both are clean. nh_regs grew from 3,921 to
+6,006 cells with the two sets of counters and their commit inputs.
 
 nh_rename_proof and nh_freelist_proof were laid out side by side on this
 release's RTL of nh_rename and nh_freelist, with move elimination, with three
@@ -504,8 +515,8 @@ scheduler changes above.
 | Coverage exclusions | The coverage figures leave out the lines and branches that `dv/coverage/exclusions.txt` lists, each with its reason there and in the Coverage part of the Verification document. Five branches of the last release cannot be reached by design. The row functions of nh_rob_ptr, rewritten without a modulo, have case arms that return a row at every mode change, which Verilator does not count (six lines), and a clamp of a mode shift above the largest built one, which cannot happen (two branches). The new exclusions were checked on one seed of the ROB unit testbench with the coverage report of that file alone. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state`, the four-state property of the Move elimination section with the reference counts and shared registers, holds to depth 16 only in `make formal`, about 7 cycles after the reset build, in SMT2. The depth-16 run now uses bitwuzla and also checks that the free-list slots hold exactly the free registers. `make formal-deep` (depth 28, about two laps of a thread's SMT2 list, outside CI, bitwuzla) passed steps 0 to 17 and timed out in step 18 after 2,700 s, so it fails, and each further step took about three times as long as the one before. abc bmc3 and boolector stopped in step 15. One-step induction with the strengthening invariants (`make formal-induct`, outside CI) gave no answer in 22 minutes, and abc pdr did not converge in 900 s, so there is no unbounded proof and the invariants are not known to be inductive. The depth-16 run reaches the first push stage only in its last steps, and the SVA simulation of the harness checks the rest. |
-| Layout of most units not finished | Clean at 360 MHz on the current RTL: nh_replay, nh_recover and nh_sb at full size, nh_rename_proof, nh_freelist_proof, nh_sq_proof and nh_lq_proof at the proof size, and nh_sched_exec. nh_regs and nh_reconfig are clean on RTL from before the predictor's registers and move elimination, which both changed them, and neither was laid out again. nh_rob_proof routes with no DRC but fails setup by 11.4 ps on its port-to-port path from `lq_redo_i` to `commit_tag_o`, on its RTL before the move bit. The whole-block `make synth` of this release gives nh_rob a budget of -820.7 ps, because the budget takes the latest arrival at any input and the longest delay after any output, which lie on different paths, so `syn/through_sdc.py` refuses it, and a budget per path is not built. nh_sched_bind fails by 317.7 ps on a port-to-port path, on its RTL before the move bit, and its budget from the same run is 319.3 ps, against about 1,100 ps that the path takes, so the same applies. nh_mdp met setup and hold at global route but its detailed route was killed for want of memory (12.5 GB). Not laid out on the current RTL: nh_rob_proof, nh_mdp, nh_regs, nh_reconfig, nh_sched_bind, the nh_sched halves and ready table, and nh_sched's own logic and nh_sched_room, which no part yet contains. Detailed route of a proof-size unit needs 7.8 to 8.4 GB, and three of this release's routes were killed for want of memory while simulation builds shared the machine. |
-| Gate-level runs not on this release's netlist | No gate-level run was made on a netlist of this release, because no whole-block `make synth` was run on it. The last whole-block netlist is that of the last release, and nh_mdp, nh_freelist, nh_rename, nh_rob, nh_sched, nh_regs, nh_reconfig and nh_lq have changed since. `make netlist-regress` last passed all 22 runs of `dv/netlist/tests.txt` on the netlist of the release before that, with every unit behind a Verilator library wrapper, and `make netlist-reset` from X in Icarus last passed on the netlist of an earlier release. The predictor tests `mdp_train_smt1` and `mdp_isolation_wait` are now in the list and have run on no netlist. The gate-level build needs up to 6 GB a step and `make netlist-reset` about 11 GB in Icarus. |
+| Layout of most units not finished | Clean at 360 MHz on the current RTL: nh_replay, nh_regs, nh_reconfig, nh_recover and nh_sb at full size, nh_rename_proof, nh_freelist_proof, nh_sq_proof and nh_lq_proof at the proof size, and nh_sched_exec. nh_rob_proof routes with no DRC but fails setup by 11.4 ps on its port-to-port path from `lq_redo_i` to `commit_tag_o`, on its RTL before the move bit. The whole-block `make synth` of this release gives nh_rob a budget of -820.7 ps, because the budget takes the latest arrival at any input and the longest delay after any output, which lie on different paths, so `syn/through_sdc.py` refuses it, and a budget per path is not built. nh_sched_bind fails by 317.7 ps on a port-to-port path, on its RTL before the move bit. Laid out again on this RTL, it stops in clock-tree synthesis, because the part has no registers and the input clock latency step (`syn/pnr_clock.tcl`) finds no register arrival to measure, which it treats as an error. Its budget from the same run is 319.3 ps, against about 1,100 ps that the path takes, so the same applies. nh_mdp met setup and hold at global route but its detailed route was killed for want of memory (12.5 GB). Not laid out on the current RTL: nh_rob_proof, nh_mdp, nh_sched_bind, the nh_sched halves and ready table, and nh_sched's own logic and nh_sched_room, which no part yet contains. Detailed route of a proof-size unit needs 7.8 to 8.4 GB, and three of this release's routes were killed for want of memory while simulation builds shared the machine. |
+| Gate-level checks beside the regress | `make netlist-regress` passed all 24 runs of `dv/netlist/tests.txt`, the predictor tests `mdp_train_smt1` and `mdp_isolation_wait` among them, and `make netlist-reset` from X in Icarus, on the joined netlist of this release's whole-block `make synth`, with every unit behind a Verilator library wrapper. Only the runs of that list went on the netlist, not the whole test list, no timing is simulated, and `make netlist-unit-test` was not run on this netlist. |
 | Move elimination open points | Move elimination is built and runs in the test list, the `_move` variants, `move_storm`, `make rv64-run-move`, the unit testbenches and `make formal`, and the whole-block `make synth` closes with it (see Unit-level setup misses for the scheduler's unit run). The ME-1 case at the top level has its reconfiguration flush four cycles after the last commit, not in the cycle after it, because no thread flush can come sooner, so only unit-rename and unit-refcount start a walk right after the last commit. The class tests (`move_class_int`, `move_class_fp`, `move_class_switch`) run in SMT4 only, compare the counters with the commit port only at the end of each run, and try the reserved class once per run. The mode-change `_move` variants carry no FP copies across their mode change, and the random `_move` variants do not run the ROB mirror, so a copy that should have been eliminated but executed is caught only by the directed tests, the class tests and `move_storm`. The leak probe of the move tests cannot run for integer registers in SMT1 and SMT2. In `dv/unit/sched` the move cases run in SMT1 on thread 0 with thread flushes only, the exact issue timing is checked only with ALU, multiply and load-hit producers, and a move that wrongly marks its register not ready is caught by `move_scene` and by the stall limit of the random move tests but not by `move_chain`. nh_rename.sv has 612 non-comment lines, about 470 without its assertions. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
 | Store-set predictor open points | The LFST keeps only the youngest store of each set. In `mdp_lap_wrap`, whose hammock has a trained store on each side of a mispredicted branch, the wrong-path store displaces the older store of the set that is still waiting on a divide, the branch flush then clears the entry, and the correct-path store after the flush waits on nothing, so the load after the join passes the older store and flushes its thread. This gives about two thirds of the 10 to 22 order flushes per run (224 and 17 of 358 over 24 seeds, the rest being first trainings), and the branch-flush clear does not change it. Keeping one more store per set (about 512 flops) or a copy of the LFST per checkpoint (about 8,192) would remove it, and either needs a design review first. nh_mdp has no layout on its current RTL. With every thread enabled the 16 RV64 runs match Spike (`make rv64-run-mdp`, outside CI, last run before this round), but only 4 of the 16 sets have any wait. The top-level tests check waits through the counters and the ports, and no model says which uop should wait on which store. |
