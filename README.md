@@ -9,16 +9,16 @@ reorder buffer. Committed stores drain to the L1 data cache through a 16-entry
 store buffer that lets stores inside data-race-free regions perform out of
 order. Modes, caps and policies are set at run time over APB3.
 
-This is version 1.0 with the per-thread store-set predictor, the first item of
-the later work, added. Every feature of version 1.0 and the predictor are
-built and tested at the top level. The predictor is off after reset, and with
-every thread disabled the block behaves as version 1.0. Move elimination, the
-second item, is specified, and its reference counts are built into the free
-lists, so every release now reaches its free list one cycle later, but rename
-does not eliminate moves yet. The whole block met 360 MHz in the last
-whole-block synthesis, which predates this release's RTL changes, and the
-release still misses its layout sign-off (most units have not been laid out
-to the end). The Known issues table gives the best figures reached.
+This is version 1.0 with the first two items of the later work added: the
+per-thread store-set predictor and move elimination with reference-counted
+registers. Every feature is built and tested at the top level. The predictor
+and move elimination are off after reset, and with every thread disabled the
+block behaves as version 1.0, except that every release reaches its free list
+one cycle later through the reference counts. The whole block closes 360 MHz
+in this release's whole-block synthesis, but one unit run (nh_sched) still
+misses its input-to-register paths, and the release still misses its layout
+sign-off (several units have not been laid out to the end on this RTL). The
+Known issues table gives the best figures reached.
 
 ```
                  front end (groups of 4, per thread)
