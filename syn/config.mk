@@ -80,7 +80,10 @@ export PRE_GLOBAL_ROUTE_TCL = $(NH_ROOT)/syn/pnr_repair.tcl
 # and could not finish routing, so they are spread out the same way. nh_mdp,
 # with half again as many cells as the SB, is given the same settings, and so
 # is nh_lq_proof, which left 6,590 violations after its first pass at 40%.
-ifneq ($(filter nh_rename_proof nh_sb nh_rob_proof nh_mdp nh_lq_proof,$(DESIGN_NICKNAME)),)
+# The proof-size half A of the scheduler left 15,186 after its first pass and
+# 3,828 after its third, and did not finish in the time it had.
+ifneq ($(filter nh_rename_proof nh_sb nh_rob_proof nh_mdp nh_lq_proof \
+	nh_sched_half_a_proof,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif

@@ -478,8 +478,16 @@ the rest is about 23,600 cells at the proof size, so no entry count brings
 the whole scheduler under the 30,000 cells that this machine routes in an
 hour. We therefore lay out the scheduler by its parts, from the same files,
 `syn/config.mk` and `syn/constraint.sdc`. The cells are those after the flow's
-synthesis step of each run, as `make pnr` calls it. None of these runs has
-been laid out yet.
+synthesis step of each run, as `make pnr` calls it. nh_sched_exec and
+nh_sched_bind are in the layout table above. The two halves were laid out side
+by side on this release's RTL at 40% and 0.55 with four cores each. Half B
+routed clean (24,961 cells, 47.1%, 0 DRC, hold met at both corners, BC setup
++255.7 ps) but fails setup at the slow corner by 247.2 ps on a path from
+`rob_head_i` straight to `grant_payload_o`, which the run charges 1000 ps at
+each end and which has no budget yet. Half A left 15,186 violations after its
+first detailed-route pass and 3,828 after its third, and was stopped there
+when the time for it ran out, so `syn/config.mk` now spreads it at 30% and
+0.45 for its next run. The ready table has not been laid out.
 
 | Run | Part and size | Cells after synthesis |
 |---|---|---|
@@ -515,7 +523,7 @@ scheduler changes above.
 | Coverage exclusions | The coverage figures leave out the lines and branches that `dv/coverage/exclusions.txt` lists, each with its reason there and in the Coverage part of the Verification document. Five branches of the last release cannot be reached by design. The row functions of nh_rob_ptr, rewritten without a modulo, have case arms that return a row at every mode change, which Verilator does not count (six lines), and a clamp of a mode shift above the largest built one, which cannot happen (two branches). The new exclusions were checked on one seed of the ROB unit testbench with the coverage report of that file alone. |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived because the flag is read only together with done, which allocation clears. No proof shows it, because eqy pairs the flag registers one to one and finds their reset values differ. |
 | Register-state proof bounded | `reg_state`, the four-state property of the Move elimination section with the reference counts and shared registers, holds to depth 16 only in `make formal`, about 7 cycles after the reset build, in SMT2. The depth-16 run now uses bitwuzla and also checks that the free-list slots hold exactly the free registers. `make formal-deep` (depth 28, about two laps of a thread's SMT2 list, outside CI, bitwuzla) passed steps 0 to 17 and timed out in step 18 after 2,700 s, so it fails, and each further step took about three times as long as the one before. abc bmc3 and boolector stopped in step 15. One-step induction with the strengthening invariants (`make formal-induct`, outside CI) gave no answer in 22 minutes, and abc pdr did not converge in 900 s, so there is no unbounded proof and the invariants are not known to be inductive. The depth-16 run reaches the first push stage only in its last steps, and the SVA simulation of the harness checks the rest. |
-| Layout of most units not finished | Clean at 360 MHz on the current RTL: nh_replay, nh_regs, nh_reconfig, nh_recover and nh_sb at full size, nh_rename_proof, nh_freelist_proof, nh_sq_proof and nh_lq_proof at the proof size, and nh_sched_exec. nh_rob_proof routes with no DRC but fails setup by 11.4 ps on its port-to-port path from `lq_redo_i` to `commit_tag_o`, on its RTL before the move bit. The whole-block `make synth` of this release gives nh_rob a budget of -820.7 ps, because the budget takes the latest arrival at any input and the longest delay after any output, which lie on different paths, so `syn/through_sdc.py` refuses it, and a budget per path is not built. nh_sched_bind fails by 317.7 ps on a port-to-port path, on its RTL before the move bit. Laid out again on this RTL, it stops in clock-tree synthesis, because the part has no registers and the input clock latency step (`syn/pnr_clock.tcl`) finds no register arrival to measure, which it treats as an error. Its budget from the same run is 319.3 ps, against about 1,100 ps that the path takes, so the same applies. nh_mdp met setup and hold at global route but its detailed route was killed for want of memory (12.5 GB). Not laid out on the current RTL: nh_rob_proof, nh_mdp, nh_sched_bind, the nh_sched halves and ready table, and nh_sched's own logic and nh_sched_room, which no part yet contains. Detailed route of a proof-size unit needs 7.8 to 8.4 GB, and three of this release's routes were killed for want of memory while simulation builds shared the machine. |
+| Layout of most units not finished | Clean at 360 MHz on the current RTL: nh_replay, nh_regs, nh_reconfig, nh_recover and nh_sb at full size, nh_rename_proof, nh_freelist_proof, nh_sq_proof and nh_lq_proof at the proof size, and nh_sched_exec. nh_rob_proof routes with no DRC but fails setup by 11.4 ps on its port-to-port path from `lq_redo_i` to `commit_tag_o`, on its RTL before the move bit. The whole-block `make synth` of this release gives nh_rob a budget of -820.7 ps, because the budget takes the latest arrival at any input and the longest delay after any output, which lie on different paths, so `syn/through_sdc.py` refuses it, and a budget per path is not built. nh_sched_bind fails by 317.7 ps on a port-to-port path, on its RTL before the move bit. Laid out again on this RTL, it stops in clock-tree synthesis, because the part has no registers and the input clock latency step (`syn/pnr_clock.tcl`) finds no register arrival to measure, which it treats as an error. Its budget from the same run is 319.3 ps, against about 1,100 ps that the path takes, so the same applies. nh_mdp met setup and hold at global route but its detailed route was killed for want of memory (12.5 GB). The proof-size half B of the scheduler routes clean but fails setup by 247.2 ps on a port-to-port path (`rob_head_i` to `grant_payload_o`), and half A was stopped in detailed route with 3,828 violations left. Not laid out on the current RTL: nh_rob_proof, nh_mdp, nh_sched_bind, nh_sched_half_a_proof, the ready table, and nh_sched's own logic and nh_sched_room, which no part yet contains. Detailed route of a proof-size unit needs 7.8 to 8.4 GB, and three of this release's routes were killed for want of memory while simulation builds shared the machine. |
 | Gate-level checks beside the regress | `make netlist-regress` passed all 24 runs of `dv/netlist/tests.txt`, the predictor tests `mdp_train_smt1` and `mdp_isolation_wait` among them, and `make netlist-reset` from X in Icarus, on the joined netlist of this release's whole-block `make synth`, with every unit behind a Verilator library wrapper. Only the runs of that list went on the netlist, not the whole test list, no timing is simulated, and `make netlist-unit-test` was not run on this netlist. |
 | Move elimination open points | Move elimination is built and runs in the test list, the `_move` variants, `move_storm`, `make rv64-run-move`, the unit testbenches and `make formal`, and the whole-block `make synth` closes with it (see Unit-level setup misses for the scheduler's unit run). The ME-1 case at the top level has its reconfiguration flush four cycles after the last commit, not in the cycle after it, because no thread flush can come sooner, so only unit-rename and unit-refcount start a walk right after the last commit. The class tests (`move_class_int`, `move_class_fp`, `move_class_switch`) run in SMT4 only, compare the counters with the commit port only at the end of each run, and try the reserved class once per run. The mode-change `_move` variants carry no FP copies across their mode change, and the random `_move` variants do not run the ROB mirror, so a copy that should have been eliminated but executed is caught only by the directed tests, the class tests and `move_storm`. The leak probe of the move tests cannot run for integer registers in SMT1 and SMT2. In `dv/unit/sched` the move cases run in SMT1 on thread 0 with thread flushes only, the exact issue timing is checked only with ALU, multiply and load-hit producers, and a move that wrongly marks its register not ready is caught by `move_scene` and by the stall limit of the random move tests but not by `move_chain`. nh_rename.sv has 612 non-comment lines, about 470 without its assertions. |
 | Reconfiguration flush never meets a commit | `cap_change_commit_flush` asks for a commit of thread 3 within three edges of its reconfiguration flush, the case of review row TM-6, and fails because the case cannot occur. Every thread flush is asked for by the ROB head, which stops the thread's commit from that cycle, and reaches `flush_o` three cycles later at the earliest, so a thread's last commit is at least four cycles before its flush (asserted in every top-level test by `a_thread_flush_clear_of_commit`). The test stays in the list and in `dv/tests/known_issues.txt`. A cap change of a thread with an empty ROB is not flushed, as the Reconfiguration section states (review row RC-1, test `cap_change_empty_rob`). |
