@@ -127,6 +127,12 @@ proc nh_timed_values {values} {
   return $worst
 }
 
+proc nh_add_arrival {list_name pin} {
+  upvar $list_name arrivals
+  lappend arrivals {*}[nh_timed_values [list \
+    [get_property $pin arrival_max_rise] [get_property $pin arrival_max_fall]]]
+}
+
 proc nh_add_required {list_name pin} {
   upvar $list_name requireds
   foreach edge {rise fall} {
@@ -157,8 +163,7 @@ if {[info exists ::env(NH_JOINED_PARTS)]} {
     # A whole unit's boundary pins are already known from the through paths
     if {[info exists unit_inputs($instance)]} {
       foreach pin $unit_inputs($instance) {
-        lappend arrivals {*}[nh_timed_values [list \
-          [get_property $pin arrival_max_rise] [get_property $pin arrival_max_fall]]]
+        nh_add_arrival arrivals $pin
       }
       foreach pin $unit_outputs($instance) {
         nh_add_required requireds $pin
@@ -194,8 +199,7 @@ if {[info exists ::env(NH_JOINED_PARTS)]} {
           continue
         }
         if {[get_property $pin direction] eq "input"} {
-          lappend arrivals {*}[nh_timed_values [list \
-            [get_property $pin arrival_max_rise] [get_property $pin arrival_max_fall]]]
+          nh_add_arrival arrivals $pin
         } else {
           nh_add_required requireds $pin
         }
