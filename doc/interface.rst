@@ -39,6 +39,52 @@ Parameters
      - ``nh_st_req_t``, ``nh_st_rsp_t``
      - cache store request and answer
 
+``nh_pkg`` defines two values of ``Cfg``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Field of ``nh_cfg_t``
+     - ``NhCfgFull``
+     - ``NhCfgProof``
+   * - ``threads``
+     - 4
+     - 2
+   * - ``rob_entries``
+     - 192
+     - 8
+   * - ``lq_entries``
+     - 64
+     - 8
+   * - ``sq_entries``
+     - 48
+     - 8
+   * - ``sb_entries``
+     - 16
+     - 8
+   * - ``sched_half_entries``
+     - 32
+     - 8
+   * - ``int_pregs``, ``fp_pregs``
+     - 288, 224
+     - 24, 24
+   * - ``int_aregs``, ``fp_aregs``
+     - 32, 32
+     - 4, 4
+   * - ``ckpts``
+     - 16
+     - 4
+   * - ``shadows``
+     - 12
+     - 12
+   * - ``paddr_bits``
+     - 40
+     - 40
+
+Field widths stay those of the full size in both. At the proof size a uop may
+name only ``x0`` to ``x3`` and ``f0`` to ``f3``.
+
 Ports
 -----
 
@@ -129,7 +175,8 @@ Ports
      - in
      - ``nh_exec_result_t``
      - int0, int1, int2, fp. Completion, exception and branch outcome of
-       every uop issued on the port, at the cycle its latency class gives
+       every uop issued on the port, in the cycle its latency class gives
+       (see Execution results)
    * - ``exec_slot_req_i[4]``
      - in
      - ``nh_slot_req_t``
@@ -143,13 +190,17 @@ Ports
    * - ``addr_result_i[3]``
      - in
      - ``nh_addr_result_t``
-     - ld0, ld1, st, in pipe cycle 2 of a load (one cycle after issue).
-       Stores carry their data
+     - ld0, ld1, st, in pipe cycle 2 of a load (one cycle after issue),
+       with the ``size`` of the issue. The access must lie within one
+       aligned doubleword, and the unit reports any other address with
+       ``exc``. A store's ``data`` is its source register value, which the
+       block moves to the store's byte lanes
    * - ``load_result_o[3]``
      - out
      - ``nh_prf_write_t``
      - PRF writes from ld0 and ld1 in pipe cycle 4, and from the miss return
-       in cycle R+1
+       in cycle R+1. ``data`` is the loaded value, shifted down and extended
+       by the load's ``size`` and ``mem_unsigned``
    * - ``commit_o[4]``
      - out
      - ``nh_commit_t``
@@ -184,16 +235,17 @@ Ports
    * - ``ld_rsp_i[2]``
      - in
      - ``ld_rsp_t``
-     - answer in the next cycle: hit with data, miss or retry
+     - answer in the next cycle: hit, miss or retry. A hit carries the
+       aligned doubleword that holds the load
    * - ``ld_fill_i``
      - in
      - ``nh_ld_fill_t``
-     - miss data by LQ index, any order, one per cycle
+     - miss data by LQ index, any order, one per cycle. It is the aligned
+       doubleword that holds the load
    * - ``st_req_o``
      - out
      - ``st_req_t``
-     - store with SB slot, speculative bit, address, data and byte mask, from
-       a register
+     - store with SB slot, address, data and byte mask, from a register
    * - ``st_rsp_i``
      - in
      - ``st_rsp_t``
@@ -202,16 +254,6 @@ Ports
      - in
      - ``nh_st_done_t``
      - a store answered miss has performed, by slot, one per cycle
-   * - ``st_release_o``
-     - out
-     - ``Cfg.sb_entries``, 16
-     - one bit per SB slot, the speculative writes released in this cycle.
-       Decoded from registers only
-   * - ``st_kill_i``
-     - in
-     - ``Cfg.sb_entries``, 16
-     - one bit per SB slot, the speculative writes the cache discards in this
-       cycle
    * - ``inval_i``
      - in
      - ``nh_inval_t``
@@ -242,7 +284,8 @@ Port types
        (7), size, mem_unsigned
    * - ``nh_exec_result_t``
      - valid, thread, rob_idx, exc, cause, br_valid, br_mispredict, ckpt,
-       br_target (64)
+       br_target (64). ``br_valid`` is set only for a uop issued with
+       ``ckpt_valid``, so a direct jump reports ``br_valid`` = 0
    * - ``nh_slot_req_t``
      - valid, dst
    * - ``nh_addr_result_t``
@@ -252,7 +295,8 @@ Port types
      - valid, dst, data (64)
    * - ``nh_commit_t``
      - valid, thread, op, dst_areg, dst, old_dst, is_store, is_load, lq_idx,
-       sq_idx (7), marker_begin
+       sq_idx (7), marker_begin. ``is_store`` and ``is_load`` are set for
+       ``OP_STORE`` and ``OP_LOAD`` only, never for an AMO, LR or SC
    * - ``nh_flush_t``
      - valid, thread, kind (``FLUSH_BRANCH``, ``FLUSH_THREAD``), reason
        (``flush_reason_e``, 3), cause, ckpt, rob_idx, target (64)
@@ -265,7 +309,10 @@ Port types
    * - ``nh_ld_fill_t``
      - valid, lq_idx, data
    * - ``nh_st_req_t``
-     - valid, thread, slot (4), spec, paddr, mask (8), data
+     - valid, thread, slot (4), paddr, mask (8), data. ``paddr`` is the
+       doubleword address with bits 2:0 zero. ``data`` holds the store's
+       bytes in their byte lanes under ``mask``, and its other bytes are
+       undefined
    * - ``nh_st_rsp_t``
      - status, meaningful only in a cycle with a request
    * - ``nh_st_done_t``
@@ -280,6 +327,77 @@ Port types
      - valid, thread, load_pc (16), store_pc (16)
    * - ``nh_mdp_wait_t``
      - valid, group, sq_idx (7)
+
+The front end sets the port and latency classes of each uop by its op:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 22 30
+
+   * - Op
+     - Port class
+     - Latency class
+     - Issue port
+   * - ``OP_ALU``
+     - ``PORT_INT``
+     - ``LAT_1``
+     - int0, int1 or int2
+   * - ``OP_BRANCH``
+     - ``PORT_BRANCH``
+     - ``LAT_1``
+     - int0 or int1
+   * - ``OP_MUL``
+     - ``PORT_MULDIV``
+     - ``LAT_3``
+     - int2
+   * - ``OP_DIV``
+     - ``PORT_MULDIV``
+     - ``LAT_VAR``
+     - int2
+   * - ``OP_FP``
+     - ``PORT_FP``
+     - ``LAT_4``
+     - fp
+   * - ``OP_FPDIV``
+     - ``PORT_FP``
+     - ``LAT_VAR``
+     - fp
+   * - ``OP_LOAD``
+     - ``PORT_LOAD``
+     - not read
+     - ld0 or ld1
+   * - ``OP_STORE``
+     - ``PORT_STORE``
+     - not read
+     - st
+   * - ``OP_FENCE``
+     - any but ``PORT_NONE``
+     - ``LAT_1``
+     - int0 or int1
+   * - ``OP_AMO``, ``OP_LR``, ``OP_SC``
+     - ``PORT_MULDIV``
+     - ``LAT_VAR``
+     - int2
+   * - ``OP_MARKER``
+     - not read
+     - not read
+     - none
+   * - ``OP_SYSTEM``
+     - not read
+     - not read
+     - none, and only with ``fe_exc`` set
+
+A fence goes to int0 or int1 whatever its class. Every other uop is bound by
+its port class alone, so an AMO, LR or SC reaches int2 only with
+``PORT_MULDIV``, and it must be ``LAT_VAR`` there. On int0 to fp another fixed
+latency class is also accepted if the unit honours it, because the block books
+result cycles by the class it is given. On the load and store ports the class
+is not read, except that a ``LAT_VAR`` uop is not selected while a source is
+speculative. ``OP_SYSTEM`` without ``fe_exc`` must not be sent.
+
+A uop with ``fe_exc`` set takes a ROB entry only. It is complete with its
+exception from dispatch, takes no scheduler, LQ or SQ entry and never issues.
+At the ROB head it raises ``REASON_EXCEPTION`` with ``fe_cause`` as the cause.
 
 ``sq_idx`` is an SQ position: the SQ entry in bits 5:0 and a lap bit in bit 6.
 It is set once, when the uop is allocated, and every port below shows that
@@ -390,10 +508,15 @@ threads go on throughout, with no relation to ``done``.
 Execution results
 -----------------
 
-The execution units must honour each uop's latency class exactly: a uop of
-latency L selected in cycle S lets its dependents be selected in S+L. They drop
-every in-flight uop that a flush kills (branch mask bit of a flushed
-checkpoint, or the thread of a thread flush) from the cycle after the flush.
+The execution units must honour each uop's latency class exactly. A uop of
+latency L on ``issue_o`` in cycle I has its result on ``exec_result_i`` in
+cycle I+L-1, so a latency-1 result comes in its issue cycle, and its
+dependents can issue from cycle I+L. For example, a multiply (``LAT_3``)
+issued in cycle 10 reports in cycle 12, and an ``add`` that reads it can
+issue in cycle 13. A variable-latency result comes in the cycle of its grant.
+The units drop every in-flight uop that a flush kills (branch mask bit of a
+flushed checkpoint, or the thread of a thread flush) from the cycle after the
+flush.
 
 A load's ``addr_result_i`` must arrive exactly one cycle after its issue. A
 store's arrives whenever its unit has it, and carries the data.
@@ -415,53 +538,6 @@ that it does not hold.
 
 ``inval_i`` is ordered after every load read in the same cycle or earlier.
 ``atomic_wr_i`` is reported in the cycle the AMO or SC writes the line.
-
-Speculative stores
-------------------
-
-A store request with ``spec`` set is a speculative send (see Speculative
-sync-store reordering in *Newhaven-SMT microarchitecture specification*). The
-cache answers it like any other store, and its hit, or the done after its
-miss, makes a speculative write. The cache keeps that write hidden from every
-agent other than the writing thread: another thread's load, store or atomic
-write, another core, and the line's write-back all see the line without it.
-A load whose ``thread`` is the writing thread reads it. The SB sets the slot
-on ``st_release_o`` in the first cycle in which every older store of the
-thread has performed, which is the cycle after the last of them hits or is
-done. The mask comes from registers alone, and the cache must make the
-released writes visible at the start of that cycle, before it serves any
-access in it.
-
-Before another agent uses a line that holds speculative writes, the cache
-discards every speculative write on that line and sets their slots on
-``st_kill_i`` in the cycle of the discard. The agents that force a discard are
-a load, store or atomic write of another thread of this core, a request or
-invalidation from another core, and an eviction. A load request forces the
-discard also when the load takes its data from its own SQ or SB, because the
-request goes out beside that search. The discard takes effect at the end of
-its cycle. The writing thread's loads in that cycle still read the speculative
-bytes, and the access that forced it is served in that cycle or later with the
-line as it would be without them. Every write on the line that
-is not speculative is kept, including released writes and the writing
-thread's ordinary stores. Because every other agent forces a discard first, at
-most one thread's speculative writes sit on a line.
-
-Miss data returned for another thread's load, and the done of another
-thread's store, also force the discard on their line, because the LQ counts
-such a load as having read at the data's arrival. A store of another thread
-that meets, on its line, a speculative write made in the same cycle is
-answered retry, because that write cannot be named until the next cycle. A
-load of the writing thread to a line that holds its speculative writes is
-answered hit. A miss answer there would let a later discard take bytes that
-the load's SB search had already counted as performed.
-
-The cache names only slots whose speculative write was made in an earlier
-cycle, and never a slot in the cycle of its release or later. A speculative
-write made in the current cycle is applied after that cycle's discard and
-after every other access served in it. At reset the cache discards every
-speculative write without naming it. While every enable in NH_SPEC_CTRL is
-clear, no request has ``spec`` set, ``st_release_o`` stays 0, and
-``st_kill_i`` must be 0.
 
 Where requests meet
 -------------------
@@ -558,76 +634,6 @@ Where requests meet
      - Both are written, on separate ``load_result_o`` ports.
    * - Two load pipes requesting the same line in one cycle
      - The order is free. Each gets its own answer.
-   * - A release and another thread's or core's read of the line in the
-       release cycle
-     - The read sees the released write, because the cache makes it visible
-       at the start of the cycle. Nothing is killed, and the LQ, which
-       compared the other threads' loads at the speculative perform,
-       compares nothing now.
-   * - A load, store or request of another thread or core on a line with
-       speculative writes that are not released
-     - The cache kills every speculative write on the line in the cycle of
-       the access or earlier and serves the access without them, in that
-       cycle or later.
-   * - A kill and a load of the writing thread that reads the line in the
-       kill cycle
-     - The load reads the speculative bytes, and its SB search of that cycle
-       counts the slot as performed. From the next cycle the slot is waiting,
-       so a later load of the thread that overlaps it forwards from it or
-       fails to forward.
-   * - A kill and a ``st_done_i`` of the same slot
-     - Never in one cycle. The done makes the slot's speculative write, and
-       the cache can name the slot from the next cycle on.
-   * - A kill and a ``st_done_i`` of another slot of the same thread in one
-       cycle
-     - Both are taken. From the next cycle the done slot has performed and
-       the killed slot is waiting, so the killed slot is not released. If
-       the done slot was the thread's oldest entry that had not performed, it
-       is the held entry. The hold then ends as the done takes effect, or at
-       the release in the next cycle if the slot was sent speculatively.
-   * - A kill and a store request in one cycle
-     - The request is answered as the cache chooses. A write it makes in that
-       cycle is applied after the discard, is not named, and is kept,
-       speculative or not. Its slot is never a killed one, because the SB
-       sends no performed slot. A speculative request of the killed thread
-       that the SB chose in the kill cycle is dropped in the next cycle.
-   * - A kill and a release in one cycle
-     - Never of one slot. When they name two slots on one line, the released
-       write is visible from the start of the cycle and is kept, and only the
-       other is discarded.
-   * - The release of a chain
-     - Every speculative entry of a thread whose older entries have all
-       performed is released in the same cycle, one bit each on
-       ``st_release_o``. They count as performed from the next cycle and
-       leave in program order by the leaving rule.
-   * - A hit of an older store in cycle N and a younger speculative entry of
-       its thread
-     - The hit counts from N+1, so the younger entry is released in N+1 at
-       the earliest. The cache may still kill it in N but not from N+1.
-   * - A speculative request answered hit, or its done, in the cycle in which
-       its last older entry performs
-     - It is released in the next cycle. Its write is hidden only in the
-       cycle it is made, in which the cache cannot kill it and serves every
-       other access to the line without it.
-   * - A speculative request answered retry
-     - The slot stays waiting with its speculative bit clear and is not
-       counted as a send. It goes again as the retry candidate, speculatively
-       or in order, whichever rule then holds. A retry is no kill and does not
-       hold the thread.
-   * - An invalidation of a line with speculative writes
-     - The cache kills them in the cycle of ``inval_i`` or earlier, never
-       later. The LQ compares the invalidation with its loads as usual.
-   * - An eviction of a line with speculative writes
-     - The cache kills them in the eviction cycle and writes the line back
-       without them. It may instead keep the line.
-   * - An atomic write of another thread on a line with speculative writes
-     - The cache kills them in the cycle of ``atomic_wr_i`` or earlier, and
-       the AMO or SC reads and writes the line without them. The writing
-       thread's own AMO, LR or SC never meets them, because it waits until
-       every SB entry of its thread has performed and been released.
-   * - A thread flush while the thread has speculative entries
-     - Nothing changes in the SB. The entries are released or killed as
-       before.
 
 Memory-dependence predictor ports
 ---------------------------------
@@ -962,9 +968,9 @@ Reset
 
 While ``rst_ni`` is low, and during the build that follows it, no port accepts a
 transfer: ``fe_take_valid_o``, ``issue_o``, ``commit_o``, ``flush_o``,
-``resolve_o``, ``ld_req_o``, ``st_req_o``, ``st_release_o``, ``load_result_o``
-and ``exec_slot_gnt_o`` are all idle, and results, fills, dones, kills,
-invalidations and atomic writes are ignored. The testbench must not drive a fill
+``resolve_o``, ``ld_req_o``, ``st_req_o``, ``load_result_o`` and
+``exec_slot_gnt_o`` are all idle, and results, fills, dones, invalidations and
+atomic writes are ignored. The testbench must not drive a fill
 or a done that belongs to a request from before the reset. The reset also clears
 the commit report register. A reset that asserts after edge N and before edge
 N+1 drops the commits made at edge N, which are never reported. An AMO or SC
@@ -973,3 +979,156 @@ reset. In the first cycle after ``rst_ni`` rises the APB port works: a read
 returns the reset value and a write to a shadow register is stored.
 NH_STATUS.busy is set during the build, and a group offered in the first cycle
 after the build is taken.
+
+Planned work: speculative stores
+--------------------------------
+
+Speculative sync-store reordering is not built in this release. The block
+has no ``st_release_o`` or ``st_kill_i`` port and no ``spec`` field in
+``nh_st_req_t``, and it refuses NH_SPEC_CTRL and the NH_CNT_SPEC counters with
+PSLVERR. This section gives the interface that the feature will add.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port or type
+     - Change
+   * - ``nh_st_req_t``, ``st_req_o``
+     - ``spec`` (1), after ``slot``. Set on a speculative send
+   * - ``st_release_o``
+     - out, ``Cfg.sb_entries`` (16). One bit per SB slot, the speculative
+       writes released in this cycle. Decoded from registers only
+   * - ``st_kill_i``
+     - in, ``Cfg.sb_entries`` (16). One bit per SB slot, the speculative
+       writes the cache discards in this cycle
+   * - Reset
+     - ``st_release_o`` is 0 while ``rst_ni`` is low and during the build,
+       and ``st_kill_i`` is ignored
+   * - APB
+     - NH_SPEC_CTRL and NH_CNT_SPEC_SEND(t), NH_CNT_SPEC_KILL(t) and
+       NH_CNT_SPEC_RELEASE(t), see *Newhaven-SMT registers*
+
+A store request with ``spec`` set is a speculative send (see Speculative
+sync-store reordering in *Newhaven-SMT microarchitecture specification*). The
+cache answers it like any other store, and its hit, or the done after its
+miss, makes a speculative write. The cache keeps that write hidden from every
+agent other than the writing thread: another thread's load, store or atomic
+write, another core, and the line's write-back all see the line without it.
+A load whose ``thread`` is the writing thread reads it. The SB sets the slot
+on ``st_release_o`` in the first cycle in which every older store of the
+thread has performed, which is the cycle after the last of them hits or is
+done. The mask comes from registers alone, and the cache must make the
+released writes visible at the start of that cycle, before it serves any
+access in it.
+
+Before another agent uses a line that holds speculative writes, the cache
+discards every speculative write on that line and sets their slots on
+``st_kill_i`` in the cycle of the discard. The agents that force a discard are
+a load, store or atomic write of another thread of this core, a request or
+invalidation from another core, and an eviction. A load request forces the
+discard also when the load takes its data from its own SQ or SB, because the
+request goes out beside that search. The discard takes effect at the end of
+its cycle. The writing thread's loads in that cycle still read the speculative
+bytes, and the access that forced it is served in that cycle or later with the
+line as it would be without them. Every write on the line that
+is not speculative is kept, including released writes and the writing
+thread's ordinary stores. Because every other agent forces a discard first, at
+most one thread's speculative writes sit on a line.
+
+Miss data returned for another thread's load, and the done of another
+thread's store, also force the discard on their line, because the LQ counts
+such a load as having read at the data's arrival. A store of another thread
+that meets, on its line, a speculative write made in the same cycle is
+answered retry, because that write cannot be named until the next cycle. A
+load of the writing thread to a line that holds its speculative writes is
+answered hit. A miss answer there would let a later discard take bytes that
+the load's SB search had already counted as performed.
+
+The cache names only slots whose speculative write was made in an earlier
+cycle, and never a slot in the cycle of its release or later. A speculative
+write made in the current cycle is applied after that cycle's discard and
+after every other access served in it. At reset the cache discards every
+speculative write without naming it. While every enable in NH_SPEC_CTRL is
+clear, no request has ``spec`` set, ``st_release_o`` stays 0, and
+``st_kill_i`` must be 0.
+
+Where speculative requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A release and another thread's or core's read of the line in the
+       release cycle
+     - The read sees the released write, because the cache makes it visible
+       at the start of the cycle. Nothing is killed, and the LQ, which
+       compared the other threads' loads at the speculative perform,
+       compares nothing now.
+   * - A load, store or request of another thread or core on a line with
+       speculative writes that are not released
+     - The cache kills every speculative write on the line in the cycle of
+       the access or earlier and serves the access without them, in that
+       cycle or later.
+   * - A kill and a load of the writing thread that reads the line in the
+       kill cycle
+     - The load reads the speculative bytes, and its SB search of that cycle
+       counts the slot as performed. From the next cycle the slot is waiting,
+       so a later load of the thread that overlaps it forwards from it or
+       fails to forward.
+   * - A kill and a ``st_done_i`` of the same slot
+     - Never in one cycle. The done makes the slot's speculative write, and
+       the cache can name the slot from the next cycle on.
+   * - A kill and a ``st_done_i`` of another slot of the same thread in one
+       cycle
+     - Both are taken. From the next cycle the done slot has performed and
+       the killed slot is waiting, so the killed slot is not released. If
+       the done slot was the thread's oldest entry that had not performed, it
+       is the held entry. The hold then ends as the done takes effect, or at
+       the release in the next cycle if the slot was sent speculatively.
+   * - A kill and a store request in one cycle
+     - The request is answered as the cache chooses. A write it makes in that
+       cycle is applied after the discard, is not named, and is kept,
+       speculative or not. Its slot is never a killed one, because the SB
+       sends no performed slot. A speculative request of the killed thread
+       that the SB chose in the kill cycle is dropped in the next cycle.
+   * - A kill and a release in one cycle
+     - Never of one slot. When they name two slots on one line, the released
+       write is visible from the start of the cycle and is kept, and only the
+       other is discarded.
+   * - The release of a chain
+     - Every speculative entry of a thread whose older entries have all
+       performed is released in the same cycle, one bit each on
+       ``st_release_o``. They count as performed from the next cycle and
+       leave in program order by the leaving rule.
+   * - A hit of an older store in cycle N and a younger speculative entry of
+       its thread
+     - The hit counts from N+1, so the younger entry is released in N+1 at
+       the earliest. The cache may still kill it in N but not from N+1.
+   * - A speculative request answered hit, or its done, in the cycle in which
+       its last older entry performs
+     - It is released in the next cycle. Its write is hidden only in the
+       cycle it is made, in which the cache cannot kill it and serves every
+       other access to the line without it.
+   * - A speculative request answered retry
+     - The slot stays waiting with its speculative bit clear and is not
+       counted as a send. It goes again as the retry candidate, speculatively
+       or in order, whichever rule then holds. A retry is no kill and does not
+       hold the thread.
+   * - An invalidation of a line with speculative writes
+     - The cache kills them in the cycle of ``inval_i`` or earlier, never
+       later. The LQ compares the invalidation with its loads as usual.
+   * - An eviction of a line with speculative writes
+     - The cache kills them in the eviction cycle and writes the line back
+       without them. It may instead keep the line.
+   * - An atomic write of another thread on a line with speculative writes
+     - The cache kills them in the cycle of ``atomic_wr_i`` or earlier, and
+       the AMO or SC reads and writes the line without them. The writing
+       thread's own AMO, LR or SC never meets them, because it waits until
+       every SB entry of its thread has performed and been released.
+   * - A thread flush while the thread has speculative entries
+     - Nothing changes in the SB. The entries are released or killed as
+       before.
