@@ -5,7 +5,8 @@ Software sees the block through a 32-bit APB3 slave with a 12-bit byte address.
 Every register is one word at a word-aligned address. Writes land in shadow
 registers and change nothing until a write of 1 to NH_COMMIT, after which
 nh_reconfig applies the difference between shadow and live configuration. The C
-header ``sw/include/nh_regs.h`` gives the same names and values as ``nh_pkg``.
+header ``sw/include/nh_regs.h`` gives the same names and values as ``nh_pkg``,
+and also those of the planned registers at the end of this document.
 
 Register map
 ------------
@@ -55,11 +56,6 @@ are unmapped.
      - 0
      - bits 3:0, move elimination enable of threads 0 to 3. Bits 9:8,
        classes: 0 (integer and FP), 1 (integer only), 2 (FP only)
-   * - NH_SPEC_CTRL
-     - 0x018
-     - RW
-     - 0
-     - bits 3:0, speculative sync-store enable of threads 0 to 3
    * - NH_CAP_ROB(t)
      - 0x100 + 0x20 t
      - RW
@@ -123,21 +119,6 @@ are unmapped.
      - R
      - 0
      - predictor training requests dropped, 32 bits, wrapping
-   * - NH_CNT_SPEC_SEND(t)
-     - 0x400 + 0x10 t
-     - R
-     - 0
-     - speculative store requests answered hit or miss, 32 bits, wrapping
-   * - NH_CNT_SPEC_KILL(t)
-     - 0x404 + 0x10 t
-     - R
-     - 0
-     - speculatively performed stores killed by the cache, 32 bits, wrapping
-   * - NH_CNT_SPEC_RELEASE(t)
-     - 0x408 + 0x10 t
-     - R
-     - 0
-     - speculatively performed stores released, 32 bits, wrapping
 
 Reads of a shadow register return the shadow value, not the live one, so
 software reads back what it wrote even before NH_COMMIT. Bits above a field
@@ -188,10 +169,107 @@ eliminate commits with ``move`` clear, so only NH_CNT_COMMIT counts it. The Move
 elimination section of *Newhaven-SMT microarchitecture specification*
 describes which uops are moves and how the shared registers are counted.
 
-NH_SPEC_CTRL and the speculative store counters
------------------------------------------------
+NH_STATUS
+---------
 
-NH_SPEC_CTRL is applied at NH_COMMIT without stopping any thread, like
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - busy
+     - set from an accepted NH_COMMIT, and during the build after reset, until
+       every affected thread has restarted
+   * - 1
+     - done
+     - set when a change completes and when the build after reset ends.
+       Cleared by the next accepted NH_COMMIT
+   * - 2
+     - error
+     - set by any access answered with PSLVERR. Cleared by the next accepted
+       NH_COMMIT
+   * - 6:4
+     - mode
+     - the live SMT mode, in the encoding of NH_SMT_MODE
+   * - others
+     - 0
+     -
+
+Refused accesses
+----------------
+
+These accesses are answered with PSLVERR, leave every shadow register
+unchanged and set NH_STATUS.error:
+
+* any access to an unmapped address, including NH_SPEC_CTRL and the
+  NH_CNT_SPEC counters in this release;
+* a write to NH_STATUS or a counter;
+* a write of a reserved value: NH_SMT_MODE other than 1, 2 or 4 (or 4 when the
+  block is built with fewer than four threads), NH_DRAIN(t) = 3, or an
+  NH_MDP_CTRL interval of 1 to 7 or 25 to 31, or an NH_MOVE_CTRL class field
+  of 3;
+* a write to NH_COMMIT while NH_STATUS.busy is set, whether it writes 0 or 1.
+  The change in progress continues.
+
+A refused read returns 0. NH_SCHED_POLICY and the caps have no reserved
+values.
+
+Software sequence
+-----------------
+
+.. code-block:: c
+
+   nh_cfg_write(NH_SMT_MODE, SMT4);
+   nh_cfg_write(NH_CAP_ROB(2), 40);
+   nh_cfg_write(NH_DRAIN(1), DRAIN_REGION_RETAIN);
+   nh_cfg_write(NH_SCHED_POLICY, OCCUPANCY);
+   nh_cfg_write(NH_MDP_CTRL, NH_MDP_ENABLE(0) | NH_MDP_INTERVAL(12));
+   nh_cfg_write(NH_MOVE_CTRL, NH_MOVE_ENABLE(0) | NH_MOVE_CLASS(MOVE_CLASS_BOTH));
+   nh_cfg_write(NH_COMMIT, NH_COMMIT_GO);
+   while (!(nh_cfg_read(NH_STATUS) & NH_STATUS_DONE))
+     ;
+
+Planned work: NH_SPEC_CTRL and the speculative store counters
+-------------------------------------------------------------
+
+Speculative sync-store reordering is not built in this release, so the
+registers below are unmapped and every access to them is refused with
+PSLVERR. They will have these addresses and contents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 8 12 42
+
+   * - Name
+     - Address
+     - Access
+     - Reset
+     - Content
+   * - NH_SPEC_CTRL
+     - 0x018
+     - RW
+     - 0
+     - bits 3:0, speculative sync-store enable of threads 0 to 3
+   * - NH_CNT_SPEC_SEND(t)
+     - 0x400 + 0x10 t
+     - R
+     - 0
+     - speculative store requests answered hit or miss, 32 bits, wrapping
+   * - NH_CNT_SPEC_KILL(t)
+     - 0x404 + 0x10 t
+     - R
+     - 0
+     - speculatively performed stores killed by the cache, 32 bits, wrapping
+   * - NH_CNT_SPEC_RELEASE(t)
+     - 0x408 + 0x10 t
+     - R
+     - 0
+     - speculatively performed stores released, 32 bits, wrapping
+
+NH_SPEC_CTRL will be applied at NH_COMMIT without stopping any thread, like
 NH_MDP_CTRL. With a thread's bit set, the SB may send the thread's sync
 entries to the cache before its older stores have performed, as the
 Speculative sync-store reordering section of *Newhaven-SMT microarchitecture
@@ -211,66 +289,4 @@ where several are named. Each counter registers the events of a cycle and adds
 them one cycle later, so a read in cycle N+2 includes the events of cycle N.
 Sends less kills and releases is the number of the thread's slots that hold a
 speculative store, so the three agree once the thread's SB is empty. The
-gap at 0x40C + 0x10 t is unmapped.
-
-NH_STATUS
----------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 12 76
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 0
-     - busy
-     - set from an accepted NH_COMMIT, and during the build after reset, until
-       every affected thread has restarted
-   * - 1
-     - done
-     - set when a change completes. Cleared by the next accepted NH_COMMIT
-   * - 2
-     - error
-     - set by any access answered with PSLVERR. Cleared by the next accepted
-       NH_COMMIT
-   * - 6:4
-     - mode
-     - the live SMT mode, in the encoding of NH_SMT_MODE
-   * - others
-     - 0
-     -
-
-Refused accesses
-----------------
-
-These accesses are answered with PSLVERR, leave every shadow register
-unchanged and set NH_STATUS.error:
-
-* any access to an unmapped address;
-* a write to NH_STATUS or a counter;
-* a write of a reserved value: NH_SMT_MODE other than 1, 2 or 4 (or 4 when the
-  block is built with fewer than four threads), NH_DRAIN(t) = 3, or an
-  NH_MDP_CTRL interval of 1 to 7 or 25 to 31, or an NH_MOVE_CTRL class field
-  of 3;
-* a write to NH_COMMIT while NH_STATUS.busy is set. The change in progress
-  continues.
-
-A refused read returns 0. NH_SCHED_POLICY, NH_SPEC_CTRL and the caps have no
-reserved values.
-
-Software sequence
------------------
-
-.. code-block:: c
-
-   nh_cfg_write(NH_SMT_MODE, SMT4);
-   nh_cfg_write(NH_CAP_ROB(2), 40);
-   nh_cfg_write(NH_DRAIN(1), DRAIN_REGION_RETAIN);
-   nh_cfg_write(NH_SCHED_POLICY, OCCUPANCY);
-   nh_cfg_write(NH_MDP_CTRL, NH_MDP_ENABLE(0) | NH_MDP_INTERVAL(12));
-   nh_cfg_write(NH_MOVE_CTRL, NH_MOVE_ENABLE(0) | NH_MOVE_CLASS(MOVE_CLASS_BOTH));
-   nh_cfg_write(NH_SPEC_CTRL, NH_SPEC_ENABLE(0));
-   nh_cfg_write(NH_COMMIT, NH_COMMIT_GO);
-   while (!(nh_cfg_read(NH_STATUS) & NH_STATUS_DONE))
-     ;
+gap at 0x40C + 0x10 t stays unmapped.
