@@ -230,7 +230,12 @@ room in the next cycle.
 
 Thread select is round robin over threads with a group and room
 (ROUND_ROBIN), or picks the thread with the fewest uops in its ROB partition
-(OCCUPANCY), with ties broken round robin.
+(OCCUPANCY), with ties broken round robin. The round-robin pointer moves to the
+thread after the one taken, and only in a cycle with a take. OCCUPANCY reads
+each thread's ROB count from a register, to keep the ROB's answer off the
+select path. The count used in cycle N is the one the ROB held at the start of
+cycle N-1, plus the group allocated in R2 and the group taken in N-1. The
+commits of N-1 are not taken off yet.
 
 Rename, free lists and checkpoints
 ----------------------------------
@@ -442,6 +447,11 @@ in cycle 0, is fixed.
      - hit and forward outcome known. Poisoned uops selected in cycle 4 are
        suppressed at issue, and no poisoned uop is selected
 
+A load whose address result has ``exc`` set sends no cache request, searches
+nothing and completes with the exception. Its shadow is confirmed, not
+poisoned, so the dependents woken for it may issue with an unwritten source
+until the exception's flush kills them.
+
 Nothing poisoned leaves the block, so the execution units never see a replay
 kill. Poison clears the ready bit of every source that holds the shadow, returns
 issued entries that hold it to waiting, and marks their destinations not ready.
@@ -558,15 +568,6 @@ overlaps both. The youngest is the byte store, which does not cover the word, so
 the load fails to forward until both stores have performed and then reads the
 cache.
 
-An SB entry that has performed speculatively counts as performed in this
-search, and the cache returns its bytes to the loads of its own thread. The
-search reads the SB slot state as registered at the start of the cycle, and a
-kill takes effect at the end of its cycle in the SB and in the cache alike. A
-load that searches in the kill cycle therefore sees the entry performed and
-reads the speculative bytes from the cache, and one that searches later sees
-it waiting and fails to forward or forwards from it. A speculative perform
-wakes the loads waiting on a failed forward like any other perform.
-
 The SQ search is split over pipe cycles 3 and 4 to keep each cycle short. In
 cycle 3 every entry is compared with the load: older than the load, address
 written, same doubleword and overlapping bytes. The matches are registered as
@@ -594,6 +595,12 @@ that have already searched, including a load searching in that very cycle. A
 load that overlaps the store is marked, whatever its data came from. The ROB
 does not commit a marked load. When it reaches the head, nh_recover flushes the
 thread from that load and it is fetched again.
+
+A load sent back to wait for a re-send (it failed to forward, was answered
+retry or had its request held by a stale index) counts as not having searched
+from the cycle after its pipe cycle 4 until its re-send searches again. A late
+store address does not mark it in that time, and its re-send's search finds
+the store.
 
 We do not track which store a load forwarded from. A load that forwarded from
 a store between the late store and itself already has the right data, and
@@ -635,12 +642,14 @@ its thread has not yet completed. Otherwise the order is already TSO and nothing
 is done. This covers a completed load whose older store is still queued, since
 TSO lets a load pass an older store.
 
-A speculative perform is compared at the time of the perform, like an
-ordinary one, and neither its release nor its kill is compared. That is enough
-because the cache kills a speculative write before any other thread or core
-reads its line, so nobody else reads the line between the perform and the
-release. A read in the release cycle already sees the write. A mark made for
-a write that is later killed costs a needless flush and nothing else.
+Another thread's SB perform reaches the LQ on ``perform_o`` in the cycle after
+its hit or done, or two cycles after a done whose report is held (see Store
+buffer). It is compared then with every load that has read by the end of
+that cycle. A load that reads after the perform and no later than its report
+has the new data but can still be marked and flushed. For example, a store of
+thread 0 hits in cycle 20 and is reported in 21. A load of thread 1 to that
+line that reads in 21 behind an incomplete older load of its thread is marked,
+and it is fetched again although it read the new value.
 
 An atomic write of the load's own thread marks the thread's younger loads on
 that line, because they read the line before the atomic wrote it.
@@ -1824,8 +1833,8 @@ Store buffer
 
 The SB is one pool of 16 slots shared by the threads. Each slot holds its
 thread, address, data, byte mask, a mode bit (sync or region), its state
-(waiting, sent as a miss, performed), a speculative bit and a retain bit. A
-16x16 age matrix gives program order among a thread's slots. Stores enter at
+(waiting, sent as a miss, performed) and a retain bit. A 16x16 age matrix
+gives program order among a thread's slots. Stores enter at
 commit, one per cycle, into any free slot while the thread is under its SB
 cap, and leave in program order per thread.
 
@@ -1833,10 +1842,7 @@ A second 16x16 matrix, the block matrix, holds for each slot the older entries
 that must perform before it may be sent. Its row is written once, when the
 store enters, from the store's mode and a compare of its doubleword address and
 byte mask with every slot of its thread. After that the send logic only masks
-each row with the unperformed slots and never compares addresses. A third
-matrix, the overlap matrix, is written from the same compare at the same time.
-Its row holds the older entries of the thread whose bytes overlap the new
-store, whatever their mode, and only the speculative send rule reads it.
+each row with the unperformed slots and never compares addresses.
 
 Each thread has a committed region flag. The begin marker sets it at commit,
 and the end marker, a fence, AMO, LR, SC or a trap clears it. On entry a store
@@ -1903,11 +1909,6 @@ of cycle N. This gives the following timing:
 performed entry, by a hit or by a done, leaves at the end of the cycle after it
 performed, unless it is retained or an older entry of its thread stays.
 
-An entry that has performed speculatively counts as unperformed for every rule
-in the table above, and everywhere else in this specification that an SB entry
-must have performed, until it is released. The Speculative sync-store
-reordering section below gives its rules.
-
 To keep the answer off the long path, we prepare the choice from registered
 state for every answer. The thread of the request in flight comes last in the
 round robin, so if any other thread has an eligible entry, that pick does not
@@ -1928,8 +1929,11 @@ done.
 
 A committing store that finds no room (its thread at its cap, or the pool full)
 releases one retained entry. If the thread is at its cap, that is its own oldest
-entry when retained and performed. If the pool is full, it is the oldest
-retained, performed entry of any thread. The released entry leaves at the end of
+entry when retained and performed. If the pool is full and the thread is under
+its cap, it is again the thread's own oldest entry when retained and performed,
+and otherwise the retained, performed head of another thread in the
+lowest-numbered slot. The SB keeps no age across threads, so that head need not
+be the oldest retained entry. The released entry leaves at the end of
 that cycle and the store takes its slot at the same clock edge. (The store-buffer
 pipeline model lets the store enter one cycle later, so it does not check this
 same-edge reuse.) A thread's commit stalls on a full
@@ -1980,233 +1984,6 @@ The same program under DRAIN_REGION_RETAIN keeps B after it performs, because
 its retain bit is set. A load of B's line forwards from it. The end marker
 clears every retain bit of the thread, including A's, so A leaves as soon as it
 performs, even though it performs after the region has ended.
-
-Speculative sync-store reordering
----------------------------------
-
-A sync entry waits for every older entry of its thread, so under TSO one store
-miss holds up every store behind it. With speculative sync-store reordering the
-SB may write a sync entry into the cache before its older entries have
-performed. A sync store that hits then no longer waits behind the miss, and one
-that misses starts its line fetch at once. The cache keeps such a speculative
-write hidden from every agent other than the writing thread until the SB
-releases it, which happens once every older store of the thread has performed.
-If another agent needs the line first, the cache discards the write and
-reports a kill, and the SB sends the store again. Nothing in the pipeline rolls
-back. The store stays in its SB slot until it is released, and only its write
-in the cache is undone. The cache's side, including which accesses force a
-kill and in which cycle, is specified in the Speculative stores section of
-*Newhaven-SMT interface*.
-
-NH_SPEC_CTRL has an enable bit per thread, taken at NH_COMMIT without a
-quiesce. Reset clears every enable, and with every enable clear the block
-behaves exactly as without the feature. Reset also clears every speculative
-bit and hold, and the cache then discards its speculative writes without
-naming them on ``st_kill_i``.
-
-Speculative sends
-~~~~~~~~~~~~~~~~~
-
-An entry is visible when it has performed and its speculative bit is clear. A
-sync entry in the waiting state is eligible for a speculative send when its
-ordinary rule fails and all of these hold:
-
-* its thread's enable is set in the live NH_SPEC_CTRL;
-* every older entry in its overlap row is visible;
-* its thread is not held after a kill.
-
-Region entries are never sent speculatively. Under DRAIN_STRICT every entry is
-a sync entry and can be. The older overlapping entries must be visible, and
-not merely performed speculatively or out as a speculative miss. Otherwise a
-younger store to the same bytes could still be out as a miss when the older
-one is killed, its done would then write the line first, and the older store,
-sent again, would end up on top. A thread therefore never holds two
-unreleased speculative writes to the same bytes.
-
-The port's rules do not change. Threads take turns, and the chosen thread's
-oldest eligible entry goes first, whether it is eligible by its ordinary rule
-or speculatively. An entry that is eligible by its ordinary rule is always
-older than every entry of its thread that is eligible only speculatively,
-because an unsent sync entry blocks every younger entry under both ordinary
-rules. An ordinary send therefore never waits behind a speculative one of its
-thread. In the hit pick a speculative request in flight counts as performed
-speculatively, so an entry that waited on it can follow it only as a
-speculative send.
-
-A request carries ``spec`` = 1 when its entry is eligible only speculatively.
-The answers work as for any store. A hit performs the entry and sets its
-speculative bit. A miss leaves it sent as a miss with the bit set, and the
-done performs it speculatively. The done does so even when every older entry
-has performed while the request waited for its line, because the cache made
-the write as the request said. A retry leaves the slot waiting with the bit
-clear. The retried entry is still the oldest eligible entry of its thread, so
-when the thread is served again it goes first, by whichever rule then holds,
-and the thread's younger speculative candidates wait behind it. A retry is not
-a send, not a kill, and does not hold the thread.
-
-Two views
-~~~~~~~~~
-
-A speculatively performed entry is performed for its own thread and unperformed
-for every ordering rule.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Rule
-     - The entry counts as
-   * - its own thread's loads (the cache returns its bytes) and the SB's
-       forwarding search
-     - performed
-   * - the release of a younger speculative entry of its thread
-     - performed
-   * - the ordinary send rules (any older entry for a sync entry, an older
-       sync or overlapping entry for a region entry)
-     - unperformed
-   * - the overlap row of a speculative send
-     - unperformed
-   * - the leaving rule
-     - unperformed
-   * - the commit or selection of a fence, AMO, LR or SC, and the flush and
-       redirect of a trap
-     - unperformed
-   * - the drained summary of the thread
-     - unperformed
-   * - the quiesce of a reconfiguration and the 256-cycle bound
-     - unperformed
-
-The LQ is told of a speculative perform on ``perform_o`` like any other and
-compares the other threads' loads with it then. A release or a kill is not
-reported. A region end by an end marker needs nothing more. The stores after
-it are sync entries and wait under the ordinary sync rule. A speculative entry
-is never retained, because only region stores set their retain bit.
-
-Release
-~~~~~~~
-
-A speculatively performed entry is released in the first cycle in which every
-older entry of its thread has performed, speculatively or not. That is the
-cycle after the hit or done of the last older entry, or the cycle after the
-entry's own hit or done if its older entries had all performed by then. Its
-bit is set on ``st_release_o`` in that cycle. Each bit comes from the slot's
-age row and the registered performed and speculative bits alone, so the mask
-depends on no input of the cycle, and the cache has it early enough to make
-the writes visible before it serves any access. Every older speculative entry
-meets the same condition in that cycle, so a chain of speculative entries is
-released together. From the next cycle the speculative bit is clear and the
-entry counts as performed for every rule. It leaves by the ordinary leaving
-rule, at the end of the cycle after its release at the earliest. This release
-of a speculative entry is not the release of a retained entry described in the
-Store buffer section.
-
-The cache cannot kill a write in the cycle it is made, nor in its release
-cycle. An entry whose older entries have all performed by its own hit or done
-is therefore hidden only in that one cycle and is never killed.
-
-Kill and hold
-~~~~~~~~~~~~~
-
-The cache sets a slot's bit on ``st_kill_i`` in the cycle in which it discards
-the slot's write. The kill takes effect at the end of that cycle. From the next
-cycle the slot is waiting again with its speculative bit clear, keeps its
-address, data and mask, and is sent again under the rules above. A slot named
-on ``st_kill_i`` must have performed speculatively in an earlier cycle and must
-not be released in the kill cycle, and nh_sb asserts both. A done of one slot
-and a kill of another in the same cycle are both taken. A load of another
-thread sends its cache request beside its SQ and SB search, so the cache kills
-a speculative write on its line even when the load takes its data from its own
-SQ or SB.
-
-A kill of any slot of a thread holds the thread. The SB records as the held
-entry the thread's oldest entry that has not performed, speculatively or not,
-at the start of the kill cycle. There is always one, because the killed slot
-is not being released. Every older entry is visible from the next cycle,
-because any of them that performed speculatively is released in the kill
-cycle at the latest. The hold ends when the held entry is visible, as the
-choice sees it, and until then the thread sends nothing speculatively. A kill
-while the thread is held keeps the same held entry.
-
-The held entry is waiting, out as an ordinary miss, or out as a speculative
-miss. A waiting entry is eligible by its ordinary rule and is sent in order.
-For a waiting entry or an ordinary miss the hold ends with its hit or done. A
-speculative miss performs speculatively at its done and is released in the
-next cycle, and the hold ends with the release.
-
-The choice made in the kill cycle does not see the kill, so a speculative
-request of the thread chosen then is dropped in the next cycle, in the same
-way as a request behind a held done report. The slot stays waiting, the port
-is idle in that cycle, and no thread is passed over.
-
-Each kill therefore moves the thread's oldest store forward before the thread
-speculates again, and a line that another core keeps taking cannot starve it.
-While the thread's oldest store that is not visible stays the same, the thread
-takes at most its SB cap less one kills. After the first of them it sends
-nothing speculatively until that store is visible, so only entries that were
-already speculative then can be killed, and the oldest store itself never is.
-If it was sent speculatively, it is released in the cycle after its own hit or
-done, and the cache can kill it in neither cycle. The bound rests on the
-release coming in that very cycle. With a cycle between, the oldest store
-could be killed after its speculative perform, and the bound would not hold
-(the Drain-rule models section gives the case).
-
-A flush never touches the SB, so speculative entries are released or killed
-after a flush of their thread as before it. Clearing a thread's enable stops
-new speculative sends only. The SB goes on sending, releasing and killing
-during a quiesce as at any other time, so a quiesced thread may still send
-speculatively. The quiesce waits for its speculative entries like any other
-unperformed entry, so the rebuild never finds one, and the 256-cycle bound
-counts from the last ordinary perform or release of an affected thread.
-
-For example, thread 0 runs ``sd X; sd Y; sd Z`` under DRAIN_STRICT with
-speculation enabled, on three lines. X is sent in cycle 10 and misses. Y is
-sent speculatively in 11 and hits, and Z likewise in 12. X's done comes in
-160, so X counts as performed from 161 and leaves at its end. Y and Z are
-released together in 161 and leave at the end of 162. If another core instead
-asks for Y's line in 100, the cache discards Y and kills it in 100. Y is
-waiting from 101, Z stays speculative, and X is the held entry. Y goes out in
-order in 162 and hits, and Z is released in 163. In neither run can another
-agent see Y or Z before X, or Z before Y.
-
-In a second run Y and Z are both sent speculatively and miss, and X's done
-comes in 160. A fourth store W to another line is then sent speculatively and
-hits, and a load of thread 1 kills it in 170. Y is the oldest entry that has
-not performed, so it is the held entry, still out as a miss. Y's done in 180
-performs it speculatively, and Y is released in 181. From 182 the hold is
-over, and W may go out speculatively again.
-
-Counters and unit ports
-~~~~~~~~~~~~~~~~~~~~~~~
-
-nh_sb keeps three counters per thread, read as NH_CNT_SPEC_SEND(t),
-NH_CNT_SPEC_KILL(t) and NH_CNT_SPEC_RELEASE(t) (see *Newhaven-SMT
-registers*). They count the thread's speculative requests answered hit or
-miss, its killed slots and its released slots, so for each thread the sends
-less the kills and releases equal its slots with the speculative bit set. A
-dropped or retried request is not a send.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Name
-     - Meaning
-   * - ``nh_st_req_t.spec``
-     - 1 bit after ``slot``, the speculative bit of the request
-   * - ``nh_spec_ctrl_t``
-     - ``enable`` (``MaxThreads`` bits), as ``spec`` in ``nh_regcfg_t`` and
-       ``nh_live_t``
-   * - ``st_release_o``, ``st_kill_i`` of nh_sb and nh_smt
-     - ``logic [Cfg.sb_entries-1:0]``, one bit per slot
-   * - ``cnt_spec_send_o[T]``, ``cnt_spec_kill_o[T]``,
-       ``cnt_spec_release_o[T]`` of nh_sb
-     - ``spec_cnt_t`` (32 bits), to ``cnt_spec_send_i``, ``cnt_spec_kill_i``
-       and ``cnt_spec_release_i`` of nh_regs
-   * - ``NH_SPEC_CTRL``, ``SpecCtrlEnableLsb``
-     - 12'h018 and 0
-   * - ``NH_SPEC_COUNTER_BASE``, ``NH_CNT_SPEC_SEND_OFS``,
-       ``NH_CNT_SPEC_KILL_OFS``, ``NH_CNT_SPEC_RELEASE_OFS``
-     - 12'h400, 12'h000, 12'h004 and 12'h008, with ``NH_COUNTER_STRIDE``
 
 Commit
 ------
@@ -2361,14 +2138,18 @@ Reconfiguration
 APB writes land in shadow registers. A write of 1 to NH_COMMIT starts
 nh_reconfig, which compares the shadow with the live configuration. A change of
 SMT mode affects every thread active before or after. A cap change affects only
-its thread, and only while that thread is active in the mode. A thread outside
-the mode has no partition in use, so its new cap is taken without stopping it.
+its thread, and only while that thread is active in the mode. It is a change of
+the clamped cap, so a write that leaves the clamped cap as it is stops nothing.
+A thread outside the mode has no partition in use, so its new cap is taken
+without stopping it.
 A scheduling-policy change applies at once, and a drain-policy
 change is handed to nh_sb, which applies it at the thread's next region
 boundary.
 
-For each affected thread, nh_reconfig stops rename and lets commit run. Four
-cycles after the stop and after the thread's last store commit, the rename
+For each affected thread, nh_reconfig stops rename and lets commit run. The
+thread's groups can still be taken in the cycle of the accepted NH_COMMIT
+access and in the next one, and none after that. Four cycles after the stop
+and after the thread's last store commit, the rename
 pipeline has emptied into the ROB, and if no store is left in the ROB the
 thread is flushed from its ROB head at that point. Its SB entries need not have
 performed, because they hold committed stores only. A store that stays in the
@@ -2408,14 +2189,10 @@ RMT read of the mark to be counted, one cycle after the read.
 
 With move elimination, a continuing thread's new list holds its quota less the
 distinct registers its RMT holds (see Move elimination). NH_MOVE_CTRL applies
-at NH_COMMIT like NH_MDP_CTRL and affects no thread. So does NH_SPEC_CTRL.
+at NH_COMMIT like NH_MDP_CTRL and affects no thread.
 
 The whole change must end within 256 cycles of the later of NH_COMMIT and the
 last affected store performing.
-
-Wherever this section waits for an SB entry to perform, a speculatively
-performed entry has not performed until it is released (see Speculative
-sync-store reordering).
 
 For example, take SMT4 to SMT2 with thread 2 inside a retaining region that
 fills its four slots. Every partition changes, so all four threads stop
@@ -2440,9 +2217,9 @@ clear.
 After reset the same rebuild as for a reconfiguration runs for the default
 configuration. While ``rst_ni`` is low and during that build, no port accepts a
 transfer: no group is taken, nothing issues, no commit, flush, load request or
-store request is driven, ``st_release_o`` is 0, and results, fills, dones,
-kills, invalidations and atomic writes are ignored. PREADY is low while
-``rst_ni`` is low, so no APB transfer completes in reset. During the build the
+store request is driven, and results, fills, dones, invalidations and atomic
+writes are ignored. PREADY is low while ``rst_ni`` is low, so no APB transfer
+completes in reset. During the build the
 APB port works, NH_STATUS reads busy, and a write to NH_COMMIT is refused like
 any commit while busy.
 
@@ -2482,7 +2259,7 @@ Drain-rule models
 -----------------
 
 Before the SB's region logic was written, we model-checked the drain rules in
-rumur with two models, and before its speculative logic was written we added a
+rumur with two models, and for its planned speculative logic we added a
 third. ``make model`` (``make -C model``) runs all three. Each must finish
 within five minutes, and a run that times out fails. The last run of
 ``make model`` gave these figures, with the machine at a load of about 15 on
@@ -2668,9 +2445,10 @@ The models were cut down until they finished in time on a loaded machine.
 * Because the release is made in the step of the perform, no entry is ever
   due for release when a kill comes. The oldest entry that has not performed
   is then always the oldest that is not visible, which the model checks at
-  every kill, so it cannot tell the two apart. In the RTL they differ in the
-  release cycle of the oldest entry, and the rules hold the oldest entry that
-  has not performed.
+  every kill, so it cannot tell the two apart. Under the rules of the
+  Speculative sync-store reordering section they differ in the release cycle
+  of the oldest entry, and the rules hold the oldest entry that has not
+  performed.
 * Core 1 of ``nh_spec_store`` runs no loads. In an earlier version of the
   model an observer of two loads there took it from about 120,000 states to
   2.2 million, close to the time limit, so TSO against another core is
@@ -2795,3 +2573,265 @@ Each counterexample the models produced is a directed test for the testbench.
      - Thread 1's first four stores take the free slots. Each of the last four
        releases thread 0's oldest retained entry and takes its slot in the same
        cycle.
+
+Planned work
+------------
+
+Speculative sync-store reordering is specified below but is not built in this
+release. nh_sb has no speculative bit, overlap matrix, release or kill, the
+block has no ``st_release_o`` or ``st_kill_i`` port and no ``spec`` field in
+``nh_st_req_t``, and nh_regs refuses NH_SPEC_CTRL and the NH_CNT_SPEC counters
+with PSLVERR. Everywhere else in this specification an SB entry performs only
+by an ordinary hit or done. The drain model ``nh_spec_store`` (see Drain-rule
+models) checks the rules of this section.
+
+Speculative sync-store reordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A sync entry waits for every older entry of its thread, so under TSO one store
+miss holds up every store behind it. With speculative sync-store reordering the
+SB may write a sync entry into the cache before its older entries have
+performed. A sync store that hits then no longer waits behind the miss, and one
+that misses starts its line fetch at once. The cache keeps such a speculative
+write hidden from every agent other than the writing thread until the SB
+releases it, which happens once every older store of the thread has performed.
+If another agent needs the line first, the cache discards the write and
+reports a kill, and the SB sends the store again. Nothing in the pipeline rolls
+back. The store stays in its SB slot until it is released, and only its write
+in the cache is undone. The cache's side, including which accesses force a
+kill and in which cycle, is specified in the Planned work section of
+*Newhaven-SMT interface*.
+
+NH_SPEC_CTRL has an enable bit per thread, taken at NH_COMMIT without a
+quiesce. Reset clears every enable, and with every enable clear the block
+behaves exactly as without the feature. Reset also clears every speculative
+bit and hold, and the cache then discards its speculative writes without
+naming them on ``st_kill_i``.
+
+Speculative sends
+^^^^^^^^^^^^^^^^^
+
+Each SB slot has a speculative bit, and nh_sb keeps a third 16x16 matrix, the
+overlap matrix. Its row is written when a store enters, from the same compare
+as the block matrix, and holds the older entries of the thread whose bytes
+overlap the new store, whatever their mode. Only the speculative send rule
+reads it.
+
+An entry is visible when it has performed and its speculative bit is clear. A
+sync entry in the waiting state is eligible for a speculative send when its
+ordinary rule fails and all of these hold:
+
+* its thread's enable is set in the live NH_SPEC_CTRL;
+* every older entry in its overlap row is visible;
+* its thread is not held after a kill.
+
+Region entries are never sent speculatively. Under DRAIN_STRICT every entry is
+a sync entry and can be. The older overlapping entries must be visible, and
+not merely performed speculatively or out as a speculative miss. Otherwise a
+younger store to the same bytes could still be out as a miss when the older
+one is killed, its done would then write the line first, and the older store,
+sent again, would end up on top. A thread therefore never holds two
+unreleased speculative writes to the same bytes.
+
+The port's rules do not change. Threads take turns, and the chosen thread's
+oldest eligible entry goes first, whether it is eligible by its ordinary rule
+or speculatively. An entry that is eligible by its ordinary rule is always
+older than every entry of its thread that is eligible only speculatively,
+because an unsent sync entry blocks every younger entry under both ordinary
+rules. An ordinary send therefore never waits behind a speculative one of its
+thread. In the hit pick a speculative request in flight counts as performed
+speculatively, so an entry that waited on it can follow it only as a
+speculative send.
+
+A request carries ``spec`` = 1 when its entry is eligible only speculatively.
+The answers work as for any store. A hit performs the entry and sets its
+speculative bit. A miss leaves it sent as a miss with the bit set, and the
+done performs it speculatively. The done does so even when every older entry
+has performed while the request waited for its line, because the cache made
+the write as the request said. A retry leaves the slot waiting with the bit
+clear. The retried entry is still the oldest eligible entry of its thread, so
+when the thread is served again it goes first, by whichever rule then holds,
+and the thread's younger speculative candidates wait behind it. A retry is not
+a send, not a kill, and does not hold the thread.
+
+Two views
+^^^^^^^^^
+
+A speculatively performed entry is performed for its own thread and unperformed
+for every ordering rule, here and in every other section that waits for an SB
+entry to perform, until it is released.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - The entry counts as
+   * - its own thread's loads (the cache returns its bytes) and the SB's
+       forwarding search
+     - performed
+   * - the release of a younger speculative entry of its thread
+     - performed
+   * - the ordinary send rules (any older entry for a sync entry, an older
+       sync or overlapping entry for a region entry)
+     - unperformed
+   * - the overlap row of a speculative send
+     - unperformed
+   * - the leaving rule
+     - unperformed
+   * - the commit or selection of a fence, AMO, LR or SC, and the flush and
+       redirect of a trap
+     - unperformed
+   * - the drained summary of the thread
+     - unperformed
+   * - the quiesce of a reconfiguration and the 256-cycle bound
+     - unperformed
+
+The LQ is told of a speculative perform on ``perform_o`` like any other, in
+the cycle after its hit or done (see Snoop and the TSO rule), and compares the
+other threads' loads with it then. A release or a kill is not reported or
+compared. That is enough because the cache kills a speculative write before
+any other thread or core reads its line, so nobody else reads the line between
+the perform and the release. A read in the release cycle already sees the
+write. A mark made for a write that is later killed costs a needless flush and
+nothing else.
+
+An SB entry that has performed speculatively counts as performed in the SB's
+forwarding search, and the cache returns its bytes to the loads of its own
+thread. The search reads the SB slot state as registered at the start of the
+cycle, and a kill takes effect at the end of its cycle in the SB and in the
+cache alike. A load that searches in the kill cycle therefore sees the entry
+performed and reads the speculative bytes from the cache, and one that
+searches later sees it waiting and fails to forward or forwards from it. A
+speculative perform wakes the loads waiting on a failed forward like any other
+perform.
+
+A region end by an end marker needs nothing more. The stores after it are sync
+entries and wait under the ordinary sync rule. A speculative entry is never
+retained, because only region stores set their retain bit.
+
+Release
+^^^^^^^
+
+A speculatively performed entry is released in the first cycle in which every
+older entry of its thread has performed, speculatively or not. That is the
+cycle after the hit or done of the last older entry, or the cycle after the
+entry's own hit or done if its older entries had all performed by then. Its
+bit is set on ``st_release_o`` in that cycle. Each bit comes from the slot's
+age row and the registered performed and speculative bits alone, so the mask
+depends on no input of the cycle, and the cache has it early enough to make
+the writes visible before it serves any access. Every older speculative entry
+meets the same condition in that cycle, so a chain of speculative entries is
+released together. From the next cycle the speculative bit is clear and the
+entry counts as performed for every rule. It leaves by the ordinary leaving
+rule, at the end of the cycle after its release at the earliest. This release
+of a speculative entry is not the release of a retained entry described in the
+Store buffer section.
+
+The cache cannot kill a write in the cycle it is made, nor in its release
+cycle. An entry whose older entries have all performed by its own hit or done
+is therefore hidden only in that one cycle and is never killed.
+
+Kill and hold
+^^^^^^^^^^^^^
+
+The cache sets a slot's bit on ``st_kill_i`` in the cycle in which it discards
+the slot's write. The kill takes effect at the end of that cycle. From the next
+cycle the slot is waiting again with its speculative bit clear, keeps its
+address, data and mask, and is sent again under the rules above. A slot named
+on ``st_kill_i`` must have performed speculatively in an earlier cycle and must
+not be released in the kill cycle, and nh_sb asserts both. A done of one slot
+and a kill of another in the same cycle are both taken. A load of another
+thread sends its cache request beside its SQ and SB search, so the cache kills
+a speculative write on its line even when the load takes its data from its own
+SQ or SB.
+
+A kill of any slot of a thread holds the thread. The SB records as the held
+entry the thread's oldest entry that has not performed, speculatively or not,
+at the start of the kill cycle. There is always one, because the killed slot
+is not being released. Every older entry is visible from the next cycle,
+because any of them that performed speculatively is released in the kill
+cycle at the latest. The hold ends when the held entry is visible, as the
+choice sees it, and until then the thread sends nothing speculatively. A kill
+while the thread is held keeps the same held entry.
+
+The held entry is waiting, out as an ordinary miss, or out as a speculative
+miss. A waiting entry is eligible by its ordinary rule and is sent in order.
+For a waiting entry or an ordinary miss the hold ends with its hit or done. A
+speculative miss performs speculatively at its done and is released in the
+next cycle, and the hold ends with the release.
+
+The choice made in the kill cycle does not see the kill, so a speculative
+request of the thread chosen then is dropped in the next cycle, in the same
+way as a request behind a held done report. The slot stays waiting, the port
+is idle in that cycle, and no thread is passed over.
+
+Each kill therefore moves the thread's oldest store forward before the thread
+speculates again, and a line that another core keeps taking cannot starve it.
+While the thread's oldest store that is not visible stays the same, the thread
+takes at most its SB cap less one kills. After the first of them it sends
+nothing speculatively until that store is visible, so only entries that were
+already speculative then can be killed, and the oldest store itself never is.
+If it was sent speculatively, it is released in the cycle after its own hit or
+done, and the cache can kill it in neither cycle. The bound rests on the
+release coming in that very cycle. With a cycle between, the oldest store
+could be killed after its speculative perform, and the bound would not hold
+(the Drain-rule models section gives the case).
+
+A flush never touches the SB, so speculative entries are released or killed
+after a flush of their thread as before it. Clearing a thread's enable stops
+new speculative sends only. The SB goes on sending, releasing and killing
+during a quiesce as at any other time, so a quiesced thread may still send
+speculatively. The quiesce waits for its speculative entries like any other
+unperformed entry, so the rebuild never finds one, and the 256-cycle bound
+counts from the last ordinary perform or release of an affected thread.
+
+For example, thread 0 runs ``sd X; sd Y; sd Z`` under DRAIN_STRICT with
+speculation enabled, on three lines. X is sent in cycle 10 and misses. Y is
+sent speculatively in 11 and hits, and Z likewise in 12. X's done comes in
+160, so X counts as performed from 161 and leaves at its end. Y and Z are
+released together in 161 and leave at the end of 162. If another core instead
+asks for Y's line in 100, the cache discards Y and kills it in 100. Y is
+waiting from 101, Z stays speculative, and X is the held entry. Y goes out in
+order in 162 and hits, and Z is released in 163. In neither run can another
+agent see Y or Z before X, or Z before Y.
+
+In a second run Y and Z are both sent speculatively and miss, and X's done
+comes in 160. A fourth store W to another line is then sent speculatively and
+hits, and a load of thread 1 kills it in 170. Y is the oldest entry that has
+not performed, so it is the held entry, still out as a miss. Y's done in 180
+performs it speculatively, and Y is released in 181. From 182 the hold is
+over, and W may go out speculatively again.
+
+Counters and unit ports
+^^^^^^^^^^^^^^^^^^^^^^^
+
+nh_sb keeps three counters per thread, read as NH_CNT_SPEC_SEND(t),
+NH_CNT_SPEC_KILL(t) and NH_CNT_SPEC_RELEASE(t) (see *Newhaven-SMT
+registers*). They count the thread's speculative requests answered hit or
+miss, its killed slots and its released slots, so for each thread the sends
+less the kills and releases equal its slots with the speculative bit set. A
+dropped or retried request is not a send.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Name
+     - Meaning
+   * - ``nh_st_req_t.spec``
+     - 1 bit after ``slot``, the speculative bit of the request
+   * - ``nh_spec_ctrl_t``
+     - ``enable`` (``MaxThreads`` bits), as ``spec`` in ``nh_regcfg_t`` and
+       ``nh_live_t``
+   * - ``st_release_o``, ``st_kill_i`` of nh_sb and nh_smt
+     - ``logic [Cfg.sb_entries-1:0]``, one bit per slot
+   * - ``cnt_spec_send_o[T]``, ``cnt_spec_kill_o[T]``,
+       ``cnt_spec_release_o[T]`` of nh_sb
+     - ``spec_cnt_t`` (32 bits), to ``cnt_spec_send_i``, ``cnt_spec_kill_i``
+       and ``cnt_spec_release_i`` of nh_regs
+   * - ``NH_SPEC_CTRL``, ``SpecCtrlEnableLsb``
+     - 12'h018 and 0
+   * - ``NH_SPEC_COUNTER_BASE``, ``NH_CNT_SPEC_SEND_OFS``,
+       ``NH_CNT_SPEC_KILL_OFS``, ``NH_CNT_SPEC_RELEASE_OFS``
+     - 12'h400, 12'h000, 12'h004 and 12'h008, with ``NH_COUNTER_STRIDE``
