@@ -9,7 +9,6 @@
 #define NH_STATUS       0x00Cu
 #define NH_MDP_CTRL     0x010u
 #define NH_MOVE_CTRL    0x014u
-#define NH_SPEC_CTRL    0x018u
 
 /* Per-thread shadow registers */
 #define NH_THREAD_BASE   0x100u
@@ -51,7 +50,9 @@
 #define NH_CNT_MDP_STORE_WAIT(t)   NH_MDP_COUNTER_REG(t, NH_CNT_MDP_STORE_WAIT_OFS)
 #define NH_CNT_MDP_TRAIN_DROP(t)   NH_MDP_COUNTER_REG(t, NH_CNT_MDP_TRAIN_DROP_OFS)
 
-/* Per-thread speculative store counters, read only, with the same stride */
+/* Planned speculative store registers. The block is built without them and
+   refuses every access to them with PSLVERR. */
+#define NH_SPEC_CTRL            0x018u
 #define NH_SPEC_COUNTER_BASE    0x400u
 #define NH_CNT_SPEC_SEND_OFS    0x000u
 #define NH_CNT_SPEC_KILL_OFS    0x004u
@@ -92,7 +93,7 @@
 #define NH_MOVE_CLASS_MASK  (0x3u << NH_MOVE_CLASS_SHIFT)
 #define NH_MOVE_CLASS(c)    (((unsigned)(c) << NH_MOVE_CLASS_SHIFT) & NH_MOVE_CLASS_MASK)
 
-/* NH_SPEC_CTRL fields */
+/* NH_SPEC_CTRL fields, planned */
 #define NH_SPEC_ENABLE_MASK 0xFu
 #define NH_SPEC_ENABLE(t)   (1u << (unsigned)(t))
 
