@@ -387,9 +387,9 @@ The front end sets the port and latency classes of each uop by its op:
      - not read
      - none, and only with ``fe_exc`` set
 
-A fence goes to int0 or int1 whatever its class. Every other uop is bound by
-its port class alone, so an AMO, LR or SC reaches int2 only with
-``PORT_MULDIV``, and it must be ``LAT_VAR`` there. On int0 to fp another fixed
+A fence goes to int0 or int1 with any class other than ``PORT_NONE``. Every
+other uop is bound by its port class alone, so an AMO, LR or SC reaches int2
+only with ``PORT_MULDIV``, and it must be ``LAT_VAR`` there. On int0 to fp another fixed
 latency class is also accepted if the unit honours it, because the block books
 result cycles by the class it is given. On the load and store ports the class
 is not read, except that a ``LAT_VAR`` uop is not selected while a source is
