@@ -1869,8 +1869,9 @@ thread, performed or not.
        whose older entries of its thread are all performed and without retain
        bits leaves, all together
    * - Retained entry
-     - stays as a forwarding source until its region ends, a committing store
-       needs its slot, or its thread is quiesced
+     - stays as a forwarding source until its region ends, an AMO or SC of its
+       thread writes the cache, a committing store needs its slot, or its
+       thread is quiesced
    * - Fence, AMO, LR, SC
      - commit, or are selected, only when every SB entry of the thread has
        performed
@@ -1942,6 +1943,32 @@ same cycle also clears the new store's retain bit. Because the policy is also
 taken in the cycle of a begin marker, a new policy governs the whole region
 that the marker opens. The store of that cycle is a sync store under either
 policy.
+
+A region end committed in cycle N (an end marker, fence, AMO, LR or SC) or a
+trap flush in N clears the thread's retain bits at the end of N. A performed
+entry that was retained can still forward in N+1 and leaves at the end of N+1,
+or later if an older entry of its thread has not yet performed. A store that
+commits in N can still release it and take its slot at the end of N, because
+the room signals of N come from the state before the region end. Otherwise the
+entry is neither free nor releasable in N+1, and its slot is free from the
+cycle after it leaves.
+
+An AMO or SC writes the cache before it commits, so its thread's entries are
+dropped at the write rather than at the region end. When the cache reports the
+write of an AMO or SC of thread T on the atomic-write port (``atomic_wr_i``) in
+cycle N, no search by T in N or any later cycle finds a performed entry of T.
+The entries lose their retain bits at the end of N and leave at the end of
+N+1. A load of T that searched before N has its answer by N, and if it used
+that answer the LQ marks it (see Snoop and the TSO rule). For example, with
+``sd A`` retained and ``amoadd.d x2, x1, (A)`` written in cycle N, a ``ld A``
+that searches in N or later finds nothing in the SB and reads the AMO's result
+from the cache.
+
+The write report comes too late in its cycle to enter the search. In N we drop
+T's performed entries from the finished answer, which can then only report an
+unperformed overlapping entry, and there is none because the atomic waited for
+every entry of T to perform. From N+1 a stale bit per slot, set at the write,
+keeps the entries out of the search until they leave.
 
 The store from the SQ head arrives late in its cycle, behind the commit pick.
 So for every thread we prepare, from the slot state alone, the slot its store

@@ -6,7 +6,8 @@
 // which older entries of its thread must perform first: all of them for a sync
 // store, only the sync and byte-overlapping ones for a region store. Under
 // REGION_RETAIN a performed region entry stays as a forwarding source until a
-// committing store needs its slot, the region ends or the thread is released.
+// committing store needs its slot, the region ends, the thread is released or
+// an AMO or SC of the thread writes the cache.
 // The cache request leaves from a register: we choose it a cycle ahead, and the
 // answer to the request in flight only selects among picks made ready for it.
 module nh_sb
@@ -29,9 +30,13 @@ module nh_sb
     input logic     [Cfg.threads-1:0] restart_i,
     input logic     [Cfg.threads-1:0] release_i,
 
-    input nh_sb_enq_t                   sb_enq_i,
-    input nh_commit_t [CommitWidth-1:0] commit_i,
-    input nh_flush_t  [ NumFlushes-1:0] flush_i,
+    input nh_sb_enq_t                      sb_enq_i,
+    input nh_commit_t    [CommitWidth-1:0] commit_i,
+    input nh_flush_t     [ NumFlushes-1:0] flush_i,
+    // Only the thread of an atomic write is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nh_atomic_wr_t                   atomic_wr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [Cfg.threads-1:0] can_accept_o,
     output logic [Cfg.threads-1:0] drained_o,
@@ -73,6 +78,7 @@ module nh_sb
   slot_vec_t slot_performed_q;
   slot_vec_t slot_miss_q;
   slot_vec_t slot_done_held_q;
+  slot_vec_t slot_stale_q;
   thread_t [Slots-1:0] slot_thread_q;
   dword_t [Slots-1:0] slot_dword_q;
   byte_mask_t [Slots-1:0] slot_mask_q;
@@ -157,6 +163,7 @@ module nh_sb
   logic   [Threads-1:0] end_marker_now;
   logic   [Threads-1:0] serial_now;
   logic   [Threads-1:0] trap_now;
+  logic   [Threads-1:0] atomic_now;
   logic   [Threads-1:0] region_end;
   logic   [Threads-1:0] retain_clear;
   logic   [Threads-1:0] region_flag_d;
@@ -184,8 +191,11 @@ module nh_sb
         end
       end
 
+      // The atomic write comes before the AMO or SC commits and ends the
+      // region. Its thread's entries lose their retain bits at the write.
+      atomic_now[t]   = atomic_wr_i.valid && atomic_wr_i.thread == thread_t'(t);
       region_end[t]   = end_marker_now[t] || serial_now[t] || trap_now[t] || restart_i[t];
-      retain_clear[t] = region_end[t] || release_i[t];
+      retain_clear[t] = region_end[t] || release_i[t] || atomic_now[t];
 
       if (trap_now[t] || restart_i[t]) region_flag_d[t] = 1'b0;
       else if (begin_now[t]) region_flag_d[t] = 1'b1;
@@ -497,7 +507,7 @@ module nh_sb
       slot_vec_t youngest;
       slot_vec_t covers;
       for (int unsigned i = 0; i < Slots; i++) begin
-        match[i] = fwd_req_i[p].valid && slot_valid_q[i] &&
+        match[i] = fwd_req_i[p].valid && slot_valid_q[i] && !slot_stale_q[i] &&
             slot_thread_q[i] == fwd_req_i[p].thread &&
             slot_dword_q[i] == fwd_req_i[p].paddr[PaddrW-1:3] &&
             |(slot_mask_q[i] & fwd_req_i[p].mask);
@@ -519,6 +529,15 @@ module nh_sb
       for (int unsigned i = 0; i < Slots; i++) begin
         if (youngest[i]) fwd_rsp_d[p].data = fwd_rsp_d[p].data | slot_data_q[i];
       end
+
+      // An atomic write of the thread in this cycle makes its performed
+      // entries stale, a cycle before slot_stale_q marks them. We drop them
+      // from the finished answer, which keeps the atomic write off the search.
+      // Only an unperformed entry can then still overlap, and the load waits.
+      if (atomic_wr_i.valid && atomic_wr_i.thread == fwd_req_i[p].thread) begin
+        fwd_rsp_d[p].overlap = !fwd_rsp_d[p].performed;
+        fwd_rsp_d[p].full = 1'b0;
+      end
     end
   end
 
@@ -534,6 +553,7 @@ module nh_sb
       slot_performed_q <= '0;
       slot_miss_q <= '0;
       slot_done_held_q <= '0;
+      slot_stale_q <= '0;
       slot_thread_q <= '0;
       older_q <= '0;
       block_q <= '0;
@@ -541,6 +561,7 @@ module nh_sb
       for (int unsigned i = 0; i < Slots; i++) begin
         if (leave_vec[i]) slot_valid_q[i] <= 1'b0;
         if (retain_clear[tsel(slot_thread_q[i])]) slot_retain_q[i] <= 1'b0;
+        if (slot_performed_q[i] && atomic_now[tsel(slot_thread_q[i])]) slot_stale_q[i] <= 1'b1;
         if (miss_vec[i]) slot_miss_q[i] <= 1'b1;
         if (hit_vec[i] || done_vec[i]) begin
           slot_performed_q[i] <= 1'b1;
@@ -554,6 +575,7 @@ module nh_sb
           slot_retain_q[i] <= enq_retain;
           slot_performed_q[i] <= 1'b0;
           slot_miss_q[i] <= 1'b0;
+          slot_stale_q[i] <= 1'b0;
           older_q[i] <= enq_older;
           block_q[i] <= enq_block;
         end
@@ -702,6 +724,39 @@ module nh_sb
         ((st_req_o.valid && st_rsp_i.status == CACHE_HIT) || |slot_done_held_q);
   end
 
+  // Entries present at an atomic write of their thread, and searches that
+  // find only such entries, by an own compare
+  slot_vec_t check_written;
+  slot_vec_t check_written_q;
+  logic [NumLoadPipes-1:0] check_written_only;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Slots; i++) begin
+      check_written[i] = slot_valid_q[i] &&
+          (check_written_q[i] || (atomic_wr_i.valid && atomic_wr_i.thread == slot_thread_q[i]));
+    end
+    for (int unsigned p = 0; p < NumLoadPipes; p++) begin
+      logic found_written;
+      logic found_other;
+      found_written = 1'b0;
+      found_other   = 1'b0;
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (fwd_req_i[p].valid && slot_valid_q[i] && slot_thread_q[i] == fwd_req_i[p].thread &&
+            slot_dword_q[i] == fwd_req_i[p].paddr[PaddrW-1:3] &&
+            (slot_mask_q[i] & fwd_req_i[p].mask) != '0) begin
+          if (check_written[i]) found_written = 1'b1;
+          else found_other = 1'b1;
+        end
+      end
+      check_written_only[p] = found_written && !found_other;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) check_written_q <= '0;
+    else check_written_q <= check_written & ~leave_vec & ~alloc_vec;
+  end
+
   a_enq_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_enq_i.valid |-> can_accept_o[tsel(
       enq_thread
@@ -768,6 +823,17 @@ module nh_sb
   a_held_after_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_hold |=> slot_done_held_q != '0);
 
+  a_atomic_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) atomic_wr_i.valid |-> drained_q[tsel(
+      atomic_wr_i.thread
+  )]);
+
+  for (genvar p = 0; p < NumLoadPipes; p++) begin : gen_pipe_checks
+    a_no_forward_after_atomic :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_written_only[p] |=> !fwd_rsp_o[p].overlap);
+  end
+
   a_one_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_vec));
 
@@ -782,6 +848,11 @@ module nh_sb
     ) < seq_t'(slot_count(
         leave_vec & thread_slots[tsel(slot_thread_q[i])]
     )));
+
+    a_atomic_leaves :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_q[i] && atomic_wr_i.valid && atomic_wr_i.thread == slot_thread_q[i] &&
+          !leave_vec[i] |=> leave_vec[i]);
 
     a_leave_performed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) leave_vec[i] |-> slot_performed_q[i]);

@@ -21,6 +21,7 @@ module tb_sb;
   nh_sb_enq_t sb_enq;
   nh_commit_t [CommitWidth-1:0] commit;
   nh_flush_t [NumFlushes-1:0] flush;
+  nh_atomic_wr_t atomic_wr;
   logic [Threads-1:0] can_accept;
   logic [Threads-1:0] drained;
   logic [Threads-1:0] empty;
@@ -42,6 +43,7 @@ module tb_sb;
       .sb_enq_i    (sb_enq),
       .commit_i    (commit),
       .flush_i     (flush),
+      .atomic_wr_i (atomic_wr),
       .can_accept_o(can_accept),
       .drained_o   (drained),
       .empty_o     (empty),
@@ -60,6 +62,7 @@ module tb_sb;
     byte_mask_t mask;
     xdata_t data;
     bit region;
+    bit retain;
     longint commit_cycle;
     longint perform_cycle;
     bit by_done;
@@ -100,9 +103,28 @@ module tb_sb;
   longint cycle;
   int errors;
   int checks;
-  int retain_phase;
   bit stop_commits;
   longint stall_cycles;
+
+  // Atomics per thread: chosen once the thread has drained, then the cache
+  // write of an AMO or a successful SC, then the commit. Nothing else of the
+  // thread commits in between, because the atomic is its oldest uop.
+  typedef enum int {
+    ATOMIC_IDLE,
+    ATOMIC_CHOSEN,
+    ATOMIC_DONE
+  } atomic_phase_e;
+  atomic_phase_e atomic_phase[Threads];
+  op_e atomic_op[Threads];
+  bit atomic_writes[Threads];
+  longint atomic_due[Threads];
+  longint last_write[Threads];
+  bit write_kept[Threads];
+  longint last_store[Threads];
+  int atomic_commit_thread;
+  int atomic_count;
+  int stale_checks;
+  int stale_write_checks;
 
   function automatic void fail(string what);
     errors++;
@@ -242,25 +264,50 @@ module tb_sb;
     end
   endfunction
 
+  // A store committed before an atomic write of its thread in or before the
+  // search cycle has been overwritten in the cache and must not forward
+  function automatic bit stale_at(int id, longint when);
+    longint written;
+    written = last_write[stores[id].thread];
+    return written >= 0 && written <= when && stores[id].commit_cycle < written;
+  endfunction
+
   // Forwarding expectations for a search made in cycle when
   function automatic void check_forward(fwd_check_t request, nh_fwd_rsp_t response);
     int latest[8];
     int youngest;
     bit any_unperformed;
+    bit stale_found;
+    bit stale_retained;
     for (int b = 0; b < 8; b++) latest[b] = -1;
     youngest = -1;
     any_unperformed = 1'b0;
+    stale_found = 1'b0;
+    stale_retained = 1'b0;
     foreach (thread_stores[request.thread][k]) begin
       int id;
       id = thread_stores[request.thread][k];
       if (stores[id].commit_cycle >= request.cycle) break;
       if (!overlaps(stores[id].dword, stores[id].mask, request.dword, request.mask)) continue;
+      if (stale_at(id, request.cycle)) begin
+        stale_found = 1'b1;
+        if (stores[id].retain && write_kept[request.thread] &&
+            request.cycle <= last_write[request.thread] + 1)
+          stale_retained = 1'b1;
+        continue;
+      end
       youngest = id;
       if (!performed_before(id, request.cycle)) any_unperformed = 1'b1;
       for (int b = 0; b < 8; b++) if (stores[id].mask[b]) latest[b] = id;
     end
     checks++;
+    if (stale_retained) stale_checks++;
+    if (stale_retained && request.cycle == last_write[request.thread]) stale_write_checks++;
 
+    if (response.overlap && youngest < 0) begin
+      if (stale_found) fail("forward from a store older than its thread's atomic write");
+      else fail("overlap reported with no overlapping store");
+    end
     if (any_unperformed && !response.overlap) fail("unperformed overlapping store not found");
     if (any_unperformed && response.performed) fail("performed reported with a store pending");
     if (response.full) begin
@@ -289,18 +336,29 @@ module tb_sb;
     int slot_count;
     nh_commit_t slot;
 
-    commit  = '0;
-    sb_enq  = '0;
-    flush   = '0;
+    commit = '0;
+    sb_enq = '0;
+    flush = '0;
     restart = '0;
+    slot_count = 0;
+
+    // An atomic commits ahead of the other uops of the cycle
+    if (atomic_commit_thread >= 0) begin
+      slot = '0;
+      slot.valid = 1'b1;
+      slot.thread = thread_t'(atomic_commit_thread);
+      slot.op = atomic_op[atomic_commit_thread];
+      commit[slot_count++] = slot;
+      flag[atomic_commit_thread] = 1'b0;
+    end
     if (stop_commits) return;
 
     thread = $urandom_range(Threads - 1);
-    slot_count = 0;
-    serial = 1'b0;
+    if (atomic_phase[thread] != ATOMIC_IDLE) return;
+    serial = thread == atomic_commit_thread;
 
     // Fence first, only with every store of the thread performed
-    if ($urandom_range(99) < 10 && drained[thread]) begin
+    if (!serial && $urandom_range(99) < 10 && drained[thread]) begin
       slot = '0;
       slot.valid = 1'b1;
       slot.thread = thread_t'(thread);
@@ -323,6 +381,7 @@ module tb_sb;
       entry.mask = random_mask();
       entry.data = {16'(id), 16'($urandom), 32'($urandom)};
       entry.region = flag[thread] && !serial && applied[thread] != DRAIN_STRICT;
+      entry.retain = entry.region && applied[thread] == DRAIN_REGION_RETAIN;
       entry.commit_cycle = cycle;
       entry.perform_cycle = -1;
       entry.by_done = 1'b0;
@@ -330,6 +389,7 @@ module tb_sb;
       entry.reported = 1'b0;
       stores.push_back(entry);
       thread_stores[thread].push_back(id);
+      last_store[thread] = cycle;
       sb_enq.valid = 1'b1;
       sb_enq.thread = thread_t'(thread);
       sb_enq.paddr = paddr_t'({entry.dword, 3'b000} | 64'($urandom_range(7)));
@@ -352,6 +412,7 @@ module tb_sb;
       slot.op = OP_MARKER;
       slot.marker_begin = marker < 6;
       commit[slot_count++] = slot;
+      if (store && marker >= 6) stores[stores.size()-1].retain = 1'b0;
     end
 
     // Flag and policy after this cycle
@@ -363,13 +424,57 @@ module tb_sb;
     if ($urandom_range(999) < 3) begin
       int other;
       other = $urandom_range(Threads - 1);
-      if (other != thread && drained[other]) begin
+      if (other != thread && drained[other] && atomic_phase[other] == ATOMIC_IDLE) begin
         flush[0].valid = 1'b1;
         flush[0].thread = thread_t'(other);
         flush[0].kind = FLUSH_THREAD;
         flush[0].reason = REASON_EXCEPTION;
         flag[other] = 1'b0;
       end
+    end
+  endtask
+
+  // Atomic steps of this cycle: at most one cache write and one commit
+  task automatic atomic_cycle();
+    bit written;
+    atomic_wr = '0;
+    atomic_commit_thread = -1;
+    written = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      case (atomic_phase[t])
+        ATOMIC_IDLE: begin
+          // Mostly while the thread still holds performed entries
+          if (!stop_commits && drained[t] && $urandom_range(999) < (empty[t] ? 2 : 60)) begin
+            int draw;
+            draw = $urandom_range(99);
+            atomic_op[t] = draw < 60 ? OP_AMO : draw < 90 ? OP_SC : OP_LR;
+            atomic_writes[t] = atomic_op[t] == OP_AMO || (atomic_op[t] == OP_SC && draw < 82);
+            atomic_due[t] = cycle + longint'($urandom_range(4, 1));
+            atomic_phase[t] = ATOMIC_CHOSEN;
+          end
+        end
+        ATOMIC_CHOSEN: begin
+          if (cycle >= atomic_due[t] && !(atomic_writes[t] && written)) begin
+            if (atomic_writes[t]) begin
+              atomic_wr.valid = 1'b1;
+              atomic_wr.thread = thread_t'(t);
+              atomic_wr.line = line_t'(thread_dword(t, 0) >> 3);
+              written = 1'b1;
+              last_write[t] = cycle;
+              write_kept[t] = !empty[t];
+              atomic_count++;
+            end
+            atomic_due[t]   = cycle + longint'($urandom_range(3, 1));
+            atomic_phase[t] = ATOMIC_DONE;
+          end
+        end
+        default: begin
+          if (cycle >= atomic_due[t] && atomic_commit_thread < 0) begin
+            atomic_commit_thread = t;
+            atomic_phase[t] = ATOMIC_IDLE;
+          end
+        end
+      endcase
     end
   endtask
 
@@ -399,6 +504,10 @@ module tb_sb;
       live.drain[t] = drain_e'($urandom_range(2));
       flag[t] = 1'b0;
       applied[t] = DRAIN_STRICT;
+      atomic_phase[t] = ATOMIC_IDLE;
+      last_write[t] = -1;
+      write_kept[t] = 1'b0;
+      last_store[t] = -1;
     end
     for (int s = 0; s < Slots; s++) slot_store[s] = -1;
     for (int t = 0; t < Threads; t++) begin
@@ -413,6 +522,11 @@ module tb_sb;
     sb_enq = '0;
     commit = '0;
     flush = '0;
+    atomic_wr = '0;
+    atomic_commit_thread = -1;
+    atomic_count = 0;
+    stale_checks = 0;
+    stale_write_checks = 0;
     fwd_req = '0;
     st_rsp = '0;
     st_done = '0;
@@ -445,6 +559,11 @@ module tb_sb;
         end
       end
       for (int t = 0; t < Threads; t++) begin
+        // Every entry older than an atomic write has left two cycles later
+        if (last_write[t] >= 0 && cycle == last_write[t] + 2 && last_store[t] < last_write[t] &&
+            !empty[t]) begin
+          fail($sformatf("thread %0d keeps entries two cycles after its atomic write", t));
+        end
         if (drained[t]) begin
           foreach (thread_stores[t][k]) begin
             int id;
@@ -483,12 +602,14 @@ module tb_sb;
       // Commit stream
       old_flag = '0;
       for (int t = 0; t < Threads; t++) old_flag[t] = flag[t];
+      atomic_cycle();
       commit_cycle();
       region_end = '0;
       for (int t = 0; t < Threads; t++) begin
         for (int c = 0; c < CommitWidth; c++) begin
           if (commit[c].valid && int'(commit[c].thread) == t &&
-              (commit[c].op == OP_FENCE || (commit[c].op == OP_MARKER && !commit[c].marker_begin)))
+              (commit[c].op inside {OP_FENCE, OP_AMO, OP_LR, OP_SC} ||
+               (commit[c].op == OP_MARKER && !commit[c].marker_begin)))
             region_end[t] = 1'b1;
         end
         if (flush[0].valid && int'(flush[0].thread) == t) region_end[t] = 1'b1;
@@ -497,8 +618,35 @@ module tb_sb;
 
       // Forwarding searches
       for (int p = 0; p < NumLoadPipes; p++) begin
+        int aimed;
+        aimed = -1;
+        for (int t = 0; t < Threads; t++) begin
+          if (last_write[t] >= 0 && cycle <= last_write[t] + 1 && thread_stores[t].size() > 0)
+            aimed = t;
+        end
         fwd_req[p] = '0;
-        if ($urandom_range(99) < 60) begin
+        if (aimed >= 0 && (p == 0 || $urandom_range(99) < 80)) begin
+          // Around an atomic write, load from one of its thread's recent
+          // stores, a retained one if there is any
+          int recent;
+          int id;
+          recent = thread_stores[aimed].size() < Slots ? thread_stores[aimed].size() : Slots;
+          id = thread_stores[aimed][thread_stores[aimed].size()-1-$urandom_range(recent-1)];
+          for (int k = 0; k < recent; k++) begin
+            int other;
+            other = thread_stores[aimed][thread_stores[aimed].size()-1-k];
+            if (stores[other].retain && $urandom_range(1)) id = other;
+          end
+          fwd_req[p].valid = 1'b1;
+          fwd_req[p].thread = thread_t'(aimed);
+          fwd_req[p].mask = stores[id].mask;
+          fwd_req[p].paddr = paddr_t'({stores[id].dword, 3'b000});
+          pending_fwd[p].valid = 1'b1;
+          pending_fwd[p].thread = aimed;
+          pending_fwd[p].dword = stores[id].dword;
+          pending_fwd[p].mask = fwd_req[p].mask;
+          pending_fwd[p].cycle = cycle;
+        end else if ($urandom_range(99) < 60) begin
           int t;
           t = $urandom_range(Threads - 1);
           fwd_req[p].valid = 1'b1;
@@ -576,9 +724,11 @@ module tb_sb;
     end
 
     $display(
-        "tb_sb seed %0d proof %0d: %0d stores, %0d checks, %0d port checks, %0d stall cycles, %0d errors",
-        seed, Proof, stores.size(), checks, port_checks, stall_cycles, errors);
-    if (errors != 0 || stores.size() < Cycles / 8 || port_checks == 0) begin
+        "tb_sb seed %0d proof %0d: %0d stores, %0d checks, %0d port checks, %0d stall cycles, %0d atomic writes, %0d stale searches (%0d in the write cycle), %0d errors",
+        seed, Proof, stores.size(), checks, port_checks, stall_cycles, atomic_count, stale_checks,
+        stale_write_checks, errors);
+    if (errors != 0 || stores.size() < Cycles / 8 || port_checks == 0 || stale_checks == 0 ||
+        stale_write_checks == 0) begin
       $display("FAIL");
       $fatal(1);
     end
