@@ -233,6 +233,7 @@ module nh_fv_reconfig
       .sb_enq_i    (sb_enq),
       .commit_i    (commit),
       .flush_i     ('0),
+      .atomic_wr_i ('0),
       .can_accept_o(sb_can_accept),
       .drained_o   (sb_drained),
       .empty_o     (sb_empty),

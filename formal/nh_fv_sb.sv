@@ -99,6 +99,7 @@ module nh_fv_sb
       .sb_enq_i    (sb_enq),
       .commit_i    (commit),
       .flush_i     (flush),
+      .atomic_wr_i ('0),
       .can_accept_o(can_accept),
       .drained_o   (drained),
       .empty_o     (empty),

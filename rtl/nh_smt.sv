@@ -571,6 +571,7 @@ module nh_smt
       .sb_enq_i    (sb_enq),
       .commit_i    (commit),
       .flush_i     (flush),
+      .atomic_wr_i (atomic_wr_i),
       .can_accept_o(sb_can_accept),
       .drained_o   (sb_drained),
       .empty_o     (sb_empty),
