@@ -936,6 +936,35 @@ and that NH_CNT_SB_STALL never goes back.
        eliminated, and chain cuts, shared releases and two releases of one
        register in a cycle were seen. Three seeds
      -
+   * - retain_after_amo, retain_after_sc
+     - SMT1 under REGION_RETAIN. A store to A (0x100140) performs and is
+       retained, then come an ``amoadd.d`` to A (for ``retain_after_sc``, an
+       ``lr.d`` ahead of the region and a successful ``sc.d``) and a ``ld``
+       of A whose base waits on a divide of 6 to 14 cycles and 2 to 8 adds,
+       each pair of values from a fresh reset. Fails if the load commits a value other
+       than the reference model's, or unless on some pair the load searched
+       between the atomic write cycle and the atomic's commit report
+     -
+   * - reconfig_flush_commit_cycle, reconfig_flush_amo_head
+     - SMT2 with thread 1 alone. It runs rounds of a store that misses for
+       40 cycles, a divide of 30 to 54 cycles, a store of the quotient (for
+       ``reconfig_flush_amo_head``, an AMO) and 11 adds, and each missing
+       store that commits outside a change is followed by a ROB cap change
+       of thread 1 (40 and 0 in turn). A ``REASON_RECONFIG`` flush that
+       kills a store, AMO or SC fails if it comes less than 15 cycles after
+       the thread's last commit report of one, or before every committed
+       store of the thread has performed, and the test fails unless on some
+       divide a store committed in a flush decision cycle (an AMO was at the
+       head at one)
+     -
+   * - smt2_commit_blocked_div, smt2_commit_blocked_miss
+     - SMT2 under ROUND_ROBIN. Thread 0 waits at its head on a 4,000-cycle
+       divide (a 2,500-cycle load miss) with 4, 12 or 20 dependent uops
+       behind it, and thread 1 runs groups of three independent integer uops
+       and one FP add. Fails if thread 1 commits fewer than 3.9 uops per
+       cycle over the middle 60% of its program, or if thread 0 commits in
+       that window
+     -
    * - rv64 (``make rv64-run``)
      - The RV64 programs of ``dv/tests/cases/rv64`` on the design, alone in
        SMT1 and in sets of two and four in SMT2 and SMT4; each commit log is

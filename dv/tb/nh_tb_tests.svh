@@ -857,6 +857,7 @@ endtask
 `include "nh_tb_store_tests.svh"
 `include "nh_tb_mdp_tests.svh"
 `include "nh_tb_mdp_ctl_tests.svh"
+`include "nh_tb_commit_tests.svh"
 
 task automatic run_test(string name);
   string base;
@@ -1114,7 +1115,8 @@ task automatic run_test(string name);
     "mdp_store_issue_r2": run_mdp_store_issue_r2(300);
     "mdp_lap_wrap": run_mdp_lap_wrap(150);
     default: begin
-      run_mdp_ctl_test(name, found);
+      run_commit_test(name, found);
+      if (!found) run_mdp_ctl_test(name, found);
       if (!found) nh_tb_log::error($sformatf("unknown test %s", name));
     end
   endcase
