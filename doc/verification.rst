@@ -25,12 +25,17 @@ that sit outside the block.
        uops, predicts branches (static or random) and follows every redirect.
        A trapping instruction is skipped, and the reference model is told.
        Every uop carries bits 16:1 of its instruction's address in ``pc``.
+       A test can put a front-end exception and its cause on the uop of a
+       given PC whatever its op (``fault_cause``). Fetch goes on past it, and
+       the reference model traps there with that cause (``set_fe_trap``).
    * - Execution
      - int0 to int2 and fp with the exact latency classes, the AGUs of the
        three memory ports, slot requests for variable-latency results, and AMO,
        LR and SC performed in the cache model's memory with the atomic-write
        report. It kills uops on flushes, clears mask bits on resolves and flags
-       two results on one port in one cycle.
+       two results on one port in one cycle. With ``st_addr_in_flush`` set,
+       the store AGU still drives the address result of a store that a flush
+       kills in its result cycle, as the interface allows.
    * - PRF
      - Written at the end of a cycle, readable in the next. It flags two writes
        to one register in a cycle and any write to register 0.
@@ -708,6 +713,44 @@ and that NH_CNT_SB_STALL never goes back.
        Stores, or ALU uops that wait on a 300-cycle divide, fill thread 0,
        which must hold exactly the clamped SQ cap and between the scheduler
        cap less three and the cap
+     -
+   * - exc_store_sq_full
+     - SMT1 with NH_CAP_SB(0) = 1. A store that misses for 300 cycles holds
+       the only SB slot, so the 48 stores behind it fill the SQ partition. A
+       divide of 20, 40, 60 or 80 cycles (one per round) holds back a load of
+       the first of them, and a store with a front-end exception (cause 7)
+       follows while the partition is full. Fails unless the load's result
+       and commit carry that store's data, the excepting store is flushed
+       with ``REASON_EXCEPTION`` and cause 7 after every store of its round
+       has performed, and it was taken with the partition full at least once
+     -
+   * - exc_load_lq_full_smt1, exc_load_lq_full_smt4
+     - A 40-cycle divide at the head, loads that fill the thread's LQ
+       partition (64, or 16 per thread in SMT4) and miss for 80 to 160 cycles,
+       then a load with a front-end exception (cause 9), three rounds with the
+       first miss at 80, 120 and 160 cycles. Fails unless every load commits
+       once with the reference value, the excepting load is flushed with
+       ``REASON_EXCEPTION`` and cause 9 within 2,000 cycles of its take, and
+       each thread took it at least once with its partition full and the
+       head load's miss out. A hang also fails the commit watchdog
+     -
+   * - exc_reason_order
+     - SMT1, all hits. A store S whose address waits on a 20-cycle divide and
+       0 to 3 adds, a load E with a front-end exception (cause 13), and a load
+       L of S's doubleword whose address comes first, so S marks L (eight
+       rounds). Fails on any flush at E other than ``REASON_EXCEPTION`` with
+       cause 13, if that flush comes before S has performed, and unless L's
+       address came before S's in some round
+     -
+   * - store_addr_flush_cycle
+     - SMT1, ``st_addr_in_flush`` set. A branch that is always taken and
+       predicted not taken tests a 12-cycle divide's result after 0 to 3 adds
+       (16 rounds). Its wrong path holds six stores based on the divide's
+       result, which the store port issues in consecutive cycles, so their
+       address results run across the flush. Fails unless some store's
+       address result came in the cycle of the branch flush that kills the
+       store, on a wrong-path commit, and unless the store after each branch
+       commits once
      -
    * - flush_storm
      - SMT4 with frequent mispredicts and exceptions; fails unless some cycle

@@ -18,7 +18,7 @@
 //
 // Optional settings: set_fault_range(lo, hi), set_shared_range(lo, hi),
 // set_strict(thread, strict), set_strict_next(thread, strict), region_reset(thread),
-// set_cycle(cycle).
+// set_cycle(cycle), set_fe_trap(thread, pc, cause).
 //
 // Conventions shared with the testbench:
 //   - has_dst is set only for a renamed destination, so never for integer x0.
@@ -39,6 +39,8 @@
 //     its thread.
 //   - set_strict_next is a drain-policy change written while the thread runs. It
 //     is taken at once outside a region and otherwise held until the region ends.
+//   - An instruction given with set_fe_trap stands for one that the front end
+//     marked with an exception. It traps with that cause and has no effect.
 //   - Loads in the shared range take the value the testbench committed, for
 //     tests whose threads race on data. Their order is the memory-order
 //     checker's job. SC may always fail, and succeed only with a reservation.
@@ -252,6 +254,7 @@ package nh_ref_pkg;
 
     longint unsigned fault_lo;
     longint unsigned fault_hi;
+    int fe_trap[MaxRefThreads][longint unsigned];
     longint unsigned shared_lo;
     longint unsigned shared_hi;
     longint unsigned cycle;
@@ -302,6 +305,10 @@ package nh_ref_pkg;
     function void set_fault_range(longint unsigned lo, longint unsigned hi);
       fault_lo = lo;
       fault_hi = hi;
+    endfunction
+
+    function void set_fe_trap(int thread, longint unsigned trap_pc, int cause);
+      fe_trap[thread][trap_pc] = cause;
     endfunction
 
     function void set_shared_range(longint unsigned lo, longint unsigned hi);
@@ -495,6 +502,13 @@ package nh_ref_pkg;
       r.pc = pc[thread];
       insn = 32'(read_mem(pc[thread], 4));
       r.insn = insn;
+      if (fe_trap[thread].exists(pc[thread])) begin
+        r.trap = 1;
+        r.cause = fe_trap[thread][pc[thread]];
+        region[thread] = 0;
+        pc[thread] = pc[thread] + 4;
+        return;
+      end
       opcode = insn[6:0];
       funct3 = insn[14:12];
       funct7 = insn[31:25];

@@ -480,7 +480,10 @@ module nh_tb_exec
   always_comb begin
     for (int k = 0; k < NumAddrPorts; k++) begin
       addr_result_o[k] = agu_reg[k];
-      if (killed(agu_reg[k].thread, issue_mask_at_agu[k])) addr_result_o[k].valid = 1'b0;
+      if (killed(
+              agu_reg[k].thread, issue_mask_at_agu[k]
+          ) && !(k == NumAddrPorts - 1 && nh_tb_knobs::st_addr_in_flush))
+        addr_result_o[k].valid = 1'b0;
     end
   end
 

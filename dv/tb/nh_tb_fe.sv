@@ -38,6 +38,9 @@ module nh_tb_fe
   int taken_uops[Threads];
   longint unsigned bubbles;
 
+  // Front-end exceptions that a test puts on decoded uops, by PC
+  int fault_cause[longint unsigned];
+
   // Test control
   function automatic void start(int thread, longint unsigned pc, longint unsigned exit_at);
     running[thread] = 1;
@@ -88,6 +91,12 @@ module nh_tb_fe
     endcase
     if (insn == InsnExitLoop || pc == exit_pc[thread] || item.uop.fe_exc && insn[6:0] != 7'h73)
       fetch_stop[thread] = 1;
+
+    // Fetch goes on past an injected exception, so younger uops follow it into rename
+    if (fault_cause.exists(pc)) begin
+      item.uop.fe_exc   = 1'b1;
+      item.uop.fe_cause = cause_t'(fault_cause[pc]);
+    end
     fetch_pc[thread] = item.payload.pred_next;
     return item;
   endfunction

@@ -160,6 +160,8 @@ package nh_tb_pkg;
     // AGU fault range
     static longint unsigned fault_lo = FaultBase;
     static longint unsigned fault_hi = FaultBase + FaultSize;
+    // store address results of uops killed in their result cycle are still driven
+    static bit st_addr_in_flush = 0;
 
     static function void defaults();
       ld_miss_pct = 0;
@@ -180,6 +182,7 @@ package nh_tb_pkg;
       fe_bubble_pct = 0;
       fault_lo = FaultBase;
       fault_hi = FaultBase + FaultSize;
+      st_addr_in_flush = 0;
     endfunction
   endclass
 

@@ -857,6 +857,7 @@ endtask
 `include "nh_tb_store_tests.svh"
 `include "nh_tb_mdp_tests.svh"
 `include "nh_tb_mdp_ctl_tests.svh"
+`include "nh_tb_exc_tests.svh"
 
 task automatic run_test(string name);
   string base;
@@ -1113,6 +1114,11 @@ task automatic run_test(string name);
     "mdp_isolation_wait": run_mdp_isolation_wait(150);
     "mdp_store_issue_r2": run_mdp_store_issue_r2(300);
     "mdp_lap_wrap": run_mdp_lap_wrap(150);
+    "exc_store_sq_full": run_exc_store_sq_full();
+    "exc_load_lq_full_smt1": run_exc_load_lq_full(SMT1);
+    "exc_load_lq_full_smt4": run_exc_load_lq_full(SMT4);
+    "exc_reason_order": run_exc_reason_order();
+    "store_addr_flush_cycle": run_store_addr_flush_cycle();
     default: begin
       run_mdp_ctl_test(name, found);
       if (!found) nh_tb_log::error($sformatf("unknown test %s", name));
