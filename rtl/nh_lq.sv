@@ -295,7 +295,10 @@ module nh_lq
     end
   end
 
-  // Flush kills, by position behind the restored tail
+  // Flush kills, by position behind the restored tail. A load with a
+  // front-end exception took no entry at R2 and carries the tail as its
+  // index, which is the head load's entry when the partition is full, so it
+  // must write nothing.
   entry_vec_t kill;
   logic [GroupWidth-1:0] disp_write;
 
@@ -303,7 +306,7 @@ module nh_lq
     kill = valid & ring_kill;
     for (int unsigned i = 0; i < GroupWidth; i++) begin
       disp_write[i] = disp_uop_i[i].valid && disp_uop_i[i].op == OP_LOAD &&
-          !ring_kill[esel(disp_uop_i[i].lq_idx)];
+          !disp_uop_i[i].fe_exc && !ring_kill[esel(disp_uop_i[i].lq_idx)];
     end
   end
 
@@ -794,6 +797,38 @@ module nh_lq
       train_marked[e] && !train_pick[e] |-> rob_older(
         rob_idx_q[esel(index_of(train_pick))], rob_idx_q[e], rob_head_i[tsel(train_thread)]
     ));
+  end
+
+  // Dispatch writes the loads given an entry at R2 in the cycle before, and
+  // nothing else, into entries that are free
+  logic [GroupWidth-1:0] alloc_take_q;
+  lq_idx_t [GroupWidth-1:0] alloc_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_take_q <= '0;
+      alloc_idx_q  <= '0;
+    end else begin
+      alloc_take_q <= alloc_i.valid ? alloc_take : '0;
+      alloc_idx_q  <= alloc_lq_idx_o;
+    end
+  end
+
+  for (genvar i = 0; i < GroupWidth; i++) begin : gen_disp_checks
+    a_disp_write_allocated :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_write[i] |-> alloc_take_q[i] && disp_uop_i[i].lq_idx == alloc_idx_q[i]);
+
+    a_disp_load_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_uop_i[i].valid && alloc_take_q[i] && !ring_kill[esel(
+        disp_uop_i[i].lq_idx
+    )] |-> disp_write[i]);
+
+    a_disp_write_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) disp_write[i] |-> state_q[esel(
+        disp_uop_i[i].lq_idx
+    )] == LD_IDLE);
   end
 
   a_snoop_mark_is_redo :

@@ -88,6 +88,7 @@ module nh_rob
     preg_t old_dst;
     lq_idx_t lq_idx;
     sq_idx_t sq_idx;
+    logic lq_entry;
     logic marker_begin;
     logic move;
   } payload_t;
@@ -232,6 +233,9 @@ module nh_rob
         bank_wdata[bank].old_dst = disp_uop_i[k].old_dst;
         bank_wdata[bank].lq_idx = disp_uop_i[k].lq_idx;
         bank_wdata[bank].sq_idx = disp_uop_i[k].sq_idx;
+        // A load with a front-end exception took no LQ entry, and its index
+        // may name another load's entry with that load's mark
+        bank_wdata[bank].lq_entry = disp_uop_i[k].op == OP_LOAD && !disp_uop_i[k].fe_exc;
         bank_wdata[bank].marker_begin = disp_uop_i[k].marker_begin;
         bank_wdata[bank].move = disp_uop_i[k].move;
       end
@@ -285,8 +289,9 @@ module nh_rob
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       for (int unsigned j = 0; j < GroupWidth; j++) begin
-        automatic op_e  op = slot_payload[t][j].op;
-        automatic logic redo = op == OP_LOAD && lq_redo_i[slot_payload[t][j].lq_idx[LqSelW-1:0]];
+        automatic op_e op = slot_payload[t][j].op;
+        automatic logic [LqSelW-1:0] lq_sel = slot_payload[t][j].lq_idx[LqSelW-1:0];
+        automatic logic redo = slot_payload[t][j].lq_entry && lq_redo_i[lq_sel];
         // Nothing of the thread commits behind an AMO or SC in its cycle. Its
         // atomic-write report can come the cycle after its result, and the LQ
         // needs one more cycle to mark the younger loads that read the line
@@ -319,7 +324,8 @@ module nh_rob
     for (int unsigned t = 0; t < Threads; t++) begin
       automatic logic [EntryW-1:0] entry = slot_idx[t][0][EntryW-1:0];
       head_op[t] = slot_payload[t][0].op;
-      head_redo[t] = lq_redo_i[slot_payload[t][0].lq_idx[LqSelW-1:0]];
+      head_redo[t] = slot_payload[t][0].lq_entry &&
+          lq_redo_i[slot_payload[t][0].lq_idx[LqSelW-1:0]];
       head_snoop[t] = lq_redo_snoop_i[slot_payload[t][0].lq_idx[LqSelW-1:0]];
       head_done[t] = slot_done[t][0];
       head_exc[t] = slot_exc[t][0];
@@ -394,7 +400,7 @@ module nh_rob
       commit_o[s].dst = payload.dst;
       commit_o[s].old_dst = payload.old_dst;
       commit_o[s].is_store = payload.op == OP_STORE;
-      commit_o[s].is_load = payload.op == OP_LOAD;
+      commit_o[s].is_load = payload.lq_entry;
       commit_o[s].lq_idx = payload.lq_idx;
       commit_o[s].sq_idx = payload.sq_idx;
       commit_o[s].marker_begin = payload.marker_begin;
@@ -544,6 +550,13 @@ module nh_rob
   end
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread_checks
+    // A memory-order flush is asked for only by a head load that holds an LQ
+    // entry, so a front-end exception is never flushed for another's mark
+    a_order_flush_lq_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flush_req_o[t].valid && flush_req_o[t].reason inside {REASON_ORDER, REASON_SNOOP} &&
+        slot_present[t][0] |-> slot_payload[t][0].lq_entry);
+
     a_no_commit_under_request :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flush_req_o[t].valid |-> take_count[t] == '0);

@@ -13,6 +13,7 @@ module nh_rob_flush
     input logic    [Threads-1:0] flush_thread_i,
     input logic    [Threads-1:0] head_present_i,
     input op_e     [Threads-1:0] head_op_i,
+    // Mark of the head load, only for a load that holds an LQ entry
     input logic    [Threads-1:0] head_redo_i,
     input logic    [Threads-1:0] head_snoop_i,
     input logic    [Threads-1:0] head_done_i,
@@ -43,7 +44,7 @@ module nh_rob_flush
           req_raise[t].valid  = 1'b1;
           req_raise[t].reason = REASON_EXCEPTION;
           req_raise[t].cause  = head_cause_i[t];
-        end else if (head_op_i[t] == OP_LOAD && head_redo_i[t]) begin
+        end else if (head_redo_i[t]) begin
           req_raise[t].valid  = 1'b1;
           req_raise[t].reason = head_snoop_i[t] ? REASON_SNOOP : REASON_ORDER;
         end else if (quiesce_flush_i[t] && !atomic) begin

@@ -149,7 +149,9 @@ module nh_sq
 
   pc_t [Entries-1:0] pc_q;
 
-  // Flushed stores and stores written at dispatch lose their address
+  // Flushed stores and stores written at dispatch lose their address. A store
+  // with a front-end exception took no entry and carries the tail, which is
+  // the head store's entry when the partition is full, so it writes nothing.
   logic [GroupWidth-1:0] disp_store;
   entry_vec_t disp_set;
   entry_vec_t addr_clear;
@@ -157,7 +159,7 @@ module nh_sq
   always_comb begin
     disp_set = '0;
     for (int unsigned i = 0; i < GroupWidth; i++) begin
-      disp_store[i] = disp_uop_i[i].valid && disp_uop_i[i].op == OP_STORE;
+      disp_store[i] = disp_uop_i[i].valid && disp_uop_i[i].op == OP_STORE && !disp_uop_i[i].fe_exc;
       if (disp_store[i]) disp_set[esel(entry_of(disp_uop_i[i].sq_idx))] = 1'b1;
     end
     addr_clear = kill | disp_set;
@@ -200,11 +202,19 @@ module nh_sq
   assign st_data  = st_addr_i.data << {st_addr_i.paddr[2:0], 3'b000};
 
   entry_vec_t st_set;
+  entry_vec_t st_entry;
+  logic st_killed;
 
   always_comb begin
-    st_set = '0;
+    st_set   = '0;
+    st_entry = '0;
     if (st_write) st_set[esel(entry_of(st_addr_i.sq_idx))] = 1'b1;
+    st_entry[esel(entry_of(st_addr_i.sq_idx))] = 1'b1;
   end
+
+  // The address of a store may come in the cycle of the flush that kills it,
+  // and its completion would reach the ROB after the entry is freed
+  assign st_killed = |(st_entry & kill);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,7 +237,7 @@ module nh_sq
     if (!rst_ni) begin
       complete_o <= '0;
     end else begin
-      complete_o.valid <= st_addr_i.valid;
+      complete_o.valid <= st_addr_i.valid && !st_killed;
       complete_o.thread <= st_addr_i.thread;
       complete_o.rob_idx <= st_addr_i.rob_idx;
       complete_o.exc <= st_addr_i.exc;
@@ -403,6 +413,38 @@ module nh_sq
       st_issue_i.op == OP_STORE && port_in_partition(
       st_issue_i.thread, st_issue_i.sq_idx
   ));
+
+  // Dispatch writes the stores given an entry at R2 in the cycle before, and
+  // nothing else
+  logic [GroupWidth-1:0] alloc_take_q;
+  sq_idx_t [GroupWidth-1:0] alloc_pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_take_q <= '0;
+      alloc_pos_q  <= '0;
+    end else begin
+      alloc_take_q <= alloc_i.valid ? alloc_take : '0;
+      alloc_pos_q  <= alloc_pos;
+    end
+  end
+
+  for (genvar i = 0; i < GroupWidth; i++) begin : gen_disp_checks
+    a_disp_store_allocated :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_store[i] |-> alloc_take_q[i] && disp_uop_i[i].sq_idx == {1'b0, entry_of(
+        alloc_pos_q[i]
+    )});
+
+    a_disp_store_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_uop_i[i].valid && alloc_take_q[i] |-> disp_store[i]);
+  end
+
+  // No completion for a store that the flush of its address cycle kills
+  a_killed_store_not_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    st_addr_i.valid && st_killed |=> !complete_o.valid);
 
   a_issue_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_set & disp_set) == '0);

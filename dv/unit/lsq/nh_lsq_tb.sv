@@ -38,6 +38,14 @@
 // load not yet complete) was picked. Stores
 // perform in per-thread slots five cycles apart, so that in SMT4 the head
 // loads of several threads retry in step and more than two meet.
+//
+// In fe_exc a round fills the thread's LQ and SQ partitions exactly behind a
+// slow head and then dispatches a load and a store with a front-end
+// exception. They take no entry, so their indices name the head entries, and
+// nothing of those entries may change. They must see no completion and are
+// flushed from the head. In flush_addr the random program also returns the
+// addresses of loads and stores that the flush of the same cycle kills, and
+// neither queue may report a completion for them.
 module nh_lsq_tb
   import nh_pkg::*;
 #(
@@ -227,6 +235,8 @@ module nh_lsq_tb
     bit slow;
     bit late;
     bit drain;
+    bit fe;
+    bit settle;
   } prog_t;
 
   prog_t prog[Threads][$];
@@ -254,6 +264,7 @@ module nh_lsq_tb
     bit full_late;
     bit wrap_ckpt;
     int port_cycle;
+    bit fe;
   } uop_t;
 
   uop_t rob_q[Threads][$];
@@ -291,6 +302,7 @@ module nh_lsq_tb
     paddr_t paddr;
     size_e size;
     bit exc;
+    bit killed;
   } addr_event_t;
 
   typedef struct {
@@ -421,6 +433,27 @@ module nh_lsq_tb
   int n_snoop_mark;
   int n_snoop_flush;
 
+  // Front-end exceptions taken with their partition full, and their flushes.
+  // Addresses of killed loads and stores driven in the flush cycle, and the
+  // stores among the flush's victims that could still take one.
+  int n_fe_full_lq;
+  int n_fe_full_sq;
+  int n_fe_flush;
+  int n_late_load_addr;
+  int n_late_store_addr;
+  int n_complete_killed_now;
+  typedef struct {
+    int thread;
+    uop_t uop;
+  } late_store_t;
+
+  bit late_results;
+  late_store_t late_stores[$];
+
+  // Uops that this cycle's flushes kill, whose ROB entries are still held in
+  // this cycle, so a completion may still name them
+  bit killed_now[int];
+
   // Instruction pc of a program position, different for every thread
   function automatic pc_t uop_pc(int thread, int pc);
     return pc_t'(thread * 16384 + pc % 16384);
@@ -474,6 +507,8 @@ module nh_lsq_tb
       op.slow = 1'b0;
       op.late = 1'b0;
       op.drain = 1'b0;
+      op.fe = 1'b0;
+      op.settle = 1'b0;
       prog[thread].push_back(op);
     end
   endfunction
@@ -491,6 +526,8 @@ module nh_lsq_tb
     op.slow = 1'b0;
     op.late = 1'b0;
     op.drain = 1'b0;
+    op.fe = 1'b0;
+    op.settle = 1'b0;
     return op;
   endfunction
 
@@ -591,6 +628,43 @@ module nh_lsq_tb
     end
   endfunction
 
+  // Front-end exception program, in whole groups. Each round waits for an
+  // empty ROB, holds the head with a slow uop, fills both partitions exactly
+  // and then takes a group with an excepting load and store.
+  function automatic void make_fe_program(int thread);
+    int lq_part;
+    lq_part = Cfg.lq_entries / threads_used;
+    while (prog[thread].size() < prog_len) begin
+      prog_t ops[$];
+      prog_t op;
+      int kinds[$];
+      op = directed_access(thread, KindAlu, 0);
+      op.slow = 1'b1;
+      op.settle = 1'b1;
+      ops.push_back(op);
+      push_group(thread, ops);
+
+      kinds.delete();
+      for (int i = 0; i < sq_part; i++) kinds.push_back(KindStore);
+      for (int i = 0; i < lq_part; i++) kinds.push_back(KindLoad);
+      while (kinds.size() % GroupWidth != 0) kinds.push_back(KindAlu);
+      kinds.shuffle();
+      foreach (kinds[i]) prog[thread].push_back(directed_access(thread, kinds[i], $urandom_range(3)));
+
+      ops.delete();
+      op = directed_access(thread, KindStore, 0);
+      op.fe = 1'b1;
+      ops.push_back(op);
+      op = directed_access(thread, KindLoad, 0);
+      op.fe = 1'b1;
+      ops.push_back(op);
+      ops.push_back(directed_access(thread, KindAlu, 0));
+      ops.push_back(directed_access(thread, KindAlu, 0));
+      ops.shuffle();
+      push_group(thread, ops);
+    end
+  endfunction
+
   // Fill-mode program, in whole groups. A round is zero to two filler groups,
   // a group led by a slow uop, groups that hold exactly one partition of
   // stores with loads between them, and one group of loads behind them.
@@ -661,7 +735,7 @@ module nh_lsq_tb
     older  = 0;
     stores = 0;
     for (int j = 0; j < rob_q[t].size(); j++) begin
-      if (rob_q[t][j].kind == KindStore) begin
+      if (rob_q[t][j].kind == KindStore && !rob_q[t][j].fe) begin
         stores++;
         if (j < position) older++;
       end
@@ -739,18 +813,26 @@ module nh_lsq_tb
       uop_t victim;
       victim = rob_q[thread].pop_back();
       if (victim.ckpt >= 0) ckpt_busy[victim.ckpt] = 1'b0;
-      if (victim.kind == KindLoad) begin
+      if (victim.kind == KindLoad && !victim.fe) begin
         wake_due[int'(victim.lq_idx)] = -1;
         retry_request[int'(victim.lq_idx)] = -1;
       end
+      killed_now[thread*1024+int'(victim.rob_idx)] = 1'b1;
+      if (victim.kind == KindStore && !victim.fe && victim.port_cycle >= 0 && !victim.issued) begin
+        late_stores.push_back('{thread: thread, uop: victim});
+      end
       next_rob[thread] = int'(victim.rob_idx);
     end
+
+    // An address of a killed load still arrives in the flush cycle when the
+    // late results are on
     for (int p = 0; p < NumLoadPipes; p++) begin
       for (int i = load_addr_q[p].size() - 1; i >= 0; i--) begin
         if (load_addr_q[p][i].thread == thread && find_uop(
                 thread, load_addr_q[p][i].rob_idx
             ) < 0) begin
-          load_addr_q[p].delete(i);
+          if (late_results && load_addr_q[p][i].due == cycle) load_addr_q[p][i].killed = 1'b1;
+          else load_addr_q[p].delete(i);
         end
       end
     end
@@ -762,6 +844,8 @@ module nh_lsq_tb
     int slot;
     flush = '0;
     slot  = 0;
+    late_stores.delete();
+    killed_now.delete();
     for (int t = 0; t < threads_used; t++) begin
       if (flush_pending[t] && slot < NumFlushes) begin
         flush[slot].valid  = 1'b1;
@@ -814,6 +898,12 @@ module nh_lsq_tb
         head = rob_q[t][0];
         op   = prog[t][head.pc];
         if (head.kind == KindStore && store_used) break;
+        if (head.fe) begin
+          prog[t][head.pc].fe = 1'b0;
+          raise_thread_flush(t, head.pc);
+          n_fe_flush++;
+          break;
+        end
         if ((head.kind == KindLoad || head.kind == KindStore) && op.exc) begin
           prog[t][head.pc].exc = 1'b0;
           raise_thread_flush(t, head.pc);
@@ -923,13 +1013,13 @@ module nh_lsq_tb
     int first;
     int stores;
     first = sq_committed[thread];
-    foreach (rob_q[thread][j]) first += rob_q[thread][j].kind == KindStore;
+    foreach (rob_q[thread][j]) first += rob_q[thread][j].kind == KindStore && !rob_q[thread][j].fe;
     stores = first;
     for (int i = 0; i < count; i++) begin
       prog_t   op;
       sq_idx_t expected;
       op = prog[thread][fetch_pc[thread]+i];
-      expected = model_position(thread, stores, op.kind == KindStore);
+      expected = model_position(thread, stores, op.kind == KindStore && !op.fe);
       n_position_checked++;
       if (alloc_sq_idx[i] != expected) begin
         error($sformatf(
@@ -964,9 +1054,31 @@ module nh_lsq_tb
           end
         end
       end
-      stores += op.kind == KindStore;
+      stores += op.kind == KindStore && !op.fe;
     end
     return first;
+  endfunction
+
+  // Excepting loads and stores of a group taken while the loads or stores
+  // in flight and older in the group fill the thread's partition, so that
+  // the index they are given names a live entry
+  function automatic void count_fe_full(int thread, int count);
+    int loads;
+    int stores;
+    loads  = 0;
+    stores = 0;
+    foreach (rob_q[thread][j]) begin
+      loads += rob_q[thread][j].kind == KindLoad && !rob_q[thread][j].fe;
+      stores += rob_q[thread][j].kind == KindStore && !rob_q[thread][j].fe;
+    end
+    for (int i = 0; i < count; i++) begin
+      prog_t op;
+      op = prog[thread][fetch_pc[thread]+i];
+      if (op.fe && op.kind == KindLoad && loads == Cfg.lq_entries / threads_used) n_fe_full_lq++;
+      if (op.fe && op.kind == KindStore && stores == sq_part) n_fe_full_sq++;
+      loads += op.kind == KindLoad && !op.fe;
+      stores += op.kind == KindStore && !op.fe;
+    end
   endfunction
 
   // Allocation at R2, with the ROB, LQ, SQ and checkpoints as limits
@@ -987,6 +1099,7 @@ module nh_lsq_tb
     if (prog[t][fetch_pc[t]].drain) begin
       foreach (rob_q[t][j]) if (rob_q[t][j].kind == KindStore) return;
     end
+    if (prog[t][fetch_pc[t]].settle && rob_q[t].size() > 0) return;
     loads = 0;
     stores = 0;
     count = 0;
@@ -995,11 +1108,11 @@ module nh_lsq_tb
     for (int i = 0; i < GroupWidth && fetch_pc[t] + i < prog_len; i++) begin
       prog_t op;
       op = prog[t][fetch_pc[t]+i];
-      if (op.kind == KindLoad && loads + 1 > int'(lq_avail[t])) begin
+      if (op.kind == KindLoad && !op.fe && loads + 1 > int'(lq_avail[t])) begin
         if (whole_groups) return;
         break;
       end
-      if (op.kind == KindStore && stores + 1 > int'(sq_avail[t])) begin
+      if (op.kind == KindStore && !op.fe && stores + 1 > int'(sq_avail[t])) begin
         if (whole_groups) return;
         break;
       end
@@ -1011,8 +1124,8 @@ module nh_lsq_tb
         if (ckpt < 0) break;
         ckpt_slot = i;
       end
-      loads += op.kind == KindLoad;
-      stores += op.kind == KindStore;
+      loads += op.kind == KindLoad && !op.fe;
+      stores += op.kind == KindStore && !op.fe;
       count++;
     end
     if (count == 0) return;
@@ -1022,14 +1135,15 @@ module nh_lsq_tb
     alloc.thread = thread_t'(t);
     for (int i = 0; i < count; i++) begin
       alloc.uop_valid[i] = 1'b1;
-      alloc.is_load[i]   = prog[t][fetch_pc[t]+i].kind == KindLoad;
-      alloc.is_store[i]  = prog[t][fetch_pc[t]+i].kind == KindStore;
+      alloc.is_load[i]   = prog[t][fetch_pc[t]+i].kind == KindLoad && !prog[t][fetch_pc[t]+i].fe;
+      alloc.is_store[i]  = prog[t][fetch_pc[t]+i].kind == KindStore && !prog[t][fetch_pc[t]+i].fe;
     end
     alloc.ckpt_valid = ckpt >= 0;
     alloc.ckpt = ckpt_t'(ckpt < 0 ? 0 : ckpt);
     alloc.ckpt_slot = 2'(ckpt_slot);
     #1;
     sq_stores_before = check_positions(t, count);
+    count_fe_full(t, count);
     for (int i = 0; i < count; i++) begin
       uop_t  uop;
       prog_t op;
@@ -1055,13 +1169,16 @@ module nh_lsq_tb
           search_cycle: -1,
           full_late: 1'b0,
           wrap_ckpt: 1'b0,
-          port_cycle: -1
+          port_cycle: -1,
+          fe: op.fe
       };
       if (op.kind == KindBranch) begin
         int group_stores;
         ckpt_busy[ckpt] = 1'b1;
         group_stores = 0;
-        for (int j = 0; j < i; j++) group_stores += prog[t][fetch_pc[t]+j].kind == KindStore;
+        for (int j = 0; j < i; j++) begin
+          group_stores += prog[t][fetch_pc[t]+j].kind == KindStore && !prog[t][fetch_pc[t]+j].fe;
+        end
         uop.wrap_ckpt = group_stores > 0 && (sq_stores_before + group_stores) / sq_part !=
             sq_stores_before / sq_part;
       end
@@ -1074,6 +1191,8 @@ module nh_lsq_tb
       group[i].size = op.size;
       group[i].mem_unsigned = op.is_unsigned;
       group[i].pc = uop_pc(t, fetch_pc[t] + i);
+      group[i].fe_exc = op.fe;
+      group[i].fe_cause = cause_t'(op.fe ? 7 : 0);
       group[i].rob_idx = rob_idx_t'(next_rob[t]);
       group[i].lq_idx = alloc_lq_idx[i];
       group[i].sq_idx = alloc_sq_idx[i];
@@ -1091,7 +1210,18 @@ module nh_lsq_tb
         int position;
         event_now = load_addr_q[p].pop_front();
         position  = find_uop(event_now.thread, event_now.rob_idx);
-        if (position >= 0) begin
+        if (event_now.killed) begin
+          addr[p].valid = 1'b1;
+          addr[p].thread = thread_t'(event_now.thread);
+          addr[p].rob_idx = event_now.rob_idx;
+          addr[p].lq_idx = event_now.lq_idx;
+          addr[p].sq_idx = event_now.sq_idx;
+          addr[p].paddr = event_now.paddr;
+          addr[p].size = event_now.size;
+          addr[p].exc = event_now.exc;
+          outcome_due[p].push_back(cycle + 3);
+          n_late_load_addr++;
+        end else if (position >= 0) begin
           addr[p].valid = 1'b1;
           addr[p].thread = thread_t'(event_now.thread);
           addr[p].rob_idx = event_now.rob_idx;
@@ -1119,8 +1249,8 @@ module nh_lsq_tb
         t = (cycle + k + p) % threads_used;
         found = 1'b0;
         for (int i = 0; i < rob_q[t].size(); i++) begin
-          if (rob_q[t][i].kind == KindLoad && rob_q[t][i].dispatched && !rob_q[t][i].issued &&
-              cycle > rob_q[t][i].age_cycle &&
+          if (rob_q[t][i].kind == KindLoad && !rob_q[t][i].fe && rob_q[t][i].dispatched &&
+              !rob_q[t][i].issued && cycle > rob_q[t][i].age_cycle &&
               $urandom_range(
                   2
               ) != 0) begin
@@ -1129,7 +1259,8 @@ module nh_lsq_tb
             rob_q[t][i].issued = 1'b1;
             load_addr_q[p].push_back('{due: cycle + 2, thread: t, rob_idx: rob_q[t][i].rob_idx,
                                      lq_idx: rob_q[t][i].lq_idx, sq_idx: rob_q[t][i].sq_idx,
-                                     paddr: op.paddr, size: op.size, exc: op.exc});
+                                     paddr: op.paddr, size: op.size, exc: op.exc,
+                                     killed: 1'b0});
             found = 1'b1;
             break;
           end
@@ -1145,7 +1276,7 @@ module nh_lsq_tb
       int t;
       t = $urandom_range(threads_used - 1);
       for (int i = 0; i < rob_q[t].size(); i++) begin
-        if (rob_q[t][i].kind == KindStore && rob_q[t][i].dispatched &&
+        if (rob_q[t][i].kind == KindStore && !rob_q[t][i].fe && rob_q[t][i].dispatched &&
             rob_q[t][i].port_cycle < 0 && cycle > rob_q[t][i].age_cycle &&
             $urandom_range(
                 1
@@ -1162,8 +1293,23 @@ module nh_lsq_tb
       end
     end
 
-    // One store address per cycle, in any order
-    if ($urandom_range(2) != 0) begin
+    // One store address per cycle, in any order. With late results on, a
+    // store that this cycle's flush kills may take the port first.
+    if (late_results && late_stores.size() > 0 && $urandom_range(1) == 0) begin
+      late_store_t victim;
+      prog_t op;
+      victim = late_stores[$urandom_range(late_stores.size() - 1)];
+      op = prog[victim.thread][victim.uop.pc];
+      addr[2].valid = 1'b1;
+      addr[2].thread = thread_t'(victim.thread);
+      addr[2].rob_idx = victim.uop.rob_idx;
+      addr[2].sq_idx = victim.uop.sq_idx;
+      addr[2].paddr = op.paddr;
+      addr[2].size = op.size;
+      addr[2].data = op.data;
+      addr[2].exc = op.exc;
+      n_late_store_addr++;
+    end else if ($urandom_range(2) != 0) begin
       int t;
       t = $urandom_range(threads_used - 1);
       for (int i = 0; i < rob_q[t].size(); i++) begin
@@ -1296,7 +1442,7 @@ module nh_lsq_tb
     end
     n_issued_checked++;
     for (int i = 0; i < GroupWidth; i++) begin
-      if (disp[i].valid && disp[i].op == OP_STORE) begin
+      if (disp[i].valid && disp[i].op == OP_STORE && !disp[i].fe_exc) begin
         issued_model[int'(disp[i].sq_idx[SqIdxW-1:0])] = 1'b0;
       end
     end
@@ -1309,7 +1455,7 @@ module nh_lsq_tb
     bit found;
     found = 1'b0;
     for (int j = position + 1; j < rob_q[thread].size(); j++) begin
-      if (rob_q[thread][j].kind == KindLoad) begin
+      if (rob_q[thread][j].kind == KindLoad && !rob_q[thread][j].fe) begin
         if (rob_q[thread][j].search_cycle < 0 || rob_q[thread][j].search_cycle >= cycle)
           return 1'b0;
         found = 1'b1;
@@ -1325,7 +1471,7 @@ module nh_lsq_tb
       rob_ord_valid[t] = 1'b0;
       rob_ord_idx[t] = '0;
       for (int i = 0; i < rob_q[t].size(); i++) begin
-        if (rob_q[t][i].kind == KindLoad && !rob_q[t][i].completed) begin
+        if (rob_q[t][i].kind == KindLoad && !rob_q[t][i].fe && !rob_q[t][i].completed) begin
           rob_ord_valid[t] = 1'b1;
           rob_ord_idx[t]   = rob_q[t][i].rob_idx;
           break;
@@ -1401,7 +1547,7 @@ module nh_lsq_tb
               prog[t][rob_q[t][i].pc].paddr[PaddrW-1:LineOffsetW] == line) begin
             rob_q[t][i].last_snoop = cycle;
           end
-          if (!rob_q[t][i].completed) older_incomplete = 1'b1;
+          if (!rob_q[t][i].completed && !rob_q[t][i].fe) older_incomplete = 1'b1;
         end
       end
     end
@@ -1632,7 +1778,7 @@ module nh_lsq_tb
         for (int t = 0; t < threads_used; t++) begin
           int position;
           position = find_uop(t, rob_idx_t'(load_result[r].dst.idx));
-          if (position >= 0 && rob_q[t][position].kind == KindLoad) begin
+          if (position >= 0 && rob_q[t][position].kind == KindLoad && !rob_q[t][position].fe) begin
             // A pipe result read the cache in cycle 3 unless it forwarded
             if (r == NumLoadResults - 1) rob_q[t][position].read_cycle = cycle - 1;
             else rob_q[t][position].read_cycle = probe_full[r] ? cycle : cycle - 1;
@@ -1653,6 +1799,9 @@ module nh_lsq_tb
         position = find_uop(t, lq_complete[r].rob_idx);
         if (position < 0 || rob_q[t][position].kind != KindLoad) begin
           error($sformatf("completion %0d of unknown load rob %0d", r, lq_complete[r].rob_idx));
+        end else if (rob_q[t][position].fe) begin
+          error($sformatf("completion %0d of rob %0d, a load with a front-end exception", r,
+                          lq_complete[r].rob_idx));
         end else begin
           if (rob_q[t][position].completed) error("load completed twice");
           if (!lq_complete[r].exc && !rob_q[t][position].data_seen)
@@ -1673,8 +1822,17 @@ module nh_lsq_tb
       int position;
       t = int'(sq_complete.thread);
       position = find_uop(t, sq_complete.rob_idx);
-      if (position >= 0) begin
-        if (rob_q[t][position].kind != KindStore) error("store completion for a non-store");
+      // The address went out last cycle, so the store has it by now
+      if (position < 0 && killed_now.exists(t * 1024 + int'(sq_complete.rob_idx))) begin
+        n_complete_killed_now++;
+      end else if (position < 0) begin
+        error($sformatf("store completion of thread %0d rob %0d, which is not in flight", t,
+                        sq_complete.rob_idx));
+      end else if (rob_q[t][position].kind != KindStore || rob_q[t][position].fe ||
+                   !rob_q[t][position].issued || rob_q[t][position].completed) begin
+        error($sformatf("store completion of thread %0d rob %0d, which awaits none", t,
+                        sq_complete.rob_idx));
+      end else begin
         rob_q[t][position].completed = 1'b1;
       end
     end
@@ -1704,7 +1862,8 @@ module nh_lsq_tb
   // LQ index of the oldest load of a thread not yet committed, or -1
   function automatic int oldest_load(int thread);
     foreach (rob_q[thread][i]) begin
-      if (rob_q[thread][i].kind == KindLoad) return int'(rob_q[thread][i].lq_idx);
+      if (rob_q[thread][i].kind == KindLoad && !rob_q[thread][i].fe)
+        return int'(rob_q[thread][i].lq_idx);
     end
     return -1;
   endfunction
@@ -1712,7 +1871,7 @@ module nh_lsq_tb
   // LQ index of the oldest load of a thread not yet complete, or -1
   function automatic int oldest_incomplete_load(int thread);
     foreach (rob_q[thread][i]) begin
-      if (rob_q[thread][i].kind == KindLoad && !rob_q[thread][i].completed)
+      if (rob_q[thread][i].kind == KindLoad && !rob_q[thread][i].fe && !rob_q[thread][i].completed)
         return int'(rob_q[thread][i].lq_idx);
     end
     return -1;
@@ -1792,7 +1951,8 @@ module nh_lsq_tb
     if (!$value$plusargs("INVAL=%d", inval_permille)) inval_permille = 20;
     if (!$value$plusargs("MODE=%s", mode)) mode = "random";
     fill_mode = mode == "fill";
-    whole_groups = mode != "random";
+    late_results = mode == "flush_addr";
+    whole_groups = mode != "random" && mode != "flush_addr";
     void'($urandom(seed));
     errors = 0;
     $display("nh_lsq_tb seed %0d threads %0d length %0d dwords %0d mode %s", seed, threads_used,
@@ -1853,6 +2013,7 @@ module nh_lsq_tb
       sq_committed[t] = 0;
       if (fill_mode) make_fill_program(t);
       else if (mode == "retry_storm") make_storm_program(t);
+      else if (mode == "fe_exc") make_fe_program(t);
       else if (whole_groups) make_directed_program(t);
       else make_program(t);
     end
@@ -1910,6 +2071,9 @@ module nh_lsq_tb
           if (position >= 0) begin
             rob_q[int'(disp[i].thread)][position].dispatched = 1'b1;
             rob_q[int'(disp[i].thread)][position].age_cycle  = cycle;
+            if (rob_q[int'(disp[i].thread)][position].fe) begin
+              rob_q[int'(disp[i].thread)][position].completed = 1'b1;
+            end
           end
         end
       end
@@ -1994,8 +2158,22 @@ module nh_lsq_tb
     if (mode == "wrap_branch" && n_case_wrap_branch == 0)
       error("no checkpoint past an in-group SQ wrap was restored");
     if (mode != "random" && mode != "fill" && mode != "full_late" && mode != "wrap_load" &&
-        mode != "wrap_branch" && mode != "retry_storm")
+        mode != "wrap_branch" && mode != "retry_storm" && mode != "fe_exc" && mode != "flush_addr")
       error($sformatf("unknown mode %s", mode));
+    if (mode == "fe_exc") begin
+      $display("front-end exceptions flushed %0d, taken with a full LQ partition %0d, SQ %0d",
+               n_fe_flush, n_fe_full_lq, n_fe_full_sq);
+      if (n_fe_flush == 0) error("no front-end exception was flushed");
+      if (!Proof && (n_fe_full_lq == 0 || n_fe_full_sq == 0))
+        error("no front-end exception was taken with its partition full");
+    end
+    if (mode == "flush_addr") begin
+      $display("addresses in the flush cycle of their kill: loads %0d, stores %0d",
+               n_late_load_addr, n_late_store_addr);
+      $display("store completions in the flush cycle of their kill %0d", n_complete_killed_now);
+      if (n_late_load_addr == 0 || n_late_store_addr == 0)
+        error("no address of a killed load or store came in its flush cycle");
+    end
     if (mode == "retry_storm") begin
       $display("retry storm: %0d re-sends, longest gap %0d cycles", n_storm_gaps, storm_gap_max);
       $display("retry storm: longest wait without a priority pick %0d cycles, bound %0d",
@@ -2008,7 +2186,7 @@ module nh_lsq_tb
       if (n_head_wakes == 0) error("no head load completed after a re-send hit");
       if (threads_used == 4 && head_gap_max < 5) error("no head load waited behind two others");
     end
-    if (mode == "random" && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
+    if (!whole_groups && (n_forward == 0 || n_fail_forward == 0 || n_miss == 0 || n_retry == 0 ||
                        n_resend == 0 || n_stale_drop == 0 || n_redo_flush == 0 ||
                        n_branch_flush == 0 || n_snoop_mark == 0 || n_snoop_flush == 0 ||
                        n_train == 0 || n_train_must == 0)) begin
@@ -2095,7 +2273,7 @@ module nh_lsq_tb
       for (int e = 0; e < Cfg.lq_entries; e++) held[e] = 1'b0;
       for (int t = 0; t < Threads; t++) begin
         foreach (rob_q[t][i]) begin
-          if (rob_q[t][i].kind == KindLoad) held[int'(rob_q[t][i].lq_idx)] = 1'b1;
+          if (rob_q[t][i].kind == KindLoad && !rob_q[t][i].fe) held[int'(rob_q[t][i].lq_idx)] = 1'b1;
         end
       end
       for (int e = 0; e < Cfg.lq_entries; e++) begin
@@ -2103,6 +2281,8 @@ module nh_lsq_tb
         else if (lq_free_since[e] < 0) lq_free_since[e] = cycle;
         else if (cycle - lq_free_since[e] >= 2 && redo[e]) begin
           error($sformatf("redo set on LQ entry %0d, free since cycle %0d", e, lq_free_since[e]));
+        end else if (cycle - lq_free_since[e] >= 2 && u_lq.valid[e]) begin
+          error($sformatf("LQ entry %0d holds a load, free since cycle %0d", e, lq_free_since[e]));
         end
       end
     end
