@@ -443,7 +443,7 @@ module nh_lsq_tb
   int n_late_store_addr;
   int n_complete_killed_now;
   typedef struct {
-    int thread;
+    int   thread;
     uop_t uop;
   } late_store_t;
 
@@ -649,7 +649,9 @@ module nh_lsq_tb
       for (int i = 0; i < lq_part; i++) kinds.push_back(KindLoad);
       while (kinds.size() % GroupWidth != 0) kinds.push_back(KindAlu);
       kinds.shuffle();
-      foreach (kinds[i]) prog[thread].push_back(directed_access(thread, kinds[i], $urandom_range(3)));
+      foreach (kinds[i]) begin
+        prog[thread].push_back(directed_access(thread, kinds[i], $urandom_range(3)));
+      end
 
       ops.delete();
       op = directed_access(thread, KindStore, 0);
@@ -1257,10 +1259,10 @@ module nh_lsq_tb
             prog_t op;
             op = prog[t][rob_q[t][i].pc];
             rob_q[t][i].issued = 1'b1;
-            load_addr_q[p].push_back('{due: cycle + 2, thread: t, rob_idx: rob_q[t][i].rob_idx,
-                                     lq_idx: rob_q[t][i].lq_idx, sq_idx: rob_q[t][i].sq_idx,
-                                     paddr: op.paddr, size: op.size, exc: op.exc,
-                                     killed: 1'b0});
+            load_addr_q[p].push_back('{due: cycle + 2, thread: t, killed: 1'b0,
+                                     rob_idx: rob_q[t][i].rob_idx, lq_idx: rob_q[t][i].lq_idx,
+                                     sq_idx: rob_q[t][i].sq_idx, paddr: op.paddr, size: op.size,
+                                     exc: op.exc});
             found = 1'b1;
             break;
           end
@@ -1298,7 +1300,7 @@ module nh_lsq_tb
     if (late_results && late_stores.size() > 0 && $urandom_range(1) == 0) begin
       late_store_t victim;
       prog_t op;
-      victim = late_stores[$urandom_range(late_stores.size() - 1)];
+      victim = late_stores[$urandom_range(late_stores.size()-1)];
       op = prog[victim.thread][victim.uop.pc];
       addr[2].valid = 1'b1;
       addr[2].thread = thread_t'(victim.thread);
@@ -1800,8 +1802,11 @@ module nh_lsq_tb
         if (position < 0 || rob_q[t][position].kind != KindLoad) begin
           error($sformatf("completion %0d of unknown load rob %0d", r, lq_complete[r].rob_idx));
         end else if (rob_q[t][position].fe) begin
-          error($sformatf("completion %0d of rob %0d, a load with a front-end exception", r,
-                          lq_complete[r].rob_idx));
+          error($sformatf(
+                "completion %0d of rob %0d, a load with a front-end exception",
+                r,
+                lq_complete[r].rob_idx
+                ));
         end else begin
           if (rob_q[t][position].completed) error("load completed twice");
           if (!lq_complete[r].exc && !rob_q[t][position].data_seen)
@@ -1826,12 +1831,12 @@ module nh_lsq_tb
       if (position < 0 && killed_now.exists(t * 1024 + int'(sq_complete.rob_idx))) begin
         n_complete_killed_now++;
       end else if (position < 0) begin
-        error($sformatf("store completion of thread %0d rob %0d, which is not in flight", t,
-                        sq_complete.rob_idx));
+        error($sformatf(
+              "store completion of thread %0d rob %0d, not in flight", t, sq_complete.rob_idx));
       end else if (rob_q[t][position].kind != KindStore || rob_q[t][position].fe ||
                    !rob_q[t][position].issued || rob_q[t][position].completed) begin
-        error($sformatf("store completion of thread %0d rob %0d, which awaits none", t,
-                        sq_complete.rob_idx));
+        error($sformatf(
+              "store completion of thread %0d rob %0d, which awaits none", t, sq_complete.rob_idx));
       end else begin
         rob_q[t][position].completed = 1'b1;
       end
@@ -2273,7 +2278,8 @@ module nh_lsq_tb
       for (int e = 0; e < Cfg.lq_entries; e++) held[e] = 1'b0;
       for (int t = 0; t < Threads; t++) begin
         foreach (rob_q[t][i]) begin
-          if (rob_q[t][i].kind == KindLoad && !rob_q[t][i].fe) held[int'(rob_q[t][i].lq_idx)] = 1'b1;
+          if (rob_q[t][i].kind == KindLoad && !rob_q[t][i].fe)
+            held[int'(rob_q[t][i].lq_idx)] = 1'b1;
         end
       end
       for (int e = 0; e < Cfg.lq_entries; e++) begin
