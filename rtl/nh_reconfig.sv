@@ -35,7 +35,7 @@ module nh_reconfig
     // Quiesce status
     input logic       [Cfg.threads-1:0] rob_empty_i,
     input logic       [Cfg.threads-1:0] rob_store_pending_i,
-    // Only the thread and store flag of each commit slot are read here
+    // Only the thread, op and store flag of each commit slot are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input nh_commit_t [CommitWidth-1:0] commit_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -146,6 +146,7 @@ module nh_reconfig
   logic busy_q;
   logic done_q;
   quiet_t [Threads-1:0] quiet_q;
+  logic [Threads-1:0] quiet_restart_q;
 
   // Requested change
   nh_live_t request;
@@ -174,21 +175,35 @@ module nh_reconfig
   logic [Threads-1:0] flush_ready;
   logic all_ready;
 
+  // An AMO or SC writes memory like a store, so its commit restarts the quiet
+  // wait too. Only a flop per thread sees the commit bus, which comes late.
   always_comb begin
     for (int unsigned t = 0; t < Threads; t++) begin
       store_commit[t] = 1'b0;
       for (int unsigned c = 0; c < CommitWidth; c++) begin
-        if (commit_i[c].valid && commit_i[c].is_store && commit_i[c].thread == thread_t'(t)) begin
+        if (commit_i[c].valid && commit_i[c].thread == thread_t'(t) &&
+            (commit_i[c].is_store || commit_i[c].op inside {OP_AMO, OP_SC})) begin
           store_commit[t] = 1'b1;
         end
       end
+    end
+  end
+
+  // We restart the quiet count from a registered flag, so quiet_q runs one
+  // below the quiet cycles while the flag is low. A store that commits in the
+  // cycle of the decision raises the flag in the first Q_FLUSH cycle, which
+  // holds the flush back and returns the thread to Q_COMMIT. The SB's drained
+  // flag only counts that store from the same cycle.
+  always_comb begin
+    for (int unsigned t = 0; t < Threads; t++) begin
       thread_idle[t] = rob_empty_i[t] && lq_empty_i[t] && sq_empty_i[t];
 
       // Wait out the rename pipeline so the ROB holds every taken uop, then
       // flush once no store is left. A store that has not committed for
       // QuietCycles with the SB drained is flushed too, to keep the bound.
-      flush_ready[t] = (quiet_q[t] >= quiet_t'(SettleCycles) && !rob_store_pending_i[t]) ||
-          (quiet_q[t] >= quiet_t'(QuietCycles) && sb_drained_i[t]);
+      flush_ready[t] = !quiet_restart_q[t] &&
+          ((quiet_q[t] >= quiet_t'(SettleCycles - 1) && !rob_store_pending_i[t]) ||
+           (quiet_q[t] >= quiet_t'(QuietCycles - 1) && sb_drained_i[t]));
     end
     all_ready = 1'b1;
     for (int unsigned t = 0; t < Threads; t++) begin
@@ -200,9 +215,11 @@ module nh_reconfig
     if (!rst_ni) begin
       for (int unsigned t = 0; t < Threads; t++) qstate_q[t] <= Q_IDLE;
       quiet_q <= '0;
+      quiet_restart_q <= '1;
     end else begin
       for (int unsigned t = 0; t < Threads; t++) begin
-        if (state_q == ST_IDLE || store_commit[t]) quiet_q[t] <= '0;
+        quiet_restart_q[t] <= state_q == ST_IDLE || store_commit[t];
+        if (quiet_restart_q[t]) quiet_q[t] <= '0;
         else if (quiet_q[t] != quiet_t'(QuietCycles)) quiet_q[t] <= quiet_q[t] + quiet_t'(1);
 
         case (qstate_q[t])
@@ -214,6 +231,7 @@ module nh_reconfig
           end
           Q_FLUSH: begin
             if (thread_idle[t]) qstate_q[t] <= Q_DRAIN;
+            else if (quiet_restart_q[t]) qstate_q[t] <= Q_COMMIT;
           end
           Q_DRAIN: begin
             if (sb_drained_i[t]) qstate_q[t] <= Q_RELEASE;
@@ -323,13 +341,14 @@ module nh_reconfig
     rebuild_o.start = state_q == ST_REBUILD;
     rebuild_o.keep[Threads-1:0] = keep_q;
     for (int unsigned t = 0; t < Threads; t++) begin
-      quiesce_flush_o[t] = qstate_q[t] == Q_FLUSH;
+      quiesce_flush_o[t] = qstate_q[t] == Q_FLUSH && !quiet_restart_q[t];
       sb_release_o[t] = qstate_q[t] == Q_RELEASE;
     end
   end
 
 `ifndef SYNTHESIS
-  // Cycles since the later of NH_COMMIT and the last affected store performing
+  // Cycles since the later of NH_COMMIT and the last affected store
+  // performing, where an AMO or SC performs at its commit
   localparam int unsigned ChangeBound = 256;
   localparam int unsigned BoundW = 10;
   typedef logic [BoundW-1:0] bound_t;
@@ -341,7 +360,7 @@ module nh_reconfig
       bound_q <= '0;
       reset_build_q <= 1'b1;
     end else begin
-      if (state_q == ST_IDLE || |(affected_q & ~sb_drained_i)) bound_q <= '0;
+      if (state_q == ST_IDLE || |(affected_q & (~sb_drained_i | store_commit))) bound_q <= '0;
       else if (bound_q != '1) bound_q <= bound_q + bound_t'(1);
       if (state_q == ST_FINISH) reset_build_q <= 1'b0;
     end
@@ -393,6 +412,42 @@ module nh_reconfig
     a_quiesced_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       qstate_q[t] inside {Q_DRAIN, Q_RELEASE, Q_READY} |-> thread_idle[t]);
+  end
+
+  // Cycles since the last store, AMO or SC commit of each thread
+  localparam int unsigned SinceW = QuietW + 1;
+  typedef logic [SinceW-1:0] since_t;
+  since_t [Threads-1:0] since_store_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_store_q <= '1;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (store_commit[t]) since_store_q[t] <= '0;
+        else if (since_store_q[t] != '1) since_store_q[t] <= since_store_q[t] + since_t'(1);
+      end
+    end
+  end
+
+  // A flush decided with a store in the ROB comes only after the quiet cycles
+  // and the decision cycle passed without a store commit and with the SB
+  // drained. Any flush waits out the settle cycles after a store commit.
+  for (genvar t = 0; t < Threads; t++) begin : g_flush_checks
+    a_flush_after_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        quiesce_flush_o[t]
+    ) && $past(
+        rob_store_pending_i[t]
+    ) |-> since_store_q[t] > since_t'(QuietCycles) && sb_drained_i[t]);
+
+    a_flush_after_settle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      quiesce_flush_o[t] |-> since_store_q[t] > since_t'(SettleCycles));
+
+    a_no_flush_after_store :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_commit[t] |=> !quiesce_flush_o[t]);
   end
 `endif
 

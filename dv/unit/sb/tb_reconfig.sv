@@ -97,10 +97,23 @@ module tb_reconfig;
 
   // Thread model: a running thread keeps a few uops and stores in flight.
   // Committed stores sit in the SB, perform after a delay and stay retained
-  // until released.
+  // until released. As in the SB, a store counts against drained only from
+  // the cycle after it enters. A quiesce flush request stops the thread's
+  // commit, except for an AMO at the head, which commits first.
+  localparam int HeldDue = 32'h7fff_ffff;
   int rob_uops[Threads];
   int rob_stores[Threads];
   int sb_pending[Threads][$];
+  int sb_fresh[Threads];
+  bit head_atomic[Threads];
+  longint last_store[Threads];
+  int quiesce_flushes[Threads];
+
+  // Directed threads take no random fill or commit, only these requests
+  bit directed[Threads];
+  bit store_now[Threads];
+  bit atomic_now[Threads];
+  bit release_held[Threads];
   int sb_retained[Threads];
   int rebuild_timer;
   longint cycle;
@@ -145,8 +158,8 @@ module tb_reconfig;
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       rob_empty[t] = rob_uops[t] == 0;
-      rob_store_pending[t] = rob_stores[t] != 0;
-      sb_drained[t] = sb_pending[t].size() == 0;
+      rob_store_pending[t] = rob_stores[t] != 0 || head_atomic[t];
+      sb_drained[t] = sb_pending[t].size() == sb_fresh[t];
       sb_empty[t] = sb_pending[t].size() == 0 && sb_retained[t] == 0;
     end
   end
@@ -159,17 +172,79 @@ module tb_reconfig;
       sb_stall = '0;
       rebuild_done = 1'b0;
       for (int t = 0; t < Threads; t++) begin
+        bit flushing;
         if (thread_stop[t]) ever_stopped[t] = 1'b1;
         if (restart[t]) restarts[t]++;
+        sb_fresh[t] = 0;
+
+        // The flush rule of the specification, checked against the commits
+        // made here. With a store left in the ROB, no store commits in the 16
+        // cycles before the flush and every SB entry has performed. Any flush
+        // comes after the four settle cycles that follow a store commit.
+        flushing = quiesce_flush[t] && !head_atomic[t] && rob_uops[t] > 0;
+        if (flushing) begin
+          quiesce_flushes[t]++;
+          if (cycle - last_store[t] <= 4)
+            fail($sformatf(
+                 "thread %0d flushed %0d cycles after a store commit", t, cycle - last_store[t]));
+          if (rob_stores[t] > 0 && cycle - last_store[t] <= 16)
+            fail($sformatf(
+                 "thread %0d flushed with a store left %0d cycles after a store commit",
+                 t,
+                 cycle - last_store[t]
+                 ));
+          if (rob_stores[t] > 0 && sb_pending[t].size() != 0)
+            fail($sformatf(
+                 "thread %0d flushed with a store left and %0d SB entries unperformed",
+                 t,
+                 sb_pending[t].size()
+                 ));
+        end
 
         // Fill while running
-        if (live.active[t] && !thread_stop[t] && rob_uops[t] < 12) begin
+        if (!directed[t] && live.active[t] && !thread_stop[t] && rob_uops[t] < 12) begin
           rob_uops[t] += 2;
           if ($urandom_range(3) == 0) rob_stores[t]++;
         end
 
         // Commit one uop per cycle, a store whenever one is left
-        if (rob_uops[t] > 0 && $urandom_range(1) == 0) begin
+        if (directed[t]) begin
+          if (atomic_now[t] && head_atomic[t]) begin
+            commit[t].valid = 1'b1;
+            commit[t].thread = thread_t'(t);
+            commit[t].op = OP_AMO;
+            head_atomic[t] = 1'b0;
+            last_store[t] = cycle;
+            rob_uops[t]--;
+            commit_count[t] = 1;
+            commit_total[t]++;
+          end else if (store_now[t] && !quiesce_flush[t] && !head_atomic[t] && rob_stores[t] > 0)
+          begin
+            commit[t].valid = 1'b1;
+            commit[t].thread = thread_t'(t);
+            commit[t].op = OP_STORE;
+            commit[t].is_store = 1'b1;
+            rob_stores[t]--;
+            sb_pending[t].push_back(int'(cycle) + 5);
+            sb_fresh[t]++;
+            last_store[t] = cycle;
+            rob_uops[t]--;
+            commit_count[t] = 1;
+            commit_total[t]++;
+          end
+          if (release_held[t]) begin
+            for (int k = sb_pending[t].size() - 1; k >= 0; k--) begin
+              if (sb_pending[t][k] == HeldDue) begin
+                sb_pending[t].delete(k);
+                sb_retained[t]++;
+                last_perform = cycle;
+              end
+            end
+          end
+          store_now[t] = 1'b0;
+          atomic_now[t] = 1'b0;
+          release_held[t] = 1'b0;
+        end else if (rob_uops[t] > 0 && !quiesce_flush[t] && $urandom_range(1) == 0) begin
           commit[t].valid = 1'b1;
           commit[t].thread = thread_t'(t);
           commit[t].op = OP_ALU;
@@ -178,6 +253,8 @@ module tb_reconfig;
             commit[t].is_store = 1'b1;
             rob_stores[t]--;
             sb_pending[t].push_back(int'(cycle) + $urandom_range(150, 10));
+            sb_fresh[t]++;
+            last_store[t] = cycle;
           end
           rob_uops[t]--;
           commit_count[t] = 1;
@@ -190,7 +267,7 @@ module tb_reconfig;
           cnt_store_wait[t] = $urandom();
           cnt_train_drop[t] = $urandom();
         end
-        if (quiesce_flush[t]) begin
+        if (flushing) begin
           rob_uops[t]   = 0;
           rob_stores[t] = 0;
         end
@@ -322,6 +399,58 @@ module tb_reconfig;
     end
   endtask
 
+  // A cap change of thread 1 with a store left in its ROB and the 16 quiet
+  // cycles long past. With atomic clear, an SB entry that misses holds the
+  // flush until a store commits in the first cycle the SB is drained. With
+  // atomic set, an AMO at the head commits while the flush waits for it. The
+  // commit must start the quiet cycles again, so no flush comes within 16
+  // cycles of it.
+  task automatic store_at_decision(bit atomic, int cap);
+    longint took;
+    longint commit_cycle;
+    int flushes;
+    @(negedge clk);
+    #1;
+    directed[1] = 1'b1;
+    repeat (2) @(negedge clk);
+    #1;
+    rob_uops[1] = 12;
+    rob_stores[1] = 4;
+    head_atomic[1] = atomic;
+    if (!atomic) sb_pending[1].push_back(HeldDue);
+    // An AMO commits only with the SB drained
+    while (atomic && sb_pending[1].size() != 0) @(negedge clk);
+    flushes = quiesce_flushes[1];
+
+    write_ok(thread_reg(1, NH_CAP_ROB_OFS), cap);
+    write_ok(NH_COMMIT, 1);
+
+    if (!atomic) begin
+      repeat (40) @(negedge clk);
+      while (sb_pending[1].size() != 1) @(negedge clk);
+      if (quiesce_flush[1]) fail("flush with an SB entry unperformed");
+      #1;
+      release_held[1] = 1'b1;
+      store_now[1] = 1'b1;
+    end else begin
+      while (!quiesce_flush[1]) @(negedge clk);
+      repeat (3) @(negedge clk);
+      #1;
+      atomic_now[1] = 1'b1;
+    end
+    @(negedge clk);
+    #1;
+    commit_cycle = cycle;
+    if (last_store[1] != commit_cycle) fail("directed store or AMO did not commit");
+    wait_done(took);
+    if (quiesce_flushes[1] != flushes + 1) fail("thread 1 not flushed exactly once");
+    if (cycle - commit_cycle < 17) fail("change finished within 16 cycles of the store commit");
+    if (live.cap_rob[1] != cap) fail("thread 1 ROB cap not applied");
+    @(negedge clk);
+    #1;
+    directed[1] = 1'b0;
+  endtask
+
   initial begin
     longint took;
     logic [31:0] data;
@@ -352,6 +481,14 @@ module tb_reconfig;
     for (int t = 0; t < Threads; t++) begin
       rob_uops[t] = 0;
       rob_stores[t] = 0;
+      sb_fresh[t] = 0;
+      head_atomic[t] = 1'b0;
+      last_store[t] = -1000;
+      quiesce_flushes[t] = 0;
+      directed[t] = 1'b0;
+      store_now[t] = 1'b0;
+      atomic_now[t] = 1'b0;
+      release_held[t] = 1'b0;
       sb_retained[t] = 0;
       restarts[t] = 0;
       ever_stopped[t] = 1'b0;
@@ -434,6 +571,12 @@ module tb_reconfig;
     if (ever_stopped[0] || !ever_stopped[1]) fail("cap change stopped the wrong threads");
     if (rebuilds != 0 || repartitions != 0) fail("cap change rebuilt the partitions");
     if (live.cap_rob[1] != 40) fail("thread 1 ROB cap not applied");
+
+    // A store or AMO that commits as the flush is decided
+    repeat (100) @(negedge clk);
+    store_at_decision(1'b0, 48);
+    repeat (100) @(negedge clk);
+    store_at_decision(1'b1, 40);
 
     // Predictor control: reserved intervals are refused and leave the shadow
     // alone, and a change applies at NH_COMMIT without stopping a thread
