@@ -42,6 +42,7 @@ module nh_rob_window
   localparam int unsigned Banks = GroupWidth;
   localparam int unsigned PayloadW = $bits(payload_t);
   localparam int unsigned ThreadIdxW = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned ReadGroups = 3;
 
   typedef logic [RobIdxW:0] dist_t;
   typedef logic [RowW-1:0] row_t;
@@ -124,16 +125,25 @@ module nh_rob_window
   end
 
   thread_sel_t [Banks-1:0] read_pick;
+  logic [Banks-1:0][Threads-1:0] read_empty;
+  logic [Banks-1:0][Threads-1:0] read_front;
+  logic [Threads-1:0][Banks-1:0] dropped_q;
 
-  // Window refill. A bank reads for the thread whose window register is empty
-  // first, then for one whose register is full, so the next entry is ready
-  // when the register is consumed. Threads are tried from the commit pointer.
+  // Window refill. A bank reads for a thread whose register is empty first,
+  // then ahead for one whose full register has lost no read, and last for one
+  // that has. This cycle's commit comes too late for the RAM's read address,
+  // so a thread whose read ahead was dropped because its register stayed
+  // ranks last until the register goes. That keeps a waiting thread from
+  // taking the bank from a streaming one. Threads are tried in turn from the
+  // commit pointer within each group.
   always_comb begin
     bank_re = '0;
     bank_raddr = '0;
     for (int unsigned b = 0; b < Banks; b++) begin
-      automatic logic [Threads-1:0] want_now = '0;
+      automatic logic [Threads-1:0] want_empty = '0;
+      automatic logic [Threads-1:0] want_fresh = '0;
       automatic logic [Threads-1:0] want_ahead = '0;
+      automatic logic [ReadGroups-1:0][Threads-1:0] wants;
       automatic row_t [Threads-1:0] target;
       automatic thread_sel_t pick = '0;
       automatic logic found = 1'b0;
@@ -151,26 +161,39 @@ module nh_rob_window
         end else begin
           target[t] = (2'(b) >= head_i[t][1:0]) ? row_of(head_i[t]) : head_row1_i[t];
         end
-        want_now[t]   = readable && held == '0;
+        want_empty[t] = readable && held == '0;
+        want_fresh[t] = readable && held != '0 && !dropped_q[t][b];
         want_ahead[t] = readable && held != '0;
       end
-      for (int unsigned step = 0; step < Threads; step++) begin
-        automatic thread_sel_t t = thread_sel_t'((32'(first_i) + step) & (Threads - 1));
-        if (!found && want_now[t]) begin
-          found = 1'b1;
-          pick  = t;
-        end
-      end
-      for (int unsigned step = 0; step < Threads; step++) begin
-        automatic thread_sel_t t = thread_sel_t'((32'(first_i) + step) & (Threads - 1));
-        if (!found && want_ahead[t]) begin
-          found = 1'b1;
-          pick  = t;
+      wants = {want_ahead, want_fresh, want_empty};
+      for (int unsigned group = 0; group < ReadGroups; group++) begin
+        for (int unsigned step = 0; step < Threads; step++) begin
+          automatic thread_sel_t t = thread_sel_t'((32'(first_i) + step) & (Threads - 1));
+          if (!found && wants[group][t]) begin
+            found = 1'b1;
+            pick  = t;
+          end
         end
       end
       bank_re[b] = found;
       bank_raddr[b] = target[pick];
       read_pick[b] = pick;
+      read_empty[b] = want_empty;
+      read_front[b] = want_empty | want_fresh;
+    end
+  end
+
+  // A read is lost when it arrives for a full register that stays
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned b = 0; b < Banks; b++) begin
+          dropped_q[t][b] <= !flush_any_i[t] && !repartition_i && !consumed[t][b] &&
+              (dropped_q[t][b] || (window_valid_q[t][b] && in_flight[t][b]));
+        end
+      end
     end
   end
 
@@ -217,6 +240,46 @@ module nh_rob_window
     a_read_for_live_thread :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         bank_re[b] |-> thread_active_i[read_pick[b]] && !flush_any_i[read_pick[b]]);
+
+    a_dropped_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        |read_front[b] |-> bank_re[b] && read_front[b][read_pick[b]]);
+
+    a_empty_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        |read_empty[b] |-> bank_re[b] && read_empty[b][read_pick[b]]);
+  end
+
+  // An empty register stays empty until its thread gets the bank, and the
+  // commit pointer reaches every active thread within one turn
+  typedef logic [ThreadIdxW:0] wait_t;
+  wait_t [Threads-1:0][Banks-1:0] empty_wait_q;
+  int unsigned active_threads;
+
+  assign active_threads = unsigned'($countones(thread_active_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_wait_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        for (int unsigned b = 0; b < Banks; b++) begin
+          if (read_empty[b][t] && !(bank_re[b] && 32'(read_pick[b]) == t)) begin
+            empty_wait_q[t][b] <= empty_wait_q[t][b] + wait_t'(1);
+          end else begin
+            empty_wait_q[t][b] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : g_thread_checks
+    for (genvar b = 0; b < Banks; b++) begin : g_refill_checks
+      a_refill_bound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          read_empty[b][t] |-> 32'(empty_wait_q[t][b]) < active_threads);
+    end
   end
 `endif
 

@@ -15,6 +15,8 @@ module tb_rob;
   localparam int unsigned FlushLimit = 40;
   localparam int unsigned DrainLimit = 3000;
   localparam int unsigned FillCycles = 200;
+  localparam int unsigned BlockLatency = 1500;
+  localparam int unsigned BlockWarmup = 200;
 
   typedef logic [31:0] tag_t;
 
@@ -191,6 +193,11 @@ module tb_rob;
   bit hold_mode = 1'b0;
   int unsigned perf_commits = 0;
   int unsigned perf_cycles = 0;
+  bit block_mode = 1'b0;
+  bit block_open = 1'b0;
+  int unsigned block_start = 0;
+  int unsigned blocked_commits = 0;
+  int unsigned blocked_cycles = 0;
   nh_ren_uop_t [GroupWidth-1:0] disp_next;
   tag_t disp_tag_next[GroupWidth];
 
@@ -292,6 +299,7 @@ module tb_rob;
     if (rst_ni) begin
       cycle++;
       if (!repartition && !live_change) check_status();
+      measure_blocked();
       check_alloc();
       check_commits();
       cover_flushes();
@@ -381,6 +389,18 @@ module tb_rob;
     end
   endtask
 
+  // Thread 1's commits in the cycles in which thread 0 waits on a divide at
+  // its head, past the warm-up and while rename still runs
+  task automatic measure_blocked();
+    if (!block_mode || !traffic_on || cycle < block_start + BlockWarmup) return;
+    if (model[0].size() == 0) return;
+    if (model[0][0].op != OP_DIV || model[0][0].done) return;
+    blocked_cycles++;
+    for (int unsigned s = 0; s < CommitWidth; s++) begin
+      if (commit[s].valid && commit[s].thread == thread_t'(1)) blocked_commits++;
+    end
+  endtask
+
   task automatic check_commits();
     logic [Threads-1:0][GroupCntW-1:0] counted = '0;
     logic [Threads-1:0] atomic_seen = '0;
@@ -404,6 +424,7 @@ module tb_rob;
       check(!atomic_seen[t], $sformatf("thread %0d commits behind an AMO or SC", t));
       u = model[t].pop_front();
       if (u.op == OP_AMO || u.op == OP_SC) atomic_seen[t] = 1'b1;
+      if (block_mode && t == 0 && u.op == OP_DIV) block_open = 1'b0;
       counted[t] = counted[t] + 1'b1;
       commits_total++;
       if (perf_mode) perf_commits++;
@@ -611,6 +632,7 @@ module tb_rob;
     ) : $urandom_range(
         2, 8
     ));
+    if (block_mode && t == 0 && u.op == OP_DIV) latency = BlockLatency;
     c.thread = t;
     c.tag = u.tag;
     c.idx = u.idx;
@@ -638,7 +660,8 @@ module tb_rob;
       end
       default: begin
         c.kind = 0;
-        c.port = $urandom_range(0, 2);
+        // The streaming thread's integer uops of a group use distinct ports
+        c.port = (block_mode && t == 1) ? u.tag % GroupWidth : $urandom_range(0, 2);
       end
     endcase
     pending_comp.push_back(c);
@@ -679,7 +702,13 @@ module tb_rob;
     u = blank_uop();
     u.tag = {t[3:0], next_tag[t][27:0]};
     next_tag[t]++;
-    if (perf_mode) begin
+    if (block_mode && t == 0) begin
+      u.op = block_open ? OP_ALU : OP_DIV;
+      block_open = 1'b1;
+    end else if (block_mode) begin
+      // Three integer uops and one floating-point uop per group
+      u.op = (u.tag % GroupWidth == GroupWidth - 1) ? OP_FP : OP_ALU;
+    end else if (perf_mode) begin
       // At most one store per group, as in the throughput kernel
       u.op = (first && pick < 40) ? OP_STORE : (pick < 75) ? OP_ALU : OP_LOAD;
     end else if (storm_mode) begin
@@ -773,6 +802,8 @@ module tb_rob;
     if (traffic_on) begin
       int unsigned t = $urandom_range(0, (1 << nh_mode_shift(live.smt_mode)) - 1);
       int unsigned n = perf_mode ? GroupWidth : $urandom_range(1, GroupWidth);
+      // Rename turns to the other thread when the one it picks is full
+      if (block_mode && rob_avail[t] < cap_t'(n)) t = 1 - t;
       if (live.active[t] && !quiesce[t] && rob_avail[t] >= cap_t'(n) &&
           (perf_mode || $urandom_range(
               0, 3
@@ -958,6 +989,38 @@ module tb_rob;
     storm_mode = 1'b0;
   endtask
 
+  // SMT2 with thread 0 waiting on a long divide at its head, behind which its
+  // partition fills, while thread 1 streams groups of three integer uops and
+  // one floating-point uop that never meet on a port. Commit takes up to four
+  // completed uops from the oldest four of each thread, so thread 1 alone
+  // commits four per cycle while thread 0 waits. A new divide follows each
+  // one that commits, so the blocked thread also drains and blocks again.
+  task automatic blocked_phase(int unsigned cycles);
+    real rate;
+    switch_mode(SMT2);
+    perf_mode = 1'b1;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      live.cap_rob[t] = cap_t'(part_size());
+    end
+    block_mode = 1'b1;
+    block_open = 1'b0;
+    block_start = cycle;
+    blocked_commits = 0;
+    blocked_cycles = 0;
+    traffic_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    traffic_on = 1'b0;
+    wait_empty();
+    rate = blocked_cycles == 0 ? 0.0 : real'(blocked_commits) / real'(blocked_cycles);
+    $display("PERF SMT2 thread 0 blocked: thread 1 %0d commits in %0d cycles, %0.3f per cycle",
+             blocked_commits, blocked_cycles, rate);
+    check(blocked_cycles >= cycles / 4, "thread 0 was blocked too briefly to measure");
+    // The rate target holds for the full-size ROB only
+    if (!Proof) check(rate >= 3.9, "thread 1 commit rate with thread 0 blocked");
+    block_mode = 1'b0;
+    perf_mode  = 1'b0;
+  endtask
+
   // Completions are held until every active thread has filled its whole
   // partition, then released. A full partition must take every entry, with
   // none kept in reserve, and drain in order.
@@ -1037,6 +1100,7 @@ module tb_rob;
     run_phase(SMT1, 1'b1, 1'b0, PerfCycles);
     if (Threads >= 4) run_phase(SMT4, 1'b1, 1'b0, PerfCycles);
     else run_phase(SMT2, 1'b1, 1'b0, PerfCycles);
+    blocked_phase(2 * BlockLatency);
 
     $display(
         "commits %0d, branch flushes %0d, thread flushes exc %0d order %0d snoop %0d reconfig %0d",
