@@ -6,19 +6,24 @@ ASAP7 through the OpenROAD flow. ``make synth`` synthesizes every unit on its
 own, joins the netlists and times the whole block as one design. The whole
 block is too large to lay out on the machines we have, so ``make pnr`` lays
 out one unit or one part of a unit at a time, from the same
-``syn/config.mk`` and ``syn/constraint.sdc``. A part that is cut from inside
-a unit carries a budget for its port-to-port paths, taken from the joined
-block. Slack is in picoseconds throughout.
+``syn/config.mk`` and ``syn/constraint.sdc``. Each unit and part is laid out
+with port budgets taken from the joined block, so that the two sides of every
+boundary add up to the joined check. Slack is in picoseconds throughout.
 
 Constraints
 -----------
 
 Every run uses one clock, ``clk_i``, with a period of 2,778 ps and 50 ps of
-uncertainty. A unit's inputs come from the flops of its neighbours and its
-outputs go to them, so each run puts 1000 ps of maximum input and output
-delay on its own ports, and 50 ps of minimum delay for hold. The reset is
-asynchronous and its release is synchronised outside the block, so it is a
-false path.
+uncertainty for setup and hold. Every port delay, maximum and minimum, is
+given on a virtual clock ``clk_io`` with a source latency of L = 100 ps, and
+before the clock tree exists ``clk_i`` has the same ideal latency. A signal
+that leaves one unit and enters another is therefore timed in the two runs
+from the same reference, and the sender's check plus the receiver's check is
+the joined block's check whatever insertion delay the two trees reach. L only
+moves slack from one side to the other, so we put it near the insertion delay
+of the unit layouts: their earliest register clock arrivals were 65 to 110 ps
+over both corners, and nh_replay's tree ran from 59 to 132 ps. ``make pnr``
+prints each run's earliest and latest register clock arrival to check it.
 
 .. list-table::
    :header-rows: 1
@@ -27,26 +32,33 @@ false path.
    * - Constraint
      - Value and reason
    * - Period and uncertainty
-     - 2,778 ps and 50 ps, the same in every run.
-   * - Maximum input and output delay
-     - 1000 ps each, against the ideal ``clk_i``. The sending unit's output
-       check already charges its launch flop's insertion delay, so the input
-       check does not charge it again.
+     - 2,778 ps and 50 ps (U), the same in every run.
+   * - Clock latency
+     - L = 100 ps, the source latency of ``clk_io`` in every run and the
+       ideal latency of ``clk_i`` until clock-tree synthesis, after which the
+       flow propagates ``clk_i``.
+   * - Maximum port delays
+     - From the run's budget file where it has one (see Budgets), and
+       otherwise 1000 ps at every input and output. The block's own ports
+       always have 1000 ps, which is the block's contract with its
+       surroundings.
    * - Minimum input delay
-     - 50 ps against the virtual clock ``clk_io``, whose source latency is
-       the earliest clock arrival at any register of the run. It is set after
-       clock-tree synthesis, measured again at every repair step and lowered
-       to the extracted arrival for the final figures (``syn/pnr_clock.tcl``,
-       ``syn/pnr_figures.tcl``). A neighbour's flop hangs on the same tree, so
-       its launch edge is never earlier than that. A source latency is used
-       because the later stages propagate every clock, which drops an ideal
-       network latency. A part with no register (nh_sched_bind) has no tree
-       to measure, so its latency stays at zero and the run's log says so.
+     - H = 50 ps on every input, so an input is taken to change no earlier
+       than L + H after the edge.
    * - Minimum output delay
-     - 50 ps against ``clk_i``.
-   * - Port-to-port budgets
-     - One ``set_max_delay`` for each failing pair of ports of a part cut
-       from a unit, from ``syn/through/<run>.sdc`` (see Part budgets).
+     - U - H = 0 ps, so every output must hold until L + H after the edge.
+       With the input side this counts the uncertainty once across a
+       boundary. At the fast corner a register's clock-to-output delay with
+       one inverter is about 38 ps, and the hold time and uncertainty of the
+       receiving register about 59 ps, so H = 50 ps leaves each side about
+       10 ps of hold buffering on a register-to-register boundary with no
+       logic, when the trees reach L.
+   * - Reset
+     - ``rst_ni`` has the delays of every other input (1000 ps and 50 ps on
+       ``clk_io``), because its release is synchronised outside the block on
+       the same clock. Recovery and removal are timed at every asynchronous
+       reset pin, and the paths from ``rst_ni`` to ``pready_o`` and
+       ``pslverr_o`` as any other input-to-output path.
    * - Repair margins
      - Setup and hold are repaired to 20 ps past zero, because the
        post-route extraction moves slack by a few picoseconds from the
@@ -54,6 +66,8 @@ false path.
        capped at 300 steps a call (``MAX_REPAIR_TIMING_ITER``, passed on by
        ``syn/pnr_repair.tcl``), because a unit whose whole output bus fails
        otherwise trades one bit's slack for another's for hours.
+
+The constraint file has no false path and no multicycle path.
 
 Utilization and placement density are 40% and 0.55 unless a run needs more
 room. The runs below are set apart in ``syn/config.mk``.
@@ -103,18 +117,56 @@ part alone, and ``make synth-units`` runs every unit. A unit run reads only
 the shared sources and its own, so a later ``make synth`` redoes only the
 units that changed.
 
-Each run reports cells, area, flops, RAM macros, and the worst and total
-negative setup slack at the slow corner, timing data pins only because the
-reset is not yet buffered. A unit run puts the block's port delays on its own
-ports, so a path from one unit port to another is pessimistic there. The
-verdict therefore judges each unit run on its register-to-register,
-input-to-register and register-to-output paths, and prints its port-to-port
-path without judging it, because such a path lies between the flops of two
-other units. The joined block is judged on its worst slack, and the run
-prints each unit's worst port-to-port path with its slack in the joined
-netlist. A missing or unparsed report line fails the run. The joined block is
-timed with its hierarchy kept (``OPENROAD_HIERARCHICAL``), so that the pins
-of each unit and part can be named.
+Each run is timed at the slow corner by ``syn/timing.tcl``, which reads
+``syn/constraint.sdc`` and the run's budget file as they are at that moment,
+so a unit whose netlist is up to date is still timed with the latest budget.
+It reports cells, area, flops, RAM macros, the worst and total negative setup
+slack, and the worst slack of each group below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Group
+     - Paths
+     - Judged in a unit run
+   * - Reg-to-reg
+     - register clock to register data pin
+     - yes
+   * - In-to-reg
+     - input, ``rst_ni`` among them, to register data pin
+     - yes
+   * - Reg-to-out
+     - register clock to output
+     - yes
+   * - Port-to-port
+     - data input to output
+     - only with a budget file
+   * - Recovery
+     - any start to an asynchronous reset pin, setup side
+     - yes
+   * - Removal
+     - any start to an asynchronous reset pin, hold side
+     - no, shown only
+   * - Reset-to-out
+     - ``rst_ni`` to output
+     - yes
+
+Without a budget file a unit run puts the block's 1000 ps on both ends of a
+port-to-port path, which leaves it far less than the joined block does, so
+that group is judged only when the run has its budget. Before placement the
+reset net has no buffers and no wire, and its port has an ideal driver, so
+the reset is in effect an ideal network there: recovery is checked against
+the port's 1000 ps and the flop's arc alone. Removal is a hold check, and
+like every hold check it is judged only after the clock tree, in ``make pnr``,
+where the flow has buffered the reset net (in its ``repair_design`` step) and
+the routed figures include the buffered tree. The joined block is judged on
+its worst slack, which covers every group. A run with asynchronous reset pins
+and no recovery or removal path, a budget file that names a port the run
+lacks, and a missing or unparsed report line all fail the verdict. The joined
+block is timed with its hierarchy kept (``OPENROAD_HIERARCHICAL``), so that
+the pins of each unit and part can be named, and it also prints each unit's
+worst port-to-port path.
 
 Results of this release
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,146 +439,100 @@ the earlier boundary also took a load inside the unit on a net that leaves
 it for an input. The other units' paths have not been measured again with
 the new boundary.
 
-Part budgets
-------------
+Budgets
+-------
 
-A part laid out on its own charges 1000 ps at each end of a path from one of
-its ports to another, which leaves 728 ps for a path that in the block runs
-between the flops of two other units. Such a path gets its own budget from
-the joined block instead. A budget belongs to one pair of ports. It is the
-period less the latest arrival at the input's pins and less the longest delay
-after the output's pins, both read in the joined netlist of the same ``make
-synth`` run. The delay after an output is the period less the earliest
-required time at the loads it reaches, so it holds the capture flop's setup
-and the clock uncertainty.
+Every unit and part run gets the maximum delays of its ports from the joined
+block of the last ``make synth``. For each bit of each port of a unit, and
+of each part cut from nh_sched, ``syn/timing.tcl`` reads at the pin of the
+instance in the joined netlist the latest arrival a and the earliest required
+time r, and ``syn/budget.py`` puts the boundary point b halfway between them.
+At an input r is taken over the loads inside the instance, and at an output
+over the loads outside it.
 
-``make through UNIT=<run>``, after a ``make synth`` in the same build folder,
-synthesizes and times the part on its own with no budget file, which lists
-every pair of its ports whose path fails there, and ``syn/through_sdc.py``
-then writes ``syn/through/<run>.sdc`` with one ``set_max_delay -from
-<input> -to <output>`` per failing pair, its figures and their source in a
-comment above it. OpenSTA counts the ports' external delays inside a
-max-delay path, so they are added back to the budget. It fails on a pair
-with no joined-block figure, an unparsed line or a negative budget, and a
-part with no failing pair gets no file. ``make through`` alone does every
-part of ``SYN_PARTS`` in ``syn/syn.mk``.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Side
+     - Maximum delay on ``clk_io``
+   * - Receiving run's input
+     - b - L
+   * - Sending run's output
+     - T - U - (b - L), with T the period
+
+The receiver then checks r - b and the sender b - a, which add up to the
+joined check r - a, so each side keeps half of the boundary's slack in the
+joined block. A path that runs from one port of a unit to another through
+logic of delay d is consistent as well, because the output's arrival is at
+least a + d and the input's required time at most r - d, so the two boundary
+points lie at least d apart. For example, a boundary bit with a = 700 ps and
+r = 2300 ps has b = 1500 ps, which gives the receiver 1400 ps of input delay
+and the sender 1328 ps of output delay, 800 ps of slack each. A bit whose far
+side is one of the block's own ports, with no unit behind it, has b = a at a
+unit's input and b = r at its output, so the unit takes the whole of the
+joined slack against the block's 1000 ps. A bit with no timed path keeps the
+default 1000 ps. Delays are rounded up to the picosecond, which leaves each
+side at most 1 ps short.
+
+The budget file of a run is ``syn/budget/<run>.sdc``, with one ``nh_budget``
+call per bus and delay. ``syn/constraint.sdc`` sources it when it exists,
+and a port that it names but the run lacks stops a layout, or fails the
+synthesis verdict. A run at the proof size (``<unit>_proof``) takes the
+figures of its full-size unit, and the scheduler's halves, which are laid
+out at the proof size, those of the full-size halves in the joined block.
+Their buses have other widths than in the joined block, so budgets are mapped
+by port name, and each bus takes its latest input bit and its earliest output
+bit. This is conservative for every bit.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 30 40
 
    * - Run
-     - Instance in the joined block
-     - Part
-   * - nh_rob_proof
-     - ``u_rob``
-     - nh_rob at the proof size
+     - Figures from
+     - Mapping
+   * - every unit (``make synth`` unit runs, full-size layouts)
+     - ``u_<unit>``
+     - bit by bit
+   * - ``<unit>_proof``
+     - ``u_<unit>``
+     - bus by bus
    * - nh_sched_half_a_proof
      - ``u_sched/u_half_a``
-     - half A (int0, int1, ld0, st) at the proof size
+     - bus by bus
    * - nh_sched_half_b_proof
      - ``u_sched/u_half_b``
-     - half B (int2, fp, ld1) at the proof size
+     - bus by bus
    * - nh_sched_ready
      - ``u_sched/u_ready``
-     - ready table, full size
+     - bit by bit
    * - nh_sched_bind
      - ``u_sched/u_bind``
-     - port binding, full size
+     - bit by bit
+   * - nh_sched_exec
+     - the four ``u_sched/gen_exec[*].u_exec``
+     - bit by bit, latest input and earliest output of the four
    * - nh_sched_core
-     - ``u_sched``, less every child but ``u_room``
-     - nh_sched's own logic and nh_sched_room, full size
+     - ``u_sched``, less every child but ``u_room``, whose pins are the
+       part's ports ``<child>__<pin>`` with their direction turned round
+     - bit by bit
 
-The budgets of this release are in the table of Budget runs below.
-
-The budget used to be one figure per part, the period less the latest
-arrival at any input and the longest delay after any output. The whole-block
-``make synth`` of this release gave nh_sched_bind 319.3 ps that way (latest
-arrival 1108.8 ps, longest delay after 1349.9 ps) and nh_rob -820.7 ps
-(1583.4 ps and 2015.3 ps), because nh_rob's latest input and its longest
-output lie on different paths. ``syn/through_sdc.py`` refused the negative
-figure, so nh_rob_proof had no budget, and the figure was replaced by the
-budget per pair.
-
-Budget runs
-~~~~~~~~~~~
-
-The pair that failed the earlier layouts of nh_rob_proof (``lq_redo_i`` to
-``commit_tag_o``) has a budget of 2602.2 ps, because ``lq_redo_i`` comes
-straight from a flop of nh_lq (106.8 ps) and ``commit_tag_o`` goes to flops
-(69.0 ps after it). The one of half B (``rob_head_i`` to ``grant_payload_o``)
-has 2397.3 ps. At the proof size nh_rob has no failing pair after synthesis
-(17,058 cells, +75.2 ps port to port in ``make synth UNIT=nh_rob_proof``),
-although its layout failed on one by 11.4 ps, so nh_rob_proof takes its
-pairs from the full-size unit run of ``make synth``, whose ports are the
-same.
-
-The budget files in ``syn/through`` were made from one whole-block ``make
-synth`` on the RTL of this release, which gave the same figures as the table
-under Results of this release. Its joined netlist was timed again with the
-hierarchy kept by ``syn/timing.tcl``, with the path reports and the through
-paths of the other units left out, and each part's own run was made in the
-same build folder with the steps of ``make synth UNIT=<run>``. The table
-gives each part's failing pairs in its own run and the smallest budget among
-them, and each pair's figures are in its budget file.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Own run
-     - Failing pairs
-     - Worst pair on its own
-     - Smallest budget
-     - Budget file
-   * - nh_rob_proof
-     - nh_rob in ``make synth``
-     - 14
-     - ``lq_redo_i`` to ``commit_o``, -487.2 ps
-     - 1261.7 ps (``sb_can_accept_i`` to ``commit_o``)
-     - ``syn/through/nh_rob_proof.sdc``
-   * - nh_sched_half_a_proof
-     - ``make synth UNIT=nh_sched_half_a_proof``
-     - 13
-     - ``poison_i`` to ``grant_uop_o``, -132.9 ps
-     - 1345.8 ps (``poison_i`` to ``select_wakeup_o``)
-     - ``syn/through/nh_sched_half_a_proof.sdc``
-   * - nh_sched_half_b_proof
-     - ``make synth UNIT=nh_sched_half_b_proof``
-     - 11
-     - ``poison_i`` to ``grant_uop_o``, -139.7 ps
-     - 1350.8 ps (``poison_i`` to ``select_wakeup_o``)
-     - ``syn/through/nh_sched_half_b_proof.sdc``
-   * - nh_sched_ready
-     - ``make synth UNIT=nh_sched_ready``
-     - 0
-     - none, +166.0 ps at worst
-     - none
-     - none
-   * - nh_sched_bind
-     - ``make synth UNIT=nh_sched_bind``
-     - 24
-     - ``thread_count_i`` to ``placed_count_o``, -244.1 ps
-     - 1541.4 ps (``disp_uop_i`` to ``disp_fits_o``)
-     - ``syn/through/nh_sched_bind.sdc``
-   * - nh_sched_core
-     - ``make synth UNIT=nh_sched_core``
-     - 2
-     - ``u_half_a__valid_o`` to ``u_half_a__write_slot_i``, -30.6 ps
-     - 1951.3 ps (``u_half_b__valid_o`` to ``u_half_b__write_slot_i``)
-     - ``syn/through/nh_sched_core.sdc``
-
-A layout run is made with its budget file by
+The runs go in this order:
 
 .. code-block:: sh
 
-   make synth
-   make through UNIT=<run>
-   make pnr UNIT=<run> PNR_CORES=2
+   make synth            # units, joined block, figures
+   make budget           # syn/budget/<run>.sdc from the joined block
+   make synth-units      # unit runs timed again with their budgets
+   make pnr UNIT=<run>
 
-where ``make through`` needs the joined block of the ``make synth`` before it
-in the same build folder. Budget files are generated, so ``make through``
-must be run again after a change of the RTL of the part or of its
+``make synth`` times its unit runs with the budget files in the tree, which
+come from an earlier joined block, so the verdict on a unit's port-to-port
+paths is only final once ``make budget`` has been run on the same RTL and
+the unit runs have been timed again. Budgets do not depend on L, because a
+and r shift with it. Budget files are generated and committed, and ``make
+budget`` must be run again after a change of the RTL of a unit or of its
 neighbours. The flow itself does not see the budget file, so ``make pnr``
 starts a run again from scratch when its budget file is newer than the run's
 synthesis.

@@ -69,9 +69,8 @@ else ifneq ($(filter %_proof,$(DESIGN_NICKNAME)),)
 export VERILOG_TOP_PARAMS = Cfg nh_pkg::NhCfgProof
 endif
 
-# Port-to-port budget of a part laid out on its own, written from the joined
-# block by syn/through_sdc.py into syn/through/<run>.sdc
-export NH_THROUGH_SDC = $(wildcard $(NH_ROOT)/syn/through/$(DESIGN_NICKNAME).sdc)
+# Boundary budgets of the run, from the joined block (make budget)
+export NH_BUDGET_SDC ?= $(wildcard $(NH_ROOT)/syn/budget/$(DESIGN_NICKNAME).sdc)
 
 export TNS_END_PERCENT = 100
 # Repair to 20 ps past zero, because the post-route extraction moves slack by

@@ -1,39 +1,66 @@
 # 360 MHz, one clock; ASAP7 time unit is the picosecond
 set clk_name clk_i
 set clk_period 2778
+set clk_uncertainty 50
+
+# Block ports, and unit ports that have no budget
 set input_max 1000
-set input_min 50
 set output_max 1000
-set output_min 50
+
+# Clock insertion delay taken for every register of every run, and the time
+# after the edge until which a signal between units must hold (see the
+# Constraints section of the sign-off document)
+set io_latency 100
+set hold_duty 50
 
 create_clock -name $clk_name -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks $clk_name]
+set_clock_uncertainty $clk_uncertainty [get_clocks $clk_name]
 
-# The inputs come from flops of the neighbouring units on the same clock tree,
-# so for hold their launch edge is taken as no earlier than the earliest clock
-# arrival at any register of this unit. The minimum input delay is timed
-# against a virtual clock whose source latency syn/pnr_repair.tcl sets to that
-# arrival after clock-tree synthesis, and syn/pnr_figures.tcl lowers it if the
-# routed tree is faster. A source latency is used because the later stages
-# propagate every clock, which drops an ideal network latency.
-#
-# The maximum input delay stays on the ideal clk_i, as before. The sending
-# unit's output check already charges its launch flop's insertion delay, so
-# charging it again here would count it twice across the boundary.
+# Ideal latency until the clock tree is built. The flow then propagates the
+# clock, which replaces this figure with the tree's own delays.
+set_clock_latency $io_latency [get_clocks $clk_name]
+
+# Every port delay is on a virtual clock with the same latency, so that the
+# two runs at a boundary between units add up to the joined check whatever
+# their trees reach. A source latency is used because the later stages
+# propagate every clock, which drops an ideal latency on a virtual clock.
 create_clock -name clk_io -period $clk_period
-set_clock_uncertainty 50 [get_clocks clk_io]
+set_clock_uncertainty $clk_uncertainty [get_clocks clk_io]
+set_clock_latency -source $io_latency [get_clocks clk_io]
 
-# The reset is asynchronous and its release is synchronised outside the block
-set_false_path -from [get_ports rst_ni]
+# The reset release is synchronised outside the block on the same clock, so
+# rst_ni has the delays of every other input. Its recovery and removal checks
+# at the asynchronous reset pins and its paths to outputs are timed.
+set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -max $input_max -clock clk_io $inputs
+set_input_delay -min $hold_duty -clock clk_io $inputs
+set_output_delay -max $output_max -clock clk_io [all_outputs]
+set_output_delay -min [expr {$clk_uncertainty - $hold_duty}] -clock clk_io [all_outputs]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay -max $input_max -clock $clk_name $data_inputs
-set_input_delay -min $input_min -clock clk_io -add_delay $data_inputs
-set_output_delay -max $output_max -clock $clk_name [all_outputs]
-set_output_delay -min $output_min -clock $clk_name [all_outputs]
+# Boundary budgets of a unit or part, from the joined block
+# (syn/budget/<run>.sdc, written by make budget). A port that the file names
+# but the design lacks means the file is stale. Layout stops on it, while the
+# synthesis figures (syn/timing.tcl, which sets nh_budget_stale) count it and
+# fail the verdict, so that make synth can still reach the joined block from
+# which the file is made again.
+proc nh_budget {direction delay names} {
+  set ports [get_ports -quiet $names]
+  if {[llength $ports] == 0 || ([llength $names] > 1 && [llength $ports] != [llength $names])} {
+    if {![info exists ::nh_budget_stale]} {
+      error "budget names ports that the design lacks: $names"
+    }
+    lappend ::nh_budget_stale {*}$names
+    if {[llength $ports] == 0} {
+      return
+    }
+  }
+  if {$direction eq "input"} {
+    set_input_delay -max $delay -clock clk_io $ports
+  } else {
+    set_output_delay -max $delay -clock clk_io $ports
+  }
+}
 
-# A part laid out on its own may carry a port-to-port budget from the joined
-# block (see syn/through_sdc.py)
-if {[info exists ::env(NH_THROUGH_SDC)] && $::env(NH_THROUGH_SDC) ne ""} {
-  source $::env(NH_THROUGH_SDC)
+if {[info exists ::env(NH_BUDGET_SDC)] && $::env(NH_BUDGET_SDC) ne ""} {
+  source $::env(NH_BUDGET_SDC)
 }

@@ -16,8 +16,8 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
 # size (see the layout block of syn/config.mk), while nh_smt_proof is the
 # proof-size top itself. The scheduler is laid out by its parts, the halves as
 # nh_sched_half_a_proof and nh_sched_half_b_proof and the rest of it as
-# nh_sched_core (SYN_DESIGN in syn/syn.mk). A part with a budget file,
-# syn/through/<run>.sdc from make through, is laid out with it.
+# nh_sched_core (SYN_DESIGN in syn/syn.mk). A run with a budget file,
+# syn/budget/<run>.sdc from make budget, is laid out with it.
 ifneq ($(filter command line environment,$(origin UNIT)),)
 PNR_RUNS := $(UNIT)
 else
@@ -27,11 +27,11 @@ endif
 .PHONY: pnr pnr-report
 
 PNR_LOG = $(PNR_WORK)/$(1).log
-PNR_THROUGH = $(wildcard syn/through/$(1).sdc)
+PNR_BUDGET = $(wildcard syn/budget/$(1).sdc)
 PNR_STAGES = $(foreach folder,results logs objects reports,$(PNR_WORK)/$(folder)/asap7/$(1))
 PNR_RUN = echo "pnr: $(1), log in $(call PNR_LOG,$(1))"; \
 	rm -f $(PNR_WORK)/logs/asap7/$(1)/base/nh_pnr.log; \
-	$(if $(call PNR_THROUGH,$(1)),test $(call PNR_THROUGH,$(1)) -ot \
+	$(if $(call PNR_BUDGET,$(1)),test $(call PNR_BUDGET,$(1)) -ot \
 	$(PNR_WORK)/results/asap7/$(1)/base/1_synth.sdc || rm -rf $(call PNR_STAGES,$(1));) \
 	{ $(call PNR_FLOW,$(1),$(2)) finish >$(call PNR_LOG,$(1)) 2>&1 \
 	&& $(call PNR_FLOW,$(1),$(2)) RUN_SCRIPT=$(abspath syn/pnr_figures.tcl) \

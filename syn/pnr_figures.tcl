@@ -7,32 +7,30 @@ set_propagated_clock [all_clocks]
 # that file we have no routed timing, so the run must fail here.
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
-# I/O clock latency
-# The latency in the SDC was measured on the global-route estimate. If the
-# extracted tree reaches some register earlier, we time with that arrival
-# instead, so that the launch edge of the inputs is never later than the
-# earliest edge inside the unit. A design with no register keeps a latency
-# of zero and has no earliest arrival.
-source $::env(NH_ROOT)/syn/pnr_clock.tcl
+# Clock latency
+# The port delays are on clk_io, whose source latency must be the figure of
+# syn/constraint.sdc in every run. The earliest and latest clock arrival at
+# any register over both corners show how near the tree came to it.
 set sdc_text [read [set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc]]]
 close $sdc_file
 if {![regexp {set_clock_latency -source (\S+) \[get_clocks \{clk_io\}\]} $sdc_text -> io_latency]} {
-  if {[nh_has_registers]} {
-    error "6_final.sdc sets no source latency on clk_io"
-  }
-  set io_latency 0.0
+  error "6_final.sdc sets no source latency on clk_io"
 }
-if {[nh_has_registers]} {
-  set earliest_clock [nh_earliest_register_clock]
-  if {$earliest_clock < $io_latency} {
-    set io_latency $earliest_clock
-    set_clock_latency -source $io_latency [get_clocks clk_io]
+
+# The registers take the rising edge, and the falling edge reads half a
+# period later
+proc nh_register_clock {bound} {
+  set arrivals {}
+  foreach pin [all_registers -clock_pins] {
+    set arrival [get_property $pin arrival_${bound}_rise]
+    if {[string is double -strict $arrival] && abs($arrival) < 1e30} {
+      lappend arrivals $arrival
+    }
   }
-  set earliest_clock [format %.1f $earliest_clock]
-} elseif {$io_latency != 0} {
-  error "clk_io has a source latency of $io_latency in a design with no register"
-} else {
-  set earliest_clock none
+  if {[llength $arrivals] == 0} {
+    return none
+  }
+  return [format %.1f [tcl::mathfunc::$bound {*}$arrivals]]
 }
 
 set block [ord::get_db_block]
@@ -90,19 +88,69 @@ proc nh_worst_slack {corner delay} {
   return [get_property [lindex $paths 0] slack]
 }
 
+# Worst slack of the paths to some pins, or none if there is no such path
+proc nh_group_slack {corner delay ends} {
+  if {[llength [lindex $ends end]] == 0} {
+    return none
+  }
+  set paths [find_timing_paths {*}$ends -path_delay $delay -corner $corner \
+    -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+
+proc nh_show {slack} {
+  if {$slack eq "none"} {
+    return none
+  }
+  return [format %.1f $slack]
+}
+
+# The reset has figures of its own: recovery and removal at every
+# asynchronous reset pin, and the paths from rst_ni to outputs at both
+# corners (pready_o and pslverr_o of nh_regs)
+set async_pins [all_registers -async_pins]
+set reset_ends [list -from [get_ports rst_ni] -to [all_outputs]]
+
 puts "nh_figure cells $cells"
 puts "nh_figure macros $macros"
 puts "nh_figure area [format %.1f $area]"
 puts "nh_figure utilization [format %.1f [expr {100.0 * $area / $core_area}]]"
+puts "nh_figure async_pins [llength $async_pins]"
+set reset_slacks [dict create max {} min {}]
 foreach corner $::env(CORNERS) {
-  puts "nh_figure setup_[string tolower $corner] [format %.1f [nh_worst_slack $corner max]]"
-  puts "nh_figure hold_[string tolower $corner] [format %.1f [nh_worst_slack $corner min]]"
+  set name [string tolower $corner]
+  puts "nh_figure setup_$name [format %.1f [nh_worst_slack $corner max]]"
+  puts "nh_figure hold_$name [format %.1f [nh_worst_slack $corner min]]"
+  puts "nh_figure recovery_$name [nh_show [nh_group_slack $corner max [list -to $async_pins]]]"
+  puts "nh_figure removal_$name [nh_show [nh_group_slack $corner min [list -to $async_pins]]]"
+  foreach delay {max min} {
+    set slack [nh_group_slack $corner $delay $reset_ends]
+    if {$slack ne "none"} {
+      dict lappend reset_slacks $delay $slack
+    }
+  }
+}
+foreach delay {max min} field {rst2out_setup rst2out_hold} {
+  set slacks [dict get $reset_slacks $delay]
+  if {[llength $slacks] == 0} {
+    puts "nh_figure $field none"
+  } else {
+    puts "nh_figure $field [format %.1f [tcl::mathfunc::min {*}$slacks]]"
+  }
 }
 puts "nh_figure unrouted $unrouted"
-puts "nh_figure earliest_clock $earliest_clock"
+puts "nh_figure earliest_clock [nh_register_clock min]"
+puts "nh_figure latest_clock [nh_register_clock max]"
 puts "nh_figure io_latency [format %.1f $io_latency]"
 
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -digits 1
   report_checks -path_delay min -corner $corner -digits 1
+  if {[llength $async_pins] > 0} {
+    report_checks -to $async_pins -path_delay max -corner $corner -digits 1
+    report_checks -to $async_pins -path_delay min -corner $corner -digits 1
+  }
 }

@@ -1,10 +1,7 @@
-# Resizer limits and the I/O clock latency after clock-tree synthesis
-
-source $::env(NH_ROOT)/syn/pnr_clock.tcl
+# Resizer limits of the repair steps
 
 # The resizer stops at 20 % added buffers by default, which the small units
-# reached in hold repair before the I/O latency was modelled, so we lift the
-# cap.
+# reach in hold repair, so we lift the cap.
 #
 # The flow documents MAX_REPAIR_TIMING_ITER but never passes it on, so we
 # hand it to the setup repair here. A unit whose whole output bus fails (the
@@ -13,7 +10,6 @@ source $::env(NH_ROOT)/syn/pnr_clock.tcl
 if {[info procs nh_flow_repair_timing_helper] eq ""} {
   rename repair_timing_helper nh_flow_repair_timing_helper
   proc repair_timing_helper {args} {
-    nh_set_io_latency
     set limits [list -max_buffer_percent 100]
     if {![info exists ::env(MAX_REPAIR_TIMING_ITER)] || "-hold" in $args} {
       nh_flow_repair_timing_helper {*}$limits {*}$args

@@ -6,11 +6,22 @@ import sys
 
 from report import read_figures
 
-FIELDS = ["cells", "macros", "area", "utilization", "setup_wc", "hold_wc",
-          "setup_bc", "hold_bc", "unrouted", "earliest_clock", "io_latency"]
+FIELDS = ["cells", "macros", "area", "utilization", "async_pins", "setup_wc", "hold_wc",
+          "setup_bc", "hold_bc", "recovery_wc", "removal_wc", "recovery_bc", "removal_bc",
+          "rst2out_setup", "rst2out_hold", "unrouted", "earliest_clock", "latest_clock",
+          "io_latency"]
+SLACKS = ["setup_wc", "hold_wc", "setup_bc", "hold_bc", "recovery_wc", "removal_wc",
+          "recovery_bc", "removal_bc", "rst2out_setup", "rst2out_hold"]
+RESET = ["recovery_wc", "removal_wc", "recovery_bc", "removal_bc"]
+# A design with no register has no clock arrival, one with no asynchronous
+# reset pin no recovery or removal check, and most have no path from the
+# reset to an output
+OPTIONAL = RESET + ["rst2out_setup", "rst2out_hold", "earliest_clock", "latest_clock"]
 HEAD = ("| Run | Cells | RAM macros | Area (um2) | Utilization (%) | WC setup (ps) "
-        "| WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets "
-        "| Earliest register clock (ps) | Input clock latency (ps) |")
+        "| WC hold (ps) | BC setup (ps) | BC hold (ps) | WC recovery (ps) | WC removal (ps) "
+        "| BC recovery (ps) | BC removal (ps) | Reset-to-out setup (ps) "
+        "| Reset-to-out hold (ps) | DRC | Unrouted nets | Earliest register clock (ps) "
+        "| Latest register clock (ps) | Port clock latency (ps) |")
 DRC_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.?$")
 
 
@@ -37,15 +48,18 @@ def read_drc(logs, reports):
 def read_run(work, name):
     logs = work / "logs" / "asap7" / name / "base"
     reports = work / "reports" / "asap7" / name / "base"
-    # A design with no register has no earliest clock arrival
-    figures = read_figures(logs / "nh_pnr.log", FIELDS, ["earliest_clock"])
+    figures = read_figures(logs / "nh_pnr.log", FIELDS, OPTIONAL)
     figures["drc"] = read_drc(logs, reports)
     return figures
 
 
 def failures(fig):
-    found = [f"{field} {fig[field]:.1f} ps" for field in
-             ("setup_wc", "hold_wc", "setup_bc", "hold_bc") if fig[field] < 0]
+    found = [f"{field} {fig[field]:.1f} ps" for field in SLACKS
+             if fig[field] is not None and fig[field] < 0]
+    # Every asynchronous reset pin must be timed at both corners
+    if fig["async_pins"] > 0:
+        found += [f"{field} missing on {fig['async_pins']:.0f} reset pins"
+                  for field in RESET if fig[field] is None]
     if fig["drc"]:
         found.append(f"{fig['drc']:.0f} DRC violations")
     if fig["unrouted"]:
@@ -56,7 +70,7 @@ def failures(fig):
 def main():
     work = pathlib.Path(sys.argv[1])
     print(HEAD)
-    print("|---" * (len(FIELDS) + 2) + "|")
+    print("|---" * (HEAD.count("|") - 1) + "|")
     failing = []
     for name in sys.argv[2:]:
         try:
@@ -66,9 +80,10 @@ def main():
             failing.append(f"{name}: no report")
             continue
         print(f"| {name} | {fig['cells']:.0f} | {fig['macros']:.0f} | {fig['area']:.0f} "
-              f"| {fig['utilization']:.1f} | {fig['setup_wc']:.1f} | {fig['hold_wc']:.1f} "
-              f"| {fig['setup_bc']:.1f} | {fig['hold_bc']:.1f} | {fig['drc']} "
-              f"| {fig['unrouted']:.0f} | {show(fig['earliest_clock'])} | {fig['io_latency']:.1f} |")
+              f"| {fig['utilization']:.1f} | "
+              + " | ".join(show(fig[field]) for field in SLACKS)
+              + f" | {fig['drc']} | {fig['unrouted']:.0f} | {show(fig['earliest_clock'])} "
+              f"| {show(fig['latest_clock'])} | {fig['io_latency']:.1f} |")
         failing += [f"{name}: {reason}" for reason in failures(fig)]
     for line in failing:
         print(f"pnr failed, {line}")

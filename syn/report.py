@@ -3,16 +3,22 @@
 import pathlib
 import sys
 
-GROUPS = ["reg2reg_wns", "in2reg_wns", "reg2out_wns", "in2out_wns"]
-FIELDS = ["cells", "area", "flops", "macros", "wns", "tns"] + GROUPS
+GROUPS = ["reg2reg_wns", "in2reg_wns", "reg2out_wns", "in2out_wns", "recovery_wns",
+          "removal_wns", "rst2out_wns"]
+SETUP_GROUPS = [group for group in GROUPS if group != "removal_wns"]
+FIELDS = ["cells", "area", "flops", "macros", "async_pins", "wns", "tns"] + GROUPS \
+    + ["budget", "budget_stale"]
 # A unit's own part of a path is judged in its own run. A path from an input
-# straight to an output lies between two other units' flops, so it is judged
-# in the joined block instead.
-JUDGED = ["reg2reg_wns", "in2reg_wns", "reg2out_wns"]
+# straight to an output is judged only where the run has its budget file,
+# because the block's default port delays leave it far less than the joined
+# block does. Removal is a hold check, and no hold check is judged before
+# the clock tree.
+JUDGED = ["reg2reg_wns", "in2reg_wns", "reg2out_wns", "recovery_wns", "rst2out_wns"]
 JOINED = "nh_smt"
 HEAD = ("| Run | Cells | Area (um2) | Flops | RAM macros | WNS (ps) | TNS (ps) "
         "| Reg-to-reg WNS (ps) | In-to-reg WNS (ps) | Reg-to-out WNS (ps) "
-        "| Port-to-port WNS (ps) |")
+        "| Port-to-port WNS (ps) | Recovery WNS (ps) | Removal WNS (ps) "
+        "| Reset-to-out WNS (ps) | Budget file |")
 THROUGH_HEAD = ("| Unit | Port-to-port slack in the joined block (ps) "
                 "| Startpoint | Endpoint |")
 
@@ -80,13 +86,26 @@ def show(value):
 
 def failures(name, fig):
     """Why a run fails; the joined block on any path, a unit on its own part."""
+    found = []
+    # Every asynchronous reset pin must be timed, so a run with such pins and
+    # no recovery or removal path has lost its reset constraints
+    if fig["async_pins"] > 0:
+        found += [f"{group} missing on {fig['async_pins']:.0f} reset pins"
+                  for group in ("recovery_wns", "removal_wns") if fig[group] is None]
+    if fig["budget_stale"]:
+        found.append(f"budget file names {fig['budget_stale']:.0f} ports the design lacks, "
+                     "run make budget")
     if name == JOINED:
-        return [f"WNS {fig['wns']:.1f} ps"] if fig["wns"] < 0 else []
-    found = [f"{group} {fig[group]:.1f} ps" for group in JUDGED
-             if fig[group] is not None and fig[group] < 0]
-    # The four groups cover every timed path, so the worst path must be in
+        judged = ["recovery_wns", "rst2out_wns"]
+        if fig["wns"] < 0:
+            found.append(f"WNS {fig['wns']:.1f} ps")
+    else:
+        judged = JUDGED + (["in2out_wns"] if fig["budget"] else [])
+    found += [f"{group} {fig[group]:.1f} ps" for group in judged
+              if fig[group] is not None and fig[group] < 0]
+    # The setup groups cover every timed path, so the worst path must be in
     # one of them. If it is not, a path was left out of the verdict.
-    grouped = [fig[group] for group in GROUPS if fig[group] is not None]
+    grouped = [fig[group] for group in SETUP_GROUPS if fig[group] is not None]
     if not grouped or fig["wns"] < min(grouped) - 0.1:
         found.append(f"worst path ({fig['wns']:.1f} ps) in none of the path groups")
     return found
@@ -96,7 +115,7 @@ def main():
     work = pathlib.Path(sys.argv[1])
     runs = sys.argv[2:]
     print(HEAD)
-    print("|---" * (len(FIELDS) + 1) + "|")
+    print("|---" * (HEAD.count("|") - 1) + "|")
     failing = []
     for name in runs:
         log = timing_log(work, name)
@@ -106,7 +125,8 @@ def main():
             raise SystemExit(f"report: {name}: {error}")
         print(f"| {name} | {fig['cells']:.0f} | {fig['area']:.0f} | {fig['flops']:.0f} "
               f"| {fig['macros']:.0f} | {fig['wns']:.0f} | {fig['tns']:.0f} | "
-              + " | ".join(show(fig[group]) for group in GROUPS) + " |")
+              + " | ".join(show(fig[group]) for group in GROUPS)
+              + f" | {'yes' if fig['budget'] else 'no'} |")
         failing += [f"{name}: {reason}" for reason in failures(name, fig)]
 
     if runs and runs[0] == JOINED and len(runs) > 1:

@@ -4,11 +4,12 @@ UNIT ?= nh_smt
 SYN_UNITS := nh_rename nh_freelist nh_rob nh_recover nh_sched nh_replay \
 	nh_lq nh_sq nh_sb nh_reconfig nh_regs nh_mdp
 # Layout runs cut from a unit, as run:instance in the joined netlist, whose
-# port figures the joined timing gives for their budgets. The core is the
-# instance less every child but u_room (see syn/core.tcl).
-SYN_PARTS := nh_rob_proof:u_rob nh_sched_half_a_proof:u_sched/u_half_a \
-	nh_sched_half_b_proof:u_sched/u_half_b nh_sched_ready:u_sched/u_ready \
-	nh_sched_bind:u_sched/u_bind nh_sched_core:u_sched:u_room
+# boundary figures the joined timing gives for their budgets. The core is the
+# instance less every child but u_room (see syn/core.tcl), and the booking is
+# one run for its four instances.
+SYN_PARTS := nh_sched_half_a_proof:u_sched/u_half_a nh_sched_half_b_proof:u_sched/u_half_b \
+	nh_sched_ready:u_sched/u_ready nh_sched_bind:u_sched/u_bind \
+	nh_sched_exec:u_sched/gen_exec*.u_exec nh_sched_core:u_sched:u_room
 SYN_PART_RUNS := $(foreach part,$(SYN_PARTS),$(firstword $(subst :, ,$(part))))
 # The design of a run. <unit>_proof is the unit at the proof size (see the
 # layout block of syn/config.mk), nh_smt_proof the proof-size top, the halves
@@ -26,7 +27,7 @@ SYN_JOIN = $(foreach u,$(SYN_UNITS),$(call SYN_NETLIST,$(u),base)) $(call SYN_NE
 SYN_TIMING = $(ORFS) DESIGN_NAME=$(call SYN_DESIGN,$(1)) DESIGN_NICKNAME=$(1) \
 	RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=nh_timing $(2) run >/dev/null
 
-.PHONY: synth synth-units synth-report synth-glue through pnr
+.PHONY: synth synth-units synth-report synth-glue budget pnr
 
 # The whole block is synthesized bottom-up: every unit on its own and side by
 # side, then the top with the units as black boxes, then the netlists joined
@@ -51,10 +52,10 @@ endif
 SYN_JOINED_TIMING = $(call SYN_TIMING,nh_smt,OPENROAD_HIERARCHICAL=1 \
 	NH_JOINED_UNITS="$(SYN_UNITS)" NH_JOINED_PARTS="$(SYN_PARTS)")
 
-# A run on its own is timed without its budget file, so that its failing
-# port-to-port pairs are those of the 1000 ps port delays
-SYN_RUN = $(ORFS) DESIGN_NAME=$(call SYN_DESIGN,$(1)) DESIGN_NICKNAME=$(1) NH_THROUGH_SDC= synth \
-	&& $(call SYN_TIMING,$(1),NH_THROUGH_SDC=)
+# The synthesis step does not need the budget file, so it is left out there,
+# and syn/timing.tcl reads the one in the tree (see make budget)
+SYN_RUN = $(ORFS) DESIGN_NAME=$(call SYN_DESIGN,$(1)) DESIGN_NICKNAME=$(1) NH_BUDGET_SDC= synth \
+	&& $(call SYN_TIMING,$(1))
 
 # One unit's netlist and figures, logged to a file; slack is judged by the table
 synth-unit-%:
@@ -78,26 +79,16 @@ synth-units:
 synth-report:
 	python3 syn/report.py $(SYN_WORK) nh_smt $(SYN_UNITS)
 
-# Budget files of the parts, syn/through/<run>.sdc, from the joined block of
-# the last make synth in the same build folder. The failing pairs come from
-# the part's own run: the unit's run of that make synth for a unit laid out
-# at the proof size (nh_rob for nh_rob_proof), and otherwise the part
-# synthesized and timed on its own here. syn/through_sdc.py then gives each
-# pair the period less the joined block's arrival at its input and delay
-# after its output. A part with no failing pair gets no file.
-ifneq ($(filter command line environment,$(origin UNIT)),)
-SYN_THROUGH_RUNS := $(UNIT)
-else
-SYN_THROUGH_RUNS := $(SYN_PART_RUNS)
-endif
-SYN_OWN = $(or $(filter $(patsubst %_proof,%,$(1)),$(SYN_UNITS)),$(1))
-SYN_THROUGH = $(if $(filter $(1),$(call SYN_OWN,$(1))),$(MAKE) --no-print-directory \
-	synth-unit-$(1) &&) python3 syn/through_sdc.py $(SYN_WORK) $(1) $(call SYN_OWN,$(1)) \
-	syn/through/$(1).sdc
+# Budget files of every unit, part and proof-size layout run,
+# syn/budget/<run>.sdc, from the joined block of the last make synth in the
+# same build folder. A proof-size run takes the figures of its full-size unit
+# (nh_rob for nh_rob_proof) bus by bus.
+SYN_BUDGET_SOURCE = $(if $(filter $(1),$(SYN_PART_RUNS)),$(1),$(patsubst %_proof,%,$(1)))
+SYN_BUDGET_RUNS = $(SYN_UNITS) $(SYN_PART_RUNS) \
+	$(filter-out nh_smt_proof $(SYN_PART_RUNS),$(filter %_proof,$(PNR_UNITS)))
 
-through:
-	@test -d "$(FLOW_HOME)" || { echo "through: FLOW_HOME not found"; exit 1; }
-	@mkdir -p syn/through
-	$(foreach run,$(SYN_THROUGH_RUNS),$(call SYN_THROUGH,$(run)) &&) true
+budget:
+	python3 syn/budget.py $(SYN_WORK) syn/budget \
+		$(foreach run,$(SYN_BUDGET_RUNS),$(run)=$(call SYN_BUDGET_SOURCE,$(run)))
 
 include syn/pnr.mk

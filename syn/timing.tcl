@@ -1,11 +1,18 @@
-# Post-synthesis figures of one run, read by syn/report.py
+# Post-synthesis figures of one run, read by syn/report.py and syn/budget.py
 source $::env(SCRIPTS_DIR)/load.tcl
+
+# The constraints are read as they are now, not as the synthesis step copied
+# them, so that a unit is timed with the budget file of the last make budget
+# even when its netlist is older. A stale budget is counted, not fatal.
+set nh_budget_stale {}
+file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/nh_timing.sdc
+
 # The joined block is read from its netlist with the hierarchy kept
 # (OPENROAD_HIERARCHICAL), so that the pins of its units and parts have names
 if {[info exists ::env(NH_JOINED_UNITS)]} {
-  load_design 1_2_yosys.v 1_synth.sdc
+  load_design 1_2_yosys.v nh_timing.sdc
 } else {
-  load_design 1_synth.odb 1_synth.sdc
+  load_design 1_synth.odb nh_timing.sdc
 }
 
 set block [ord::get_db_block]
@@ -25,8 +32,6 @@ foreach inst [$block getInsts] {
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
 }
 
-# Before placement the reset net is one unbuffered fanout, so only data pins
-# are timed; rst_ni is a false path in the constraints.
 proc nh_worst_slack {paths} {
   if {[llength $paths] == 0} {
     error "no timed path"
@@ -36,12 +41,15 @@ proc nh_worst_slack {paths} {
 
 # Worst slack of one group of paths, or none if the group has no path, as
 # in a part without registers
-proc nh_group_slack {from to} {
-  if {[llength $from] == 0 || [llength $to] == 0} {
+proc nh_group_slack {from to delay} {
+  if {($from ne "all" && [llength $from] == 0) || [llength $to] == 0} {
     return none
   }
-  set paths [find_timing_paths -from $from -to $to -path_delay max -group_path_count 1 \
-    -sort_by_slack]
+  set ends [list -to $to]
+  if {$from ne "all"} {
+    lappend ends -from $from
+  }
+  set paths [find_timing_paths {*}$ends -path_delay $delay -group_path_count 1 -sort_by_slack]
   if {[llength $paths] == 0} {
     return none
   }
@@ -52,21 +60,30 @@ set wns [nh_worst_slack [find_timing_paths -path_delay max -group_path_count 1 -
 set tns [expr {[sta::total_negative_slack_cmd max] * 1e12}]
 
 # Paths by start and end
-# A unit's inputs come from other units' flops and its outputs go to them, so
-# the four groups say which part of a path the unit holds.
+# The reset has groups of its own: recovery and removal at the asynchronous
+# reset pins, and its paths to outputs (pready_o and pslverr_o of nh_regs).
+# Before placement the reset net has no buffers, no wire and an ideal port
+# driver, so its checks see the port delays and the flop's arcs only. Removal
+# is a hold check, which no run judges before the clock tree.
+set reset [get_ports rst_ni]
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set reg_clocks [all_registers -clock_pins]
 set reg_data [all_registers -data_pins]
+set async_pins [all_registers -async_pins]
 set groups [dict create \
-  reg2reg_wns [list $reg_clocks $reg_data] \
-  in2reg_wns [list $data_inputs $reg_data] \
-  reg2out_wns [list $reg_clocks [all_outputs]] \
-  in2out_wns [list $data_inputs [all_outputs]]]
+  reg2reg_wns [list $reg_clocks $reg_data max] \
+  in2reg_wns [list [concat $data_inputs $reset] $reg_data max] \
+  reg2out_wns [list $reg_clocks [all_outputs] max] \
+  in2out_wns [list $data_inputs [all_outputs] max] \
+  recovery_wns [list all $async_pins max] \
+  removal_wns [list all $async_pins min] \
+  rst2out_wns [list $reset [all_outputs] max]]
 
 puts "nh_figure cells $cells"
 puts "nh_figure area [format %.1f $area]"
 puts "nh_figure flops $flops"
 puts "nh_figure macros $macros"
+puts "nh_figure async_pins [llength $async_pins]"
 puts "nh_figure wns [format %.1f $wns]"
 puts "nh_figure tns [format %.1f $tns]"
 set group_slacks [dict create]
@@ -74,48 +91,21 @@ dict for {group ends} $groups {
   dict set group_slacks $group [nh_group_slack {*}$ends]
   puts "nh_figure $group [dict get $group_slacks $group]"
 }
-
-# Failing port-to-port pairs of a run on its own
-# A part laid out on its own gets one budget for each pair of its ports
-# whose path fails here, so we list the pairs by bus, with the worst slack of
-# each. The joined block is timed for its parts instead.
-proc nh_bus_of {name} {
-  regsub {\[[0-9]+\]$} $name {} bus
-  return $bus
+set budget_file none
+if {[info exists ::env(NH_BUDGET_SDC)] && $::env(NH_BUDGET_SDC) ne ""} {
+  set budget_file $::env(NH_BUDGET_SDC)
 }
-
-# A bus is written as name[*], so that the budget file selects all its bits
-proc nh_port_pattern {name} {
-  regsub {\[[0-9]+\]$} $name {[*]} pattern
-  return $pattern
-}
-
-if {![info exists ::env(NH_JOINED_UNITS)]} {
-  set input_buses [dict create]
-  foreach port $data_inputs {
-    dict lappend input_buses [nh_port_pattern [get_full_name $port]] $port
-  }
-  set output_count [llength [all_outputs]]
-  set pairs [dict create]
-  dict for {bus ports} $input_buses {
-    foreach path [find_timing_paths -from $ports -to [all_outputs] -path_delay max \
-        -slack_max 0 -group_path_count $output_count -endpoint_path_count 1] {
-      set output [nh_port_pattern [get_full_name [get_property $path endpoint]]]
-      set slack [get_property $path slack]
-      if {![dict exists $pairs "$bus $output"] || $slack < [dict get $pairs "$bus $output"]} {
-        dict set pairs "$bus $output" $slack
-      }
-    }
-  }
-  dict for {pair slack} $pairs {
-    puts "nh_pair $pair [format %.1f $slack]"
-  }
-  puts "nh_pairs [dict size $pairs]"
+puts "nh_figure budget [expr {$budget_file ne "none"}]"
+puts "nh_figure budget_stale [llength $nh_budget_stale]"
+puts "nh_budget_file $budget_file"
+foreach name $nh_budget_stale {
+  puts "nh_budget_stale $name"
 }
 
 # Leaf pins that load a net, down through the instances it enters, leaving
 # out those under one instance. Before placement a net has no wire delay, so
-# every load sees the arrival of its driver.
+# every load sees the arrival of its driver. Timing properties are read only
+# on leaf pins, because a hierarchical pin has no vertex in the timing graph.
 proc nh_leaf_loads {net skip} {
   set loads {}
   foreach pin [get_pins -quiet -of_objects $net] {
@@ -144,7 +134,7 @@ proc nh_timed_values {values} {
   return $timed
 }
 
-proc nh_latest_arrival {pins} {
+proc nh_arrivals {pins} {
   set arrivals {}
   foreach pin $pins {
     lappend arrivals {*}[nh_timed_values [list \
@@ -153,7 +143,7 @@ proc nh_latest_arrival {pins} {
   return $arrivals
 }
 
-proc nh_earliest_required {pins} {
+proc nh_requireds {pins} {
   set requireds {}
   foreach pin $pins {
     foreach edge {rise fall} {
@@ -167,25 +157,13 @@ proc nh_earliest_required {pins} {
   return $requireds
 }
 
-# The leaf pins on the far side of a boundary pin, which carry its timing:
-# inside its instance for an input, outside for an output. A name such as
-# gen_exec[0].u_exec has its brackets escaped, or the lookup would read them
-# as a bus index.
+# A name such as gen_exec[0].u_exec has its brackets escaped, or the lookup
+# would read them as a bus index
 proc nh_escape {name} {
   regexp {^(.*?)(\[[0-9]+\])?$} $name -> stem index
   return "[string map {[ \\[ ] \\]} $stem]$index"
 }
 
-proc nh_far_loads {pin} {
-  set name [get_full_name $pin]
-  if {[get_property $pin direction] eq "input"} {
-    return [nh_leaf_loads [get_nets [nh_escape $name]] ""]
-  }
-  return [nh_leaf_loads [get_nets -of_objects $pin] [file dirname $name]]
-}
-
-# A top-level output port has a slack but no arrival of its own, so its
-# required time is its slack on the arrival of the leaf pin that drives it
 proc nh_leaf_driver {net} {
   foreach pin [get_pins -quiet -of_objects $net] {
     if {[get_property $pin direction] ne "output"} {
@@ -199,18 +177,17 @@ proc nh_leaf_driver {net} {
   return ""
 }
 
-proc nh_port_requireds {pin} {
+# A top-level output port has a slack but no arrival of its own, so its
+# required time is its slack on the arrival of the leaf pin that drives it
+proc nh_port_requireds {net driver} {
   set requireds {}
-  set net [get_nets -of_objects $pin]
-  set ports [get_ports -quiet -of_objects $net]
-  if {[llength $ports] == 0} {
-    return {}
-  }
-  set driver [nh_leaf_driver $net]
   if {$driver eq ""} {
     return {}
   }
-  foreach port $ports {
+  foreach port [get_ports -quiet -of_objects $net] {
+    if {[get_property $port direction] ne "output"} {
+      continue
+    }
     foreach edge {rise fall} {
       set timed [nh_timed_values [list [get_property $driver arrival_max_$edge] \
         [get_property $port slack_max_$edge]]]
@@ -222,9 +199,6 @@ proc nh_port_requireds {pin} {
   return $requireds
 }
 
-# Port-to-port paths of each unit in the joined block
-# The joined block is linked with its hierarchy, so a unit's boundary is the
-# pins of its instance, less the clock and reset.
 proc nh_boundary_pins {cell direction} {
   set pins {}
   foreach pin [get_pins -of_objects $cell] {
@@ -236,6 +210,9 @@ proc nh_boundary_pins {cell direction} {
   return $pins
 }
 
+# Port-to-port paths of each unit in the joined block
+# The joined block is linked with its hierarchy, so a unit's boundary is the
+# pins of its instance, less the clock and reset.
 if {[info exists ::env(NH_JOINED_UNITS)]} {
   foreach unit $::env(NH_JOINED_UNITS) {
     set instance "u_[string range $unit 3 end]"
@@ -261,34 +238,148 @@ if {[info exists ::env(NH_JOINED_UNITS)]} {
   }
 }
 
-# Port figures of the parts laid out on their own
-# For every port bus of a part we give the latest arrival at its input pins
-# and the longest delay after its output pins in the joined block, which
-# syn/through_sdc.py turns into one budget for each failing pair of the
-# part's own run. The delay after an output is the period less the earliest
-# required time at the loads it reaches, so it holds the capture flop's
-# setup and the clock uncertainty. A part given as run:instance:keep is the
-# instance with every child instance but keep cut out, whose pins become the
-# part's ports (see syn/core.tcl), named <child>__<pin>.
-if {[info exists ::env(NH_JOINED_PARTS)]} {
-  set period [get_property [get_clocks clk_i] period]
-  foreach part $::env(NH_JOINED_PARTS) {
-    lassign [split $part :] run instance keep
-    set cell [get_cells -quiet $instance]
-    if {[llength $cell] != 1 || ![get_property $cell is_hierarchical]} {
-      error "no instance $instance for $run"
+# Boundary figures of the units and parts
+# For every bit of every port of a unit or part we print the latest arrival
+# a and the earliest required time r at its pin in the joined block, from
+# which syn/budget.py sets the two sides of the boundary. At an input pin r
+# is taken over the loads inside the instance, and at an output pin over the
+# loads outside it, up through the parent's ports for a part. The last field
+# says whether the far side is a top-level port rather than another unit,
+# which holds only for a unit's pins.
+proc nh_parent_outputs {instance} {
+  set outputs [dict create]
+  set parent [file dirname $instance]
+  if {$parent eq "."} {
+    return $outputs
+  }
+  foreach pin [nh_boundary_pins [get_cells [nh_escape $parent]] output] {
+    set inner [get_nets -quiet [nh_escape [get_full_name $pin]]]
+    if {[llength $inner] == 1} {
+      dict set outputs [get_full_name $inner] $pin
     }
-    puts "nh_part $run $instance [format %.1f $period]"
+  }
+  return $outputs
+}
 
-    # Own pins, then the pins of the cut children with their direction
-    # turned round
-    set sides {}
-    foreach direction {input output} {
-      foreach pin [nh_boundary_pins $cell $direction] {
-        lappend sides [list $pin $direction [file tail [get_full_name $pin]]]
+proc nh_far_requireds {net skip driver parents} {
+  set requireds [concat [nh_requireds [nh_leaf_loads $net $skip]] \
+    [nh_port_requireds $net $driver]]
+  set name [get_full_name $net]
+  if {[dict exists $parents $name]} {
+    set pin [dict get $parents $name]
+    set outer [get_nets -of_objects $pin]
+    lappend requireds {*}[nh_far_requireds $outer [get_full_name [get_cells -of_objects $pin]] \
+      $driver [nh_parent_outputs [get_full_name [get_cells -of_objects $pin]]]]
+  }
+  return $requireds
+}
+
+proc nh_far_side {net} {
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] eq "input"} {
+      return unit
+    }
+  }
+  if {[llength [get_ports -quiet -of_objects $net]] > 0} {
+    return port
+  }
+  return unit
+}
+
+proc nh_pin_figures {pin parents top} {
+  set name [get_full_name $pin]
+  set instance [file dirname $name]
+  set inner [get_nets -quiet [nh_escape $name]]
+  set outer [get_nets -quiet -of_objects $pin]
+  set far unit
+  if {[get_property $pin direction] eq "input"} {
+    set loads {}
+    if {[llength $inner] == 1} {
+      set loads [nh_leaf_loads $inner ""]
+    }
+    set arrivals [nh_arrivals $loads]
+    set requireds [nh_requireds $loads]
+    if {$top && [llength $outer] == 1} {
+      foreach port [get_ports -quiet -of_objects $outer] {
+        if {[get_property $port direction] eq "input"} {
+          set far port
+        }
       }
     }
-    if {$keep ne ""} {
+  } else {
+    set driver ""
+    if {[llength $inner] == 1} {
+      set driver [nh_leaf_driver $inner]
+    }
+    set arrivals {}
+    if {$driver ne ""} {
+      set arrivals [nh_arrivals [list $driver]]
+    }
+    set requireds {}
+    if {[llength $outer] == 1} {
+      lappend arrivals {*}[nh_arrivals [nh_leaf_loads $outer $instance]]
+      set requireds [nh_far_requireds $outer $instance $driver $parents]
+      if {$top} {
+        set far [nh_far_side $outer]
+      }
+    }
+  }
+  set a none
+  set r none
+  if {[llength $arrivals] > 0} {
+    set a [format %.1f [tcl::mathfunc::max {*}$arrivals]]
+  }
+  if {[llength $requireds] > 0} {
+    set r [format %.1f [tcl::mathfunc::min {*}$requireds]]
+  }
+  return [list $a $r $far]
+}
+
+proc nh_print_boundary {run cell} {
+  set instance [get_full_name $cell]
+  set parents [nh_parent_outputs $instance]
+  set top [expr {[file dirname $instance] eq "."}]
+  foreach direction {input output} {
+    foreach pin [nh_boundary_pins $cell $direction] {
+      lassign [nh_pin_figures $pin $parents $top] a r far
+      puts "nh_boundary $run $direction [file tail [get_full_name $pin]] $a $r $far"
+    }
+  }
+}
+
+if {[info exists ::env(NH_JOINED_UNITS)]} {
+  puts "nh_budget_clock [format %.1f [get_property [get_clocks clk_i] period]]\
+    [format %.1f $clk_uncertainty] [format %.1f $io_latency]"
+  foreach unit $::env(NH_JOINED_UNITS) {
+    set cell [get_cells "u_[string range $unit 3 end]"]
+    puts "nh_boundary_run $unit [get_full_name $cell]"
+    nh_print_boundary $unit $cell
+  }
+}
+
+# A part is given as run:instance or run:instance:keep. The instance may be
+# a pattern that matches several instances of one module (the scheduler's
+# booking), whose figures syn/budget.py then merges. A part with keep is the
+# instance with every child instance but keep cut out, whose pins become the
+# part's ports (see syn/core.tcl), named <child>__<pin> with their direction
+# turned round.
+if {[info exists ::env(NH_JOINED_PARTS)]} {
+  foreach part $::env(NH_JOINED_PARTS) {
+    lassign [split $part :] run pattern keep
+    set cells [get_cells -quiet [nh_escape $pattern]]
+    if {[llength $cells] == 0} {
+      error "no instance $pattern for $run"
+    }
+    foreach cell $cells {
+      if {![get_property $cell is_hierarchical]} {
+        error "[get_full_name $cell] for $run is not an instance of a module"
+      }
+      set instance [get_full_name $cell]
+      puts "nh_boundary_run $run $instance"
+      nh_print_boundary $run $cell
+      if {$keep eq ""} {
+        continue
+      }
       foreach child [get_cells $instance/*] {
         set child_name [string range [get_full_name $child] [string length $instance/] end]
         # The pattern also matches the instances further down
@@ -297,37 +388,14 @@ if {[info exists ::env(NH_JOINED_PARTS)]} {
           continue
         }
         regsub -all {[^A-Za-z0-9_]+} $child_name _ prefix
+        set parents [nh_parent_outputs [get_full_name $child]]
         foreach direction {input output} turned {output input} {
           foreach pin [nh_boundary_pins $child $direction] {
-            lappend sides [list $pin $turned "${prefix}__[file tail [get_full_name $pin]]"]
+            lassign [nh_pin_figures $pin $parents 0] a r far
+            puts "nh_boundary $run $turned ${prefix}__[file tail [get_full_name $pin]] $a $r $far"
           }
         }
       }
-    }
-
-    set figures [dict create]
-    foreach side $sides {
-      lassign $side pin direction port
-      set loads [nh_far_loads $pin]
-      if {$direction eq "input"} {
-        set values [nh_latest_arrival $loads]
-      } else {
-        set values {}
-        foreach required [concat [nh_earliest_required $loads] [nh_port_requireds $pin]] {
-          lappend values [expr {$period - $required}]
-        }
-      }
-      if {[llength $values] == 0} {
-        continue
-      }
-      set key "$direction [nh_bus_of $port]"
-      set worst [tcl::mathfunc::max {*}$values]
-      if {![dict exists $figures $key] || $worst > [dict get $figures $key]} {
-        dict set figures $key $worst
-      }
-    }
-    dict for {key worst} $figures {
-      puts "nh_port $run $key [format %.1f $worst]"
     }
   }
 }
@@ -336,7 +404,13 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format end
 report_checks -path_delay max -fields {fanout} -digits 1
 dict for {group ends} $groups {
-  if {[dict get $group_slacks $group] ne "none"} {
-    report_checks -from [lindex $ends 0] -to [lindex $ends 1] -path_delay max -digits 1
+  lassign $ends from to delay
+  if {[dict get $group_slacks $group] eq "none"} {
+    continue
+  }
+  if {$from eq "all"} {
+    report_checks -to $to -path_delay $delay -digits 1
+  } else {
+    report_checks -from $from -to $to -path_delay $delay -digits 1
   }
 }
