@@ -44,7 +44,10 @@ set_output_delay -min [expr {$clk_uncertainty - $hold_duty}] -clock clk_io [all_
 # fail the verdict, so that make synth can still reach the joined block from
 # which the file is made again.
 proc nh_budget {direction delay names} {
-  set ports [get_ports -quiet $names]
+  # A bit of a bus that has become a single wire is an error in get_ports
+  if {[catch {get_ports -quiet $names} ports]} {
+    set ports {}
+  }
   if {[llength $ports] == 0 || ([llength $names] > 1 && [llength $ports] != [llength $names])} {
     if {![info exists ::nh_budget_stale]} {
       error "budget names ports that the design lacks: $names"
