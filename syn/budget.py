@@ -13,18 +13,20 @@ HEADER = """\
 # make synth, figures of {source} in logs/asap7/{joined}/base/nh_timing.log,
 # on the tree at {commit}. Regenerate after a change of the RTL.
 #
-# Each bit's boundary point b lies halfway between its latest arrival and its
-# earliest required time in the joined block ({period:.0f} ps period, {uncertainty:.0f} ps
+# The boundary point b of each bit and edge lies halfway between its latest
+# arrival and its earliest required time in the joined block ({period:.0f} ps period, {uncertainty:.0f} ps
 # uncertainty, {latency:.0f} ps clock latency). An input's maximum delay is b less
 # the latency and an output's is the period less the uncertainty and that
 # figure, so the two sides of every boundary add up to the joined check.
 # {mapping}
 """
-BY_BIT = ("Ports are budgeted bit by bit, and the bits not listed keep the "
-          "constraint's defaults.")
+BY_BIT = ("Ports are budgeted bit by bit, and the bits not listed keep the\n"
+          "# constraint's defaults.")
 BY_BUS = ("The run's ports differ in width from the joined block's, so every bus takes\n"
           "# its latest input bit and its earliest output bit, which is conservative.")
-BOUNDARY = re.compile(r"^nh_boundary (\S+) (input|output) (\S+) (\S+) (\S+) (unit|port)$")
+BOUNDARY = re.compile(r"^nh_boundary (\S+) (input|output) (\S+) (\S+) (\S+) (\S+) (\S+) "
+                      r"(unit|port)$")
+EDGES = ("rise", "fall")
 BIT = re.compile(r"^(.*?)(\[([0-9]+)\])?$")
 
 
@@ -56,19 +58,22 @@ def read_joined(log):
             match = BOUNDARY.match(line)
             if not match or match.group(1) not in runs:
                 raise SystemExit(f"budget: unparsed line in {log}: {line}")
-            run, direction, port, a, r, far = match.groups()
-            runs[run].append((direction, port, number(a, line, log), number(r, line, log), far))
+            run, direction, port, *times, far = match.groups()
+            arrivals = [number(time, line, log) for time in times[:2]]
+            requireds = [number(time, line, log) for time in times[2:]]
+            for edge, a, r in zip(EDGES, arrivals, requireds):
+                runs[run].append((direction, port, edge, a, r, far))
     if clock is None or None in clock:
         raise SystemExit(f"budget: {log} has no clock figures (nh_budget_clock)")
     return clock, runs
 
 
 def budgets(figures, clock, by_bus):
-    """Maximum delay of every port or bus, and each side's share of the slack."""
+    """Maximum delay of every port or bus and edge, and each side's share of the slack."""
     period, uncertainty, latency = clock
     delays = {}
     shares = {}
-    for direction, port, a, r, far in figures:
+    for direction, port, edge, a, r, far in figures:
         if a is None or r is None:
             continue
         # A side with no unit behind it keeps the block's own port delay, so
@@ -84,7 +89,7 @@ def budgets(figures, clock, by_bus):
             delay = period - uncertainty - (point - latency)
             share = point - a
         name = BIT.match(port).group(1) if by_bus else port
-        key = (direction, name)
+        key = (direction, name, edge)
         if key not in delays or delay > delays[key]:
             delays[key] = delay
         if key not in shares or share < shares[key][0]:
@@ -98,15 +103,24 @@ def bus_order(name):
 
 
 def sdc_lines(delays):
-    """One nh_budget call per bus and rounded delay, rounded up to the picosecond."""
+    """One nh_budget call per bus, edge and delay, rounded up to the picosecond.
+
+    A bit whose two edges round to the same delay is given once for both.
+    """
+    rounded = {}
+    for (direction, name, edge), delay in delays.items():
+        rounded.setdefault((direction, name), {})[edge] = math.ceil(delay)
     groups = {}
-    for (direction, name), delay in delays.items():
-        stem = BIT.match(name).group(1)
-        groups.setdefault((direction, stem, math.ceil(delay)), []).append(name)
+    for (direction, name), edges in rounded.items():
+        if len(edges) == 2 and edges["rise"] == edges["fall"]:
+            edges = {"both": edges["rise"]}
+        for edge, delay in edges.items():
+            stem = BIT.match(name).group(1)
+            groups.setdefault((direction, stem, edge, delay), []).append(name)
     lines = []
-    for (direction, stem, delay), names in sorted(groups.items()):
+    for (direction, stem, edge, delay), names in sorted(groups.items()):
         names.sort(key=bus_order)
-        lines.append(f"nh_budget {direction} {delay} {{{' '.join(names)}}}")
+        lines.append(f"nh_budget {direction} {edge} {delay} {{{' '.join(names)}}}")
     return lines
 
 
@@ -141,15 +155,16 @@ def main():
     print("| Run | Source | Budgeted ports | Default ports | Worst input share (ps) "
           "| Worst output share (ps) |")
     print("|---|---|---|---|---|---|")
-    negative = []
+    negative = {}
     out.mkdir(parents=True, exist_ok=True)
     for run, source in pairs:
         by_bus = run.endswith("_proof")
         delays, shares = budgets(runs[source], clock, by_bus)
         names = {(direction, BIT.match(port).group(1) if by_bus else port)
                  for direction, port, *_ in runs[source]}
+        budgeted = {(direction, name) for direction, name, _ in delays}
         worst = {}
-        for (direction, _), share in shares.items():
+        for (direction, *_), share in shares.items():
             if direction not in worst or share[0] < worst[direction][0]:
                 worst[direction] = share
         cells = []
@@ -159,20 +174,21 @@ def main():
                 cells.append(f"{share:.1f} ({port}, a {a:.1f}, r {r:.1f})")
             else:
                 cells.append("none")
-        print(f"| {run} | {source} | {len(delays)} | {len(names) - len(delays)} | "
+        print(f"| {run} | {source} | {len(budgeted)} | {len(names) - len(budgeted)} | "
               + " | ".join(cells) + " |")
-        negative += [f"{run} {direction} {port}: a {a:.1f} ps, r {r:.1f} ps, share {share:.1f} ps"
-                     for (direction, _), (share, port, a, r) in sorted(shares.items())
-                     if share < 0]
+        for (direction, name, _), (share, port, a, r) in sorted(shares.items()):
+            bus = (run, direction, BIT.match(name).group(1))
+            if share < 0 and (bus not in negative or share < negative[bus][0]):
+                negative[bus] = (share, port, a, r)
         period, uncertainty, latency = clock
         text = HEADER.format(joined=JOINED, source=source, commit=tree, period=period,
                              uncertainty=uncertainty, latency=latency,
                              mapping=BY_BUS if by_bus else BY_BIT)
         text += "\n".join(sdc_lines(delays)) + "\n"
         (out / f"{run}.sdc").write_text(text)
-    for line in negative:
-        print(f"budget: negative side, {line}")
-
+    for (run, direction, bus), (share, port, a, r) in negative.items():
+        print(f"budget: {run} {direction} {bus} has a negative side, {share:.1f} ps at "
+              f"{port} (a {a:.1f} ps, r {r:.1f} ps)")
 
 if __name__ == "__main__":
     main()

@@ -43,7 +43,7 @@ set_output_delay -min [expr {$clk_uncertainty - $hold_duty}] -clock clk_io [all_
 # synthesis figures (syn/timing.tcl, which sets nh_budget_stale) count it and
 # fail the verdict, so that make synth can still reach the joined block from
 # which the file is made again.
-proc nh_budget {direction delay names} {
+proc nh_budget {direction edge delay names} {
   # A bit of a bus that has become a single wire is an error in get_ports
   if {[catch {get_ports -quiet $names} ports]} {
     set ports {}
@@ -57,10 +57,11 @@ proc nh_budget {direction delay names} {
       return
     }
   }
+  set edges [expr {$edge eq "both" ? {} : "-$edge"}]
   if {$direction eq "input"} {
-    set_input_delay -max $delay -clock clk_io $ports
+    set_input_delay -max {*}$edges $delay -clock clk_io $ports
   } else {
-    set_output_delay -max $delay -clock clk_io $ports
+    set_output_delay -max {*}$edges $delay -clock clk_io $ports
   }
 }
 

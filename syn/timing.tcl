@@ -134,27 +134,41 @@ proc nh_timed_values {values} {
   return $timed
 }
 
+# Arrivals and required times are kept apart for the rising and falling
+# edge, as lists of two lists, because a path can change edge on its way
+# through a unit
 proc nh_arrivals {pins} {
-  set arrivals {}
+  set arrivals {{} {}}
   foreach pin $pins {
-    lappend arrivals {*}[nh_timed_values [list \
-      [get_property $pin arrival_max_rise] [get_property $pin arrival_max_fall]]]
+    foreach edge {rise fall} index {0 1} {
+      lset arrivals $index [concat [lindex $arrivals $index] \
+        [nh_timed_values [list [get_property $pin arrival_max_$edge]]]]
+    }
   }
   return $arrivals
 }
 
 proc nh_requireds {pins} {
-  set requireds {}
+  set requireds {{} {}}
   foreach pin $pins {
-    foreach edge {rise fall} {
+    foreach edge {rise fall} index {0 1} {
       set timed [nh_timed_values [list [get_property $pin arrival_max_$edge] \
         [get_property $pin slack_max_$edge]]]
       if {[llength $timed] == 2} {
-        lappend requireds [expr [join $timed +]]
+        lset requireds $index [concat [lindex $requireds $index] [expr [join $timed +]]]
       }
     }
   }
   return $requireds
+}
+
+proc nh_merge {lists args} {
+  foreach more $args {
+    foreach index {0 1} {
+      lset lists $index [concat [lindex $lists $index] [lindex $more $index]]
+    }
+  }
+  return $lists
 }
 
 # A name such as gen_exec[0].u_exec has its brackets escaped, or the lookup
@@ -180,19 +194,19 @@ proc nh_leaf_driver {net} {
 # A top-level output port has a slack but no arrival of its own, so its
 # required time is its slack on the arrival of the leaf pin that drives it
 proc nh_port_requireds {net driver} {
-  set requireds {}
+  set requireds {{} {}}
   if {$driver eq ""} {
-    return {}
+    return $requireds
   }
   foreach port [get_ports -quiet -of_objects $net] {
     if {[get_property $port direction] ne "output"} {
       continue
     }
-    foreach edge {rise fall} {
+    foreach edge {rise fall} index {0 1} {
       set timed [nh_timed_values [list [get_property $driver arrival_max_$edge] \
         [get_property $port slack_max_$edge]]]
       if {[llength $timed] == 2} {
-        lappend requireds [expr [join $timed +]]
+        lset requireds $index [concat [lindex $requireds $index] [expr [join $timed +]]]
       }
     }
   }
@@ -240,8 +254,9 @@ if {[info exists ::env(NH_JOINED_UNITS)]} {
 
 # Boundary figures of the units and parts
 # For every bit of every port of a unit or part we print the latest arrival
-# a and the earliest required time r at its pin in the joined block, from
-# which syn/budget.py sets the two sides of the boundary. At an input pin r
+# a and the earliest required time r at its pin in the joined block, rising
+# edge then falling edge, from which syn/budget.py sets the two sides of the
+# boundary. At an input pin r
 # is taken over the loads inside the instance, and at an output pin over the
 # loads outside it, up through the parent's ports for a part. The last field
 # says whether the far side is a top-level port rather than another unit,
@@ -262,14 +277,14 @@ proc nh_parent_outputs {instance} {
 }
 
 proc nh_far_requireds {net skip driver parents} {
-  set requireds [concat [nh_requireds [nh_leaf_loads $net $skip]] \
+  set requireds [nh_merge [nh_requireds [nh_leaf_loads $net $skip]] \
     [nh_port_requireds $net $driver]]
   set name [get_full_name $net]
   if {[dict exists $parents $name]} {
     set pin [dict get $parents $name]
-    set outer [get_nets -of_objects $pin]
-    lappend requireds {*}[nh_far_requireds $outer [get_full_name [get_cells -of_objects $pin]] \
-      $driver [nh_parent_outputs [get_full_name [get_cells -of_objects $pin]]]]
+    set parent [get_full_name [get_cells -of_objects $pin]]
+    set requireds [nh_merge $requireds [nh_far_requireds [get_nets -of_objects $pin] \
+      $parent $driver [nh_parent_outputs $parent]]]
   }
   return $requireds
 }
@@ -292,13 +307,14 @@ proc nh_pin_figures {pin parents top} {
   set inner [get_nets -quiet [nh_escape $name]]
   set outer [get_nets -quiet -of_objects $pin]
   set far unit
+  set arrivals {{} {}}
+  set requireds {{} {}}
   if {[get_property $pin direction] eq "input"} {
-    set loads {}
     if {[llength $inner] == 1} {
       set loads [nh_leaf_loads $inner ""]
+      set arrivals [nh_arrivals $loads]
+      set requireds [nh_requireds $loads]
     }
-    set arrivals [nh_arrivals $loads]
-    set requireds [nh_requireds $loads]
     if {$top && [llength $outer] == 1} {
       foreach port [get_ports -quiet -of_objects $outer] {
         if {[get_property $port direction] eq "input"} {
@@ -311,28 +327,27 @@ proc nh_pin_figures {pin parents top} {
     if {[llength $inner] == 1} {
       set driver [nh_leaf_driver $inner]
     }
-    set arrivals {}
     if {$driver ne ""} {
       set arrivals [nh_arrivals [list $driver]]
     }
-    set requireds {}
     if {[llength $outer] == 1} {
-      lappend arrivals {*}[nh_arrivals [nh_leaf_loads $outer $instance]]
+      set arrivals [nh_merge $arrivals [nh_arrivals [nh_leaf_loads $outer $instance]]]
       set requireds [nh_far_requireds $outer $instance $driver $parents]
       if {$top} {
         set far [nh_far_side $outer]
       }
     }
   }
-  set a none
-  set r none
-  if {[llength $arrivals] > 0} {
-    set a [format %.1f [tcl::mathfunc::max {*}$arrivals]]
+  set figures {}
+  foreach index {0 1} {
+    set values [lindex $arrivals $index]
+    lappend figures [expr {[llength $values] ? [format %.1f [tcl::mathfunc::max {*}$values]] : "none"}]
   }
-  if {[llength $requireds] > 0} {
-    set r [format %.1f [tcl::mathfunc::min {*}$requireds]]
+  foreach index {0 1} {
+    set values [lindex $requireds $index]
+    lappend figures [expr {[llength $values] ? [format %.1f [tcl::mathfunc::min {*}$values]] : "none"}]
   }
-  return [list $a $r $far]
+  return [concat $figures $far]
 }
 
 proc nh_print_boundary {run cell} {
@@ -341,8 +356,8 @@ proc nh_print_boundary {run cell} {
   set top [expr {[file dirname $instance] eq "."}]
   foreach direction {input output} {
     foreach pin [nh_boundary_pins $cell $direction] {
-      lassign [nh_pin_figures $pin $parents $top] a r far
-      puts "nh_boundary $run $direction [file tail [get_full_name $pin]] $a $r $far"
+      puts "nh_boundary $run $direction [file tail [get_full_name $pin]]\
+        [nh_pin_figures $pin $parents $top]"
     }
   }
 }
@@ -391,8 +406,8 @@ if {[info exists ::env(NH_JOINED_PARTS)]} {
         set parents [nh_parent_outputs [get_full_name $child]]
         foreach direction {input output} turned {output input} {
           foreach pin [nh_boundary_pins $child $direction] {
-            lassign [nh_pin_figures $pin $parents 0] a r far
-            puts "nh_boundary $run $turned ${prefix}__[file tail [get_full_name $pin]] $a $r $far"
+            puts "nh_boundary $run $turned ${prefix}__[file tail [get_full_name $pin]]\
+              [nh_pin_figures $pin $parents 0]"
           }
         }
       }
