@@ -446,9 +446,9 @@ Every unit and part run gets the maximum delays of its ports from the joined
 block of the last ``make synth``. For each bit of each port of a unit, and
 of each part cut from nh_sched, ``syn/timing.tcl`` reads at the pin of the
 instance in the joined netlist the latest arrival a and the earliest required
-time r, and ``syn/budget.py`` puts the boundary point b halfway between them.
-At an input r is taken over the loads inside the instance, and at an output
-over the loads outside it.
+time r, for the rising and the falling edge apart, and ``syn/budget.py``
+places a boundary point b between them. At an input r is taken over the
+loads inside the instance, and at an output over the loads outside it.
 
 .. list-table::
    :header-rows: 1
@@ -462,18 +462,31 @@ over the loads outside it.
      - T - U - (b - L), with T the period
 
 The receiver then checks r - b and the sender b - a, which add up to the
-joined check r - a, so each side keeps half of the boundary's slack in the
-joined block. A path that runs from one port of a unit to another through
-logic of delay d is consistent as well, because the output's arrival is at
-least a + d and the input's required time at most r - d, so the two boundary
-points lie at least d apart. For example, a boundary bit with a = 700 ps and
-r = 2300 ps has b = 1500 ps, which gives the receiver 1400 ps of input delay
-and the sender 1328 ps of output delay, 800 ps of slack each. A bit whose far
-side is one of the block's own ports, with no unit behind it, has b = a at a
-unit's input and b = r at its output, so the unit takes the whole of the
-joined slack against the block's 1000 ps. A bit with no timed path keeps the
-default 1000 ps. Delays are rounded up to the picosecond, which leaves each
-side at most 1 ps short.
+joined check r - a. The slack S = r - a is shared in proportion to the delay
+on each side, and each side counts the clock tree it hangs on (L) as part of
+its delay:
+
+.. math::
+
+   b = a + S \frac{a}{a + (T + 2L - U - r)}
+
+A path through a unit from one port to another is then consistent. Its two
+pins have the same slack S, and the delay d between them gives the output's
+boundary point d + S d / (T + 2L - U - S) more than the input's, so the unit
+keeps a share of S in its own run. Splitting every boundary halfway would
+leave such a path no slack at all in the unit's run, because each of its two
+pins would give half of S to the neighbour. For example, a boundary bit with
+a = 500 ps and r = 2200 ps has S = 1700 ps and b = 1192 ps, which gives the
+receiver 1093 ps of input delay and the sender 1636 ps of output delay, so
+the sender keeps 692 ps and the receiver 1008 ps. A bit whose far side is one
+of the block's own ports, with no unit behind it, has b = a at a unit's input
+and b = r at its output, so the unit takes the whole of the joined slack
+against the block's 1000 ps. A bit with no timed path keeps the default
+1000 ps. Delays are rounded up to the picosecond, which leaves each side at
+most 1 ps short. An input also gets the slew of its net in the joined block
+(``set_input_transition``) and an output the pin capacitance of the loads
+beyond it (``set_load``), so that a run sees the driver and the load of its
+boundary. Wires between units are not modelled.
 
 The budget file of a run is ``syn/budget/<run>.sdc``, with one ``nh_budget``
 call per bus and delay. ``syn/constraint.sdc`` sources it when it exists,

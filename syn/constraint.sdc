@@ -38,12 +38,13 @@ set_output_delay -max $output_max -clock clk_io [all_outputs]
 set_output_delay -min [expr {$clk_uncertainty - $hold_duty}] -clock clk_io [all_outputs]
 
 # Boundary budgets of a unit or part, from the joined block
-# (syn/budget/<run>.sdc, written by make budget). A port that the file names
-# but the design lacks means the file is stale. Layout stops on it, while the
-# synthesis figures (syn/timing.tcl, which sets nh_budget_stale) count it and
-# fail the verdict, so that make synth can still reach the joined block from
-# which the file is made again.
-proc nh_budget {direction edge delay names} {
+# (syn/budget/<run>.sdc, written by make budget): maximum input and output
+# delays, and the slew and load that each port sees there. A port that the
+# file names but the design lacks means the file is stale. Layout stops on
+# it, while the synthesis figures (syn/timing.tcl, which sets
+# nh_budget_stale) count it and fail the verdict, so that make synth can
+# still reach the joined block from which the file is made again.
+proc nh_budget {kind edge value names} {
   # A bit of a bus that has become a single wire is an error in get_ports
   if {[catch {get_ports -quiet $names} ports]} {
     set ports {}
@@ -58,10 +59,11 @@ proc nh_budget {direction edge delay names} {
     }
   }
   set edges [expr {$edge eq "both" ? {} : "-$edge"}]
-  if {$direction eq "input"} {
-    set_input_delay -max {*}$edges $delay -clock clk_io $ports
-  } else {
-    set_output_delay -max {*}$edges $delay -clock clk_io $ports
+  switch $kind {
+    input {set_input_delay -max {*}$edges $value -clock clk_io $ports}
+    output {set_output_delay -max {*}$edges $value -clock clk_io $ports}
+    slew {set_input_transition {*}$edges $value $ports}
+    load {set_load -pin_load $value $ports}
   }
 }
 

@@ -253,14 +253,15 @@ if {[info exists ::env(NH_JOINED_UNITS)]} {
 }
 
 # Boundary figures of the units and parts
-# For every bit of every port of a unit or part we print the latest arrival
-# a and the earliest required time r at its pin in the joined block, rising
-# edge then falling edge, from which syn/budget.py sets the two sides of the
-# boundary. At an input pin r
-# is taken over the loads inside the instance, and at an output pin over the
-# loads outside it, up through the parent's ports for a part. The last field
-# says whether the far side is a top-level port rather than another unit,
-# which holds only for a unit's pins.
+# For every bit of every port of a unit or part we print, from its pin in the
+# joined block, the latest arrival a and the earliest required time r, the
+# slew on the net and the pin capacitance of the loads on its far side, the
+# first three for the rising and then the falling edge. syn/budget.py sets
+# the two sides of the boundary from them. At an input pin the far side is
+# the loads inside the instance, and at an output pin the loads outside it,
+# up through the parent's ports for a part. The last field says whether the
+# far side is a top-level port rather than another unit, which holds only for
+# a unit's pins.
 proc nh_parent_outputs {instance} {
   set outputs [dict create]
   set parent [file dirname $instance]
@@ -276,17 +277,24 @@ proc nh_parent_outputs {instance} {
   return $outputs
 }
 
-proc nh_far_requireds {net skip driver parents} {
-  set requireds [nh_merge [nh_requireds [nh_leaf_loads $net $skip]] \
-    [nh_port_requireds $net $driver]]
+# Leaf loads beyond an output pin, and the nets on which it reaches a
+# top-level output port
+proc nh_far_ends {net skip parents} {
+  set loads [nh_leaf_loads $net $skip]
+  set port_nets {}
+  if {[llength [get_ports -quiet -of_objects $net]] > 0} {
+    lappend port_nets $net
+  }
   set name [get_full_name $net]
   if {[dict exists $parents $name]} {
     set pin [dict get $parents $name]
     set parent [get_full_name [get_cells -of_objects $pin]]
-    set requireds [nh_merge $requireds [nh_far_requireds [get_nets -of_objects $pin] \
-      $parent $driver [nh_parent_outputs $parent]]]
+    lassign [nh_far_ends [get_nets -of_objects $pin] $parent [nh_parent_outputs $parent]] \
+      more_loads more_nets
+    lappend loads {*}$more_loads
+    lappend port_nets {*}$more_nets
   }
-  return $requireds
+  return [list $loads $port_nets]
 }
 
 proc nh_far_side {net} {
@@ -301,6 +309,33 @@ proc nh_far_side {net} {
   return unit
 }
 
+proc nh_slews {pins} {
+  set slews {{} {}}
+  foreach pin $pins {
+    foreach edge {rise fall} index {0 1} {
+      lset slews $index [concat [lindex $slews $index] \
+        [nh_timed_values [list [get_property $pin slew_max_$edge]]]]
+    }
+  }
+  return $slews
+}
+
+# Input capacitance of leaf pins, from the cell's Liberty pin
+set nh_pin_caps [dict create]
+proc nh_capacitance {pins} {
+  set total 0.0
+  foreach pin $pins {
+    set cell [get_property [get_lib_cells -of_objects [get_cells -of_objects $pin]] name]
+    set key $cell/[file tail [get_full_name $pin]]
+    if {![dict exists $::nh_pin_caps $key]} {
+      set lib_pin [lindex [get_lib_pins -quiet */$key] 0]
+      dict set ::nh_pin_caps $key [expr {$lib_pin eq "" ? 0.0 : [get_property $lib_pin capacitance]}]
+    }
+    set total [expr {$total + [dict get $::nh_pin_caps $key]}]
+  }
+  return $total
+}
+
 proc nh_pin_figures {pin parents top} {
   set name [get_full_name $pin]
   set instance [file dirname $name]
@@ -309,11 +344,14 @@ proc nh_pin_figures {pin parents top} {
   set far unit
   set arrivals {{} {}}
   set requireds {{} {}}
+  set slews {{} {}}
+  set loads {}
   if {[get_property $pin direction] eq "input"} {
     if {[llength $inner] == 1} {
       set loads [nh_leaf_loads $inner ""]
       set arrivals [nh_arrivals $loads]
       set requireds [nh_requireds $loads]
+      set slews [nh_slews $loads]
     }
     if {$top && [llength $outer] == 1} {
       foreach port [get_ports -quiet -of_objects $outer] {
@@ -329,25 +367,27 @@ proc nh_pin_figures {pin parents top} {
     }
     if {$driver ne ""} {
       set arrivals [nh_arrivals [list $driver]]
+      set slews [nh_slews [list $driver]]
     }
     if {[llength $outer] == 1} {
-      set arrivals [nh_merge $arrivals [nh_arrivals [nh_leaf_loads $outer $instance]]]
-      set requireds [nh_far_requireds $outer $instance $driver $parents]
+      lassign [nh_far_ends $outer $instance $parents] loads port_nets
+      set arrivals [nh_merge $arrivals [nh_arrivals $loads]]
+      set requireds [nh_requireds $loads]
+      foreach net $port_nets {
+        set requireds [nh_merge $requireds [nh_port_requireds $net $driver]]
+      }
       if {$top} {
         set far [nh_far_side $outer]
       }
     }
   }
   set figures {}
-  foreach index {0 1} {
-    set values [lindex $arrivals $index]
-    lappend figures [expr {[llength $values] ? [format %.1f [tcl::mathfunc::max {*}$values]] : "none"}]
+  foreach values [concat $arrivals $requireds $slews] bound {max max min min max max} {
+    lappend figures [expr {[llength $values]
+      ? [format %.1f [tcl::mathfunc::$bound {*}$values]] : "none"}]
   }
-  foreach index {0 1} {
-    set values [lindex $requireds $index]
-    lappend figures [expr {[llength $values] ? [format %.1f [tcl::mathfunc::min {*}$values]] : "none"}]
-  }
-  return [concat $figures $far]
+  lappend figures [format %.2f [nh_capacitance $loads]] $far
+  return $figures
 }
 
 proc nh_print_boundary {run cell} {
