@@ -67,7 +67,8 @@ prints each run's earliest and latest register clock arrival to check it.
        ``syn/pnr_repair.tcl``), because a unit whose whole output bus fails
        otherwise trades one bit's slack for another's for hours.
 
-The constraint file has no false path and no multicycle path.
+The constraint file has no multicycle path. Its only false paths are those
+of the budget files, each with its reason under Budgets.
 
 Utilization and placement density are 40% and 0.55 unless a run needs more
 room. The runs below are set apart in ``syn/config.mk``.
@@ -496,7 +497,17 @@ figures of its full-size unit, and the scheduler's halves, which are laid
 out at the proof size, those of the full-size halves in the joined block.
 Their buses have other widths than in the joined block, so budgets are mapped
 by port name, and each bus takes its latest input bit and its earliest output
-bit. This is conservative for every bit.
+bit. This is conservative for every path that starts or ends at a register.
+A path from one port to another would be charged an input bit and an output
+bit that need not lie on one path (nh_rob_proof failed such a path by
+1,682 ps in ``make synth UNIT=nh_rob_proof``), so these runs leave their
+port-to-port paths untimed, and the full-size unit's own run in ``make
+synth`` times them bit by bit (nh_sched for the halves). The layouts of
+these runs therefore do not check a path between two ports.
+
+An output that nothing loads in the joined block, and an input that a
+constant drives there, is a false path in the run, because the block never
+times it.
 
 .. list-table::
    :header-rows: 1

@@ -22,16 +22,21 @@ HEADER = """\
 # period less the uncertainty and b - L, so the two sides of every boundary
 # add up to the joined check.
 # Inputs also get the slew of the net there and outputs the pin capacitance
-# of the loads beyond them.
+# of the loads beyond them. An output that nothing loads in the joined block
+# and an input that a constant drives there are no path of the block, so they
+# are left out of the run's timing.
 # {mapping}
 """
 BY_BIT = ("Ports are budgeted bit by bit, and the bits not listed keep the\n"
           "# constraint's defaults.")
 BY_BUS = ("The run's ports differ in width from the joined block's, so every bus takes\n"
-          "# its latest input bit and its earliest output bit, which is conservative.")
+          "# its latest input bit and its earliest output bit, which is conservative.\n"
+          "# A path from one port to another is not timed here, because its two bits\n"
+          "# need not lie on one path, and the full-size unit's own make synth run\n"
+          "# (nh_sched for the scheduler's halves) times it bit by bit.")
 BOUNDARY = re.compile(r"^nh_boundary (\S+) (input|output) (\S+)((?: \S+){7}) (unit|port)$")
 EDGES = ("rise", "fall")
-KINDS = ("input", "output", "slew", "load")
+KINDS = ("input", "output", "slew", "load", "unloaded", "undriven", "through")
 BIT = re.compile(r"^(.*?)(\[([0-9]+)\])?$")
 
 
@@ -90,8 +95,15 @@ def budgets(figures, clock, by_bus):
         if value is not None and (key not in settings or value > settings[key]):
             settings[key] = value
 
+    # A bit that the joined block leaves untimed, an output that nothing
+    # loads or an input that a constant drives, is no path of the block, so
+    # its run leaves it out. A bus is left out only if every bit is.
+    timed = {}
     for direction, port, edge, a, r, slew, load, far in figures:
         name = BIT.match(port).group(1) if by_bus else port
+        side = a if direction == "output" else r
+        unused = side is not None and (r if direction == "output" else a) is None
+        timed[(direction, name)] = timed.get((direction, name), False) or not unused
         if direction == "input":
             keep(("slew", name, edge), slew)
         else:
@@ -120,6 +132,14 @@ def budgets(figures, clock, by_bus):
         keep(key, delay)
         if key not in shares or share < shares[key][0]:
             shares[key] = (share, port, a, r)
+    for (direction, name), used in timed.items():
+        if not used:
+            settings[("unloaded" if direction == "output" else "undriven", name, "both")] = 0
+    # Mapped bus by bus, a path from one port to another would be charged
+    # the latest bit of one bus and the earliest of another, which need not
+    # lie on one path, so such paths are left to the full-size unit's own run
+    if by_bus:
+        settings[("through", "*", "both")] = 0
     return settings, shares
 
 

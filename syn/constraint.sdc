@@ -39,7 +39,12 @@ set_output_delay -min [expr {$clk_uncertainty - $hold_duty}] -clock clk_io [all_
 
 # Boundary budgets of a unit or part, from the joined block
 # (syn/budget/<run>.sdc, written by make budget): maximum input and output
-# delays, and the slew and load that each port sees there. A port that the
+# delays, and the slew and load that each port sees there. An output that
+# nothing loads in the joined block and an input that a constant drives there
+# are false paths, because the block never times them. A run whose budget is
+# mapped bus by bus (the proof-size runs) leaves its paths from a data input
+# to an output untimed, because the bus figures of the two ends need not
+# belong to one path, and the full-size unit's run times them. A port that the
 # file names but the design lacks means the file is stale. Layout stops on
 # it, while the synthesis figures (syn/timing.tcl, which sets
 # nh_budget_stale) count it and fail the verdict, so that make synth can
@@ -59,11 +64,26 @@ proc nh_budget {kind edge value names} {
     }
   }
   set edges [expr {$edge eq "both" ? {} : "-$edge"}]
-  switch $kind {
-    input {set_input_delay -max {*}$edges $value -clock clk_io $ports}
-    output {set_output_delay -max {*}$edges $value -clock clk_io $ports}
-    slew {set_input_transition {*}$edges $value $ports}
-    load {set_load -pin_load $value $ports}
+  if {$kind eq "input"} {
+    set_input_delay -max {*}$edges $value -clock clk_io $ports
+  } elseif {$kind eq "output"} {
+    set_output_delay -max {*}$edges $value -clock clk_io $ports
+  } elseif {$kind eq "slew"} {
+    set_input_transition {*}$edges $value $ports
+  } elseif {$kind eq "load"} {
+    set_load -pin_load $value $ports
+  } elseif {$kind eq "unloaded"} {
+    set_false_path -to $ports
+  } elseif {$kind eq "undriven"} {
+    set_false_path -from $ports
+  } elseif {$kind eq "through"} {
+    # OpenSTA reads the text of an exception's command as a list, so the
+    # port list goes through a variable
+    set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+    set data_inputs [delete_from_list $data_inputs [get_ports rst_ni]]
+    set_false_path -from $data_inputs -to [all_outputs]
+  } else {
+    error "unknown budget kind $kind"
   }
 }
 
