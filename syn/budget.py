@@ -34,6 +34,10 @@ BY_BUS = ("The run's ports differ in width from the joined block's, so every bus
           "# A path from one port to another is not timed here, because its two bits\n"
           "# need not lie on one path, and the full-size unit's own make synth run\n"
           "# (nh_sched for the scheduler's halves) times it bit by bit.")
+MERGED = ("Ports are budgeted bit by bit, each bit taking its latest input and its\n"
+          "# earliest output over the instances of the part, which is conservative. A\n"
+          "# path from one port to another is not timed here, because those two need\n"
+          "# not come from one instance, and nh_sched's own make synth run times it.")
 BOUNDARY = re.compile(r"^nh_boundary (\S+) (input|output) (\S+)((?: \S+){7}) (unit|port)$")
 EDGES = ("rise", "fall")
 KINDS = ("input", "output", "slew", "load", "unloaded", "undriven", "through")
@@ -53,17 +57,25 @@ def read_joined(log):
     """Clock figures and the boundary lines of every unit and part."""
     clock = None
     runs = {}
+    instances = {}
+    feeds = {}
     for line in log.read_text().splitlines():
         if line.startswith("nh_budget_clock"):
             fields = line.split()
             if len(fields) != 4 or clock is not None:
                 raise SystemExit(f"budget: unparsed line in {log}: {line}")
             clock = [number(field, line, log) for field in fields[1:]]
+        elif line.startswith("nh_feed "):
+            fields = line.split()
+            if len(fields) != 4 or fields[1] not in runs:
+                raise SystemExit(f"budget: unparsed line in {log}: {line}")
+            feeds.setdefault(fields[1], []).append((fields[2], fields[3]))
         elif line.startswith("nh_boundary_run "):
             fields = line.split()
             if len(fields) != 3:
                 raise SystemExit(f"budget: unparsed line in {log}: {line}")
             runs.setdefault(fields[1], [])
+            instances[fields[1]] = instances.get(fields[1], 0) + 1
         elif line.startswith("nh_boundary"):
             match = BOUNDARY.match(line)
             if not match or match.group(1) not in runs:
@@ -77,10 +89,10 @@ def read_joined(log):
                                   values[4 + index], values[6], far))
     if clock is None or None in clock:
         raise SystemExit(f"budget: {log} has no clock figures (nh_budget_clock)")
-    return clock, runs
+    return clock, runs, instances, feeds
 
 
-def budgets(figures, clock, by_bus):
+def budgets(figures, clock, by_bus, merged):
     """Delay, slew and load of every port or bus and edge, and each side's share of the slack.
 
     A receiving run's input gets the slew of the net in the joined block and
@@ -101,8 +113,12 @@ def budgets(figures, clock, by_bus):
     timed = {}
     for direction, port, edge, a, r, slew, load, far in figures:
         name = BIT.match(port).group(1) if by_bus else port
-        side = a if direction == "output" else r
-        unused = side is not None and (r if direction == "output" else a) is None
+        if direction == "output":
+            unused = r is None
+        else:
+            # A constant leaves the net without an arrival, and without a
+            # required time if it also decides the logic behind it
+            unused = a is None and (r is not None or load > 0)
         timed[(direction, name)] = timed.get((direction, name), False) or not unused
         if direction == "input":
             keep(("slew", name, edge), slew)
@@ -135,10 +151,11 @@ def budgets(figures, clock, by_bus):
     for (direction, name), used in timed.items():
         if not used:
             settings[("unloaded" if direction == "output" else "undriven", name, "both")] = 0
-    # Mapped bus by bus, a path from one port to another would be charged
-    # the latest bit of one bus and the earliest of another, which need not
-    # lie on one path, so such paths are left to the full-size unit's own run
-    if by_bus:
+    # Mapped bus by bus, or merged over several instances, a path from one
+    # port to another would be charged the latest input and the earliest
+    # output of bits that need not lie on one path, so such paths are left to
+    # the run of the unit that holds them at full size
+    if by_bus or merged:
         settings[("through", "*", "both")] = 0
     return settings, shares
 
@@ -194,7 +211,7 @@ def main():
     if any(len(pair) != 2 for pair in pairs):
         raise SystemExit("budget: a run is given as <run>=<source>")
     log = timing_log(work, JOINED)
-    clock, runs = read_joined(log)
+    clock, runs, instances, feeds = read_joined(log)
     tree = commit()
 
     missing = [source for _, source in pairs if not runs.get(source)]
@@ -208,7 +225,8 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     for run, source in pairs:
         by_bus = run.endswith("_proof")
-        settings, shares = budgets(runs[source], clock, by_bus)
+        merged = instances[source] > 1
+        settings, shares = budgets(runs[source], clock, by_bus, merged)
         names = {(direction, BIT.match(port).group(1) if by_bus else port)
                  for direction, port, *_ in runs[source]}
         budgeted = {(kind, name) for kind, name, _ in settings if kind in ("input", "output")}
@@ -232,8 +250,14 @@ def main():
         period, uncertainty, latency = clock
         text = HEADER.format(joined=JOINED, source=source, commit=tree, period=period,
                              uncertainty=uncertainty, latency=latency,
-                             mapping=BY_BUS if by_bus else BY_BIT)
+                             mapping=BY_BUS if by_bus else (MERGED if merged else BY_BIT))
         text += "\n".join(sdc_lines(settings)) + "\n"
+        # A wire of the joined block between two ports of a part is a path
+        # of no unit, and its delay in the part's layout is an artefact of
+        # the cut
+        if not by_bus:
+            text += "".join(f"nh_budget feed both 0 {{{start} {end}}}\n"
+                            for start, end in feeds.get(source, []))
         (out / f"{run}.sdc").write_text(text)
     for (run, direction, bus), (share, port, a, r) in negative.items():
         print(f"budget: {run} {direction} {bus} has a negative side, {share:.1f} ps at "

@@ -42,9 +42,13 @@ set_output_delay -min [expr {$clk_uncertainty - $hold_duty}] -clock clk_io [all_
 # delays, and the slew and load that each port sees there. An output that
 # nothing loads in the joined block and an input that a constant drives there
 # are false paths, because the block never times them. A run whose budget is
-# mapped bus by bus (the proof-size runs) leaves its paths from a data input
+# mapped bus by bus or merged over several instances (the proof-size runs and
+# the scheduler's booking) leaves its paths from a data input
 # to an output untimed, because the bus figures of the two ends need not
-# belong to one path, and the full-size unit's run times them. A port that the
+# belong to one path, and the full-size unit's run times them. A pair of
+# ports of a part cut from nh_sched that are one wire in the joined block
+# (a feed) is a false path, because the wire belongs to no unit and its
+# delay in the part is an artefact of the cut. A port that the
 # file names but the design lacks means the file is stale. Layout stops on
 # it, while the synthesis figures (syn/timing.tcl, which sets
 # nh_budget_stale) count it and fail the verdict, so that make synth can
@@ -76,6 +80,10 @@ proc nh_budget {kind edge value names} {
     set_false_path -to $ports
   } elseif {$kind eq "undriven"} {
     set_false_path -from $ports
+  } elseif {$kind eq "feed"} {
+    set start [get_ports [lindex $names 0]]
+    set end [get_ports [lindex $names 1]]
+    set_false_path -from $start -to $end
   } elseif {$kind eq "through"} {
     # OpenSTA reads the text of an exception's command as a list, so the
     # port list goes through a variable

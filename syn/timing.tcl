@@ -435,6 +435,21 @@ if {[info exists ::env(NH_JOINED_PARTS)]} {
       if {$keep eq ""} {
         continue
       }
+
+      # Nets of the instance that are its own ports, so that a wire from
+      # one of its ports to a cut child's pin, which the cut makes a path
+      # between two ports of the part, can be named
+      set port_nets [dict create]
+      foreach direction {input output} {
+        foreach pin [nh_boundary_pins $cell $direction] {
+          set inner [get_nets -quiet [nh_escape [get_full_name $pin]]]
+          if {[llength $inner] == 1} {
+            dict lappend port_nets [get_full_name $inner] \
+              [list $direction [file tail [get_full_name $pin]]]
+          }
+        }
+      }
+      set child_ports [dict create]
       foreach child [get_cells $instance/*] {
         set child_name [string range [get_full_name $child] [string length $instance/] end]
         # The pattern also matches the instances further down
@@ -446,8 +461,35 @@ if {[info exists ::env(NH_JOINED_PARTS)]} {
         set parents [nh_parent_outputs [get_full_name $child]]
         foreach direction {input output} turned {output input} {
           foreach pin [nh_boundary_pins $child $direction] {
-            puts "nh_boundary $run $turned ${prefix}__[file tail [get_full_name $pin]]\
-              [nh_pin_figures $pin $parents 0]"
+            set port ${prefix}__[file tail [get_full_name $pin]]
+            puts "nh_boundary $run $turned $port [nh_pin_figures $pin $parents 0]"
+            set outer [get_nets -quiet -of_objects $pin]
+            if {[llength $outer] == 1} {
+              dict lappend child_ports [get_full_name $outer] [list $turned $port]
+            }
+          }
+        }
+      }
+
+      # Two ports of the part on one net of the instance
+      dict for {net ends} $child_ports {
+        set inputs {}
+        set outputs {}
+        foreach end $ends {
+          lassign $end direction port
+          lappend [expr {$direction eq "input" ? "inputs" : "outputs"}] $port
+        }
+        # The instance's own input drives the child, or the child drives
+        # the instance's own output
+        if {[dict exists $port_nets $net]} {
+          foreach end [dict get $port_nets $net] {
+            lassign $end direction port
+            lappend [expr {$direction eq "input" ? "inputs" : "outputs"}] $port
+          }
+        }
+        foreach from $inputs {
+          foreach to $outputs {
+            puts "nh_feed $run $from $to"
           }
         }
       }
