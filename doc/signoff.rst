@@ -482,32 +482,47 @@ receiver 1093 ps of input delay and the sender 1636 ps of output delay, so
 the sender keeps 692 ps and the receiver 1008 ps. A bit whose far side is one
 of the block's own ports, with no unit behind it, has b = a at a unit's input
 and b = r at its output, so the unit takes the whole of the joined slack
-against the block's 1000 ps. A bit with no timed path keeps the default
-1000 ps. Delays are rounded up to the picosecond, which leaves each side at
-most 1 ps short. An input also gets the slew of its net in the joined block
+against the block's 1000 ps. Delays are rounded up to the picosecond, which
+leaves each side at most 1 ps short. An input also gets the slew of its net in the joined block
 (``set_input_transition``) and an output the pin capacitance of the loads
 beyond it (``set_load``), so that a run sees the driver and the load of its
 boundary. Wires between units are not modelled.
 
 The budget file of a run is ``syn/budget/<run>.sdc``, with one ``nh_budget``
-call per bus and delay. ``syn/constraint.sdc`` sources it when it exists,
-and a port that it names but the run lacks stops a layout, or fails the
-synthesis verdict. A run at the proof size (``<unit>_proof``) takes the
-figures of its full-size unit, and the scheduler's halves, which are laid
-out at the proof size, those of the full-size halves in the joined block.
-Their buses have other widths than in the joined block, so budgets are mapped
-by port name, and each bus takes its latest input bit and its earliest output
-bit. This is conservative for every path that starts or ends at a register.
-A path from one port to another would be charged an input bit and an output
-bit that need not lie on one path (nh_rob_proof failed such a path by
-1,682 ps in ``make synth UNIT=nh_rob_proof``), so these runs leave their
-port-to-port paths untimed, and the full-size unit's own run in ``make
-synth`` times them bit by bit (nh_sched for the halves). The layouts of
-these runs therefore do not check a path between two ports.
+call per kind, bus, edge and value. ``syn/constraint.sdc`` sources it when
+it exists, and a port that it names but the run lacks stops a layout, or
+fails the synthesis verdict. Some paths of a run are not timed, each for the
+reason below.
 
-An output that nothing loads in the joined block, and an input that a
-constant drives there, is a false path in the run, because the block never
-times it.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Paths left out
+     - Reason
+   * - To an output that nothing loads in the joined block, and from an
+       input that a constant drives there
+     - The block never times them.
+   * - Between two ports of nh_sched_core that are one wire in the joined
+       block (for example ``bank_wdata_i`` of a cut child fed straight from
+       an input of nh_sched)
+     - The wire belongs to no unit, and its delay in the part is an artefact
+       of the cut.
+   * - Every port-to-port path of a run mapped bus by bus (the proof-size
+       runs) or merged over several instances (nh_sched_exec)
+     - The input and output figures of such a run need not belong to one
+       path, so they would charge a path with bits of other paths
+       (nh_rob_proof failed one by 1,682 ps in ``make synth
+       UNIT=nh_rob_proof``). The full-size unit's own run in ``make synth``
+       times these paths bit by bit (nh_sched for the parts), but no layout
+       does.
+
+A run at the proof size (``<unit>_proof``) takes the figures of its
+full-size unit, and the scheduler's halves, which are laid out at the proof
+size, those of the full-size halves in the joined block. Their buses have
+other widths than in the joined block, so budgets are mapped by port name,
+and each bus takes its latest input bit and its earliest output bit. This is
+conservative for every path that starts or ends at a register of the run.
 
 .. list-table::
    :header-rows: 1
@@ -554,10 +569,9 @@ The runs go in this order:
 ``make synth`` times its unit runs with the budget files in the tree, which
 come from an earlier joined block, so the verdict on a unit's port-to-port
 paths is only final once ``make budget`` has been run on the same RTL and
-the unit runs have been timed again. Budgets do not depend on L, because a
-and r shift with it. Budget files are generated and committed, and ``make
-budget`` must be run again after a change of the RTL of a unit or of its
-neighbours. The flow itself does not see the budget file, so ``make pnr``
+the unit runs have been timed again. Budget files are generated and
+committed, and ``make budget`` must be run again after a change of the RTL
+of a unit or of its neighbours, or of L. The flow itself does not see the budget file, so ``make pnr``
 starts a run again from scratch when its budget file is newer than the run's
 synthesis.
 
