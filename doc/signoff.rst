@@ -508,21 +508,24 @@ reason below.
        an input of nh_sched)
      - The wire belongs to no unit, and its delay in the part is an artefact
        of the cut.
-   * - Every port-to-port path of a run mapped bus by bus (the proof-size
-       runs) or merged over several instances (nh_sched_exec)
+   * - Every port-to-port path of a proof-size run, and of nh_sched_exec,
+       whose figures are merged over its four instances
      - The input and output figures of such a run need not belong to one
-       path, so they would charge a path with bits of other paths
-       (nh_rob_proof failed one by 1,682 ps in ``make synth
-       UNIT=nh_rob_proof``). The full-size unit's own run in ``make synth``
-       times these paths bit by bit (nh_sched for the parts), but no layout
+       path. The full-size unit's own run in ``make synth`` times these
+       paths bit by bit (nh_sched for the scheduler's parts), but no layout
        does.
 
-A run at the proof size (``<unit>_proof``) takes the figures of its
-full-size unit, and the scheduler's halves, which are laid out at the proof
-size, those of the full-size halves in the joined block. Their buses have
-other widths than in the joined block, so budgets are mapped by port name,
-and each bus takes its latest input bit and its earliest output bit. This is
-conservative for every path that starts or ends at a register of the run.
+A run at the proof size (``<unit>_proof``, and the scheduler's halves) keeps
+the constraint's default port delays. Its buses are narrower than in the
+joined block and hold other fields at other bits, and its logic has other
+depths, so the full-size figures do not carry over. Mapped by port name,
+with each bus taking its latest input bit and its earliest output bit, they
+failed five of the seven proof-size runs in ``make synth UNIT=<run>``, by
+104 to 484 ps (nh_lq_proof and nh_rename_proof register to output,
+nh_freelist_proof and both halves input to register), while the full-size
+units meet the same budgets. Such a run is evidence for the unit's own
+logic at the smaller size, and its boundary is checked bit by bit in the
+full-size unit's run of ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -534,15 +537,9 @@ conservative for every path that starts or ends at a register of the run.
    * - every unit (``make synth`` unit runs, full-size layouts)
      - ``u_<unit>``
      - bit by bit
-   * - ``<unit>_proof``
-     - ``u_<unit>``
-     - bus by bus
-   * - nh_sched_half_a_proof
-     - ``u_sched/u_half_a``
-     - bus by bus
-   * - nh_sched_half_b_proof
-     - ``u_sched/u_half_b``
-     - bus by bus
+   * - ``<unit>_proof``, nh_sched_half_a_proof, nh_sched_half_b_proof
+     - none
+     - default delays
    * - nh_sched_ready
      - ``u_sched/u_ready``
      - bit by bit
@@ -551,7 +548,8 @@ conservative for every path that starts or ends at a register of the run.
      - bit by bit
    * - nh_sched_exec
      - the four ``u_sched/gen_exec[*].u_exec``
-     - bit by bit, latest input and earliest output of the four
+     - bit by bit, latest input and earliest output of the four, which is
+       conservative
    * - nh_sched_core
      - ``u_sched``, less every child but ``u_room``, whose pins are the
        part's ports ``<child>__<pin>`` with their direction turned round

@@ -14,6 +14,8 @@ HEADER = """\
 # on the tree at {commit}.
 # Regenerate after a change of the RTL.
 #
+"""
+BUDGETS = """\
 # The boundary point b of each bit and edge lies between its latest arrival a
 # and its earliest required time r in the joined block ({period:.0f} ps period,
 # {uncertainty:.0f} ps uncertainty, {latency:.0f} ps clock latency L), and splits the slack
@@ -25,19 +27,19 @@ HEADER = """\
 # of the loads beyond them. An output that nothing loads in the joined block
 # and an input that a constant drives there are no path of the block, so they
 # are left out of the run's timing.
-# {mapping}
 """
-BY_BIT = ("Ports are budgeted bit by bit, and the bits not listed keep the\n"
-          "# constraint's defaults.")
-BY_BUS = ("The run's ports differ in width from the joined block's, so every bus takes\n"
-          "# its latest input bit and its earliest output bit, which is conservative.\n"
-          "# A path from one port to another is not timed here, because its two bits\n"
-          "# need not lie on one path, and the full-size unit's own make synth run\n"
-          "# (nh_sched for the scheduler's halves) times it bit by bit.")
-MERGED = ("Ports are budgeted bit by bit, each bit taking its latest input and its\n"
+BY_BIT = ("# Ports are budgeted bit by bit, and the bits not listed keep the\n"
+          "# constraint's defaults.\n")
+PROOF = ("# The run is at the proof size, so it keeps the constraint's default port\n"
+          "# delays, and its paths from one port to another are left to the\n"
+          "# full-size unit's own make synth run (nh_sched for the scheduler's\n"
+          "# halves), which times them bit by bit. The full-size figures do not\n"
+         "# carry over, because its buses hold bits of other widths and fields and\n"
+         "# its logic has other depths.\n")
+MERGED = ("# Ports are budgeted bit by bit, each bit taking its latest input and its\n"
           "# earliest output over the instances of the part, which is conservative. A\n"
           "# path from one port to another is not timed here, because those two need\n"
-          "# not come from one instance, and nh_sched's own make synth run times it.")
+          "# not come from one instance, and nh_sched's own make synth run times it.\n")
 BOUNDARY = re.compile(r"^nh_boundary (\S+) (input|output) (\S+)((?: \S+){7}) (unit|port)$")
 EDGES = ("rise", "fall")
 KINDS = ("input", "output", "slew", "load", "unloaded", "undriven", "through")
@@ -92,7 +94,7 @@ def read_joined(log):
     return clock, runs, instances, feeds
 
 
-def budgets(figures, clock, by_bus, merged):
+def budgets(figures, clock, merged):
     """Delay, slew and load of every port or bus and edge, and each side's share of the slack.
 
     A receiving run's input gets the slew of the net in the joined block and
@@ -112,7 +114,7 @@ def budgets(figures, clock, by_bus, merged):
     # its run leaves it out. A bus is left out only if every bit is.
     timed = {}
     for direction, port, edge, a, r, slew, load, far in figures:
-        name = BIT.match(port).group(1) if by_bus else port
+        name = port
         if direction == "output":
             unused = r is None
         else:
@@ -151,11 +153,10 @@ def budgets(figures, clock, by_bus, merged):
     for (direction, name), used in timed.items():
         if not used:
             settings[("unloaded" if direction == "output" else "undriven", name, "both")] = 0
-    # Mapped bus by bus, or merged over several instances, a path from one
-    # port to another would be charged the latest input and the earliest
-    # output of bits that need not lie on one path, so such paths are left to
-    # the run of the unit that holds them at full size
-    if by_bus or merged:
+    # Merged over several instances, a path from one port to another would be
+    # charged the latest input and the earliest output of bits that need not
+    # lie on one path, so such paths are left to nh_sched's own run
+    if merged:
         settings[("through", "*", "both")] = 0
     return settings, shares
 
@@ -224,11 +225,17 @@ def main():
     negative = {}
     out.mkdir(parents=True, exist_ok=True)
     for run, source in pairs:
-        by_bus = run.endswith("_proof")
+        text = HEADER.format(joined=JOINED, source=source, commit=tree)
+        # A proof-size run keeps the constraint's defaults, and its paths
+        # between two ports are left to the full-size unit's run
+        if run.endswith("_proof"):
+            print(f"| {run} | {source} | 0 | all | none | none |")
+            (out / f"{run}.sdc").write_text(text + PROOF + "nh_budget through both 0 {*}\n")
+            continue
+
         merged = instances[source] > 1
-        settings, shares = budgets(runs[source], clock, by_bus, merged)
-        names = {(direction, BIT.match(port).group(1) if by_bus else port)
-                 for direction, port, *_ in runs[source]}
+        settings, shares = budgets(runs[source], clock, merged)
+        names = {(direction, port) for direction, port, *_ in runs[source]}
         budgeted = {(kind, name) for kind, name, _ in settings if kind in ("input", "output")}
         worst = {}
         for (direction, *_), share in shares.items():
@@ -247,17 +254,16 @@ def main():
             bus = (run, direction, BIT.match(name).group(1))
             if share < 0 and (bus not in negative or share < negative[bus][0]):
                 negative[bus] = (share, port, a, r)
+
         period, uncertainty, latency = clock
-        text = HEADER.format(joined=JOINED, source=source, commit=tree, period=period,
-                             uncertainty=uncertainty, latency=latency,
-                             mapping=BY_BUS if by_bus else (MERGED if merged else BY_BIT))
+        text += BUDGETS.format(period=period, uncertainty=uncertainty, latency=latency)
+        text += MERGED if merged else BY_BIT
         text += "\n".join(sdc_lines(settings)) + "\n"
         # A wire of the joined block between two ports of a part is a path
         # of no unit, and its delay in the part's layout is an artefact of
         # the cut
-        if not by_bus:
-            text += "".join(f"nh_budget feed both 0 {{{start} {end}}}\n"
-                            for start, end in feeds.get(source, []))
+        text += "".join(f"nh_budget feed both 0 {{{start} {end}}}\n"
+                        for start, end in feeds.get(source, []))
         (out / f"{run}.sdc").write_text(text)
     for (run, direction, bus), (share, port, a, r) in negative.items():
         print(f"budget: {run} {direction} {bus} has a negative side, {share:.1f} ps at "

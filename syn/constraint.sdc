@@ -41,11 +41,11 @@ set_output_delay -min [expr {$clk_uncertainty - $hold_duty}] -clock clk_io [all_
 # (syn/budget/<run>.sdc, written by make budget): maximum input and output
 # delays, and the slew and load that each port sees there. An output that
 # nothing loads in the joined block and an input that a constant drives there
-# are false paths, because the block never times them. A run whose budget is
-# mapped bus by bus or merged over several instances (the proof-size runs and
-# the scheduler's booking) leaves its paths from a data input
-# to an output untimed, because the bus figures of the two ends need not
-# belong to one path, and the full-size unit's run times them. A pair of
+# are false paths, because the block never times them. A proof-size run,
+# and the scheduler's booking, whose figures are merged over four instances,
+# leave their paths from a data input to an output untimed, because the
+# figures of the two ends need not belong to one path, and the full-size
+# unit's run times them. A pair of
 # ports of a part cut from nh_sched that are one wire in the joined block
 # (a feed) is a false path, because the wire belongs to no unit and its
 # delay in the part is an artefact of the cut. A port that the
