@@ -95,7 +95,7 @@ def read_joined(log):
 
 
 def budgets(figures, clock, merged):
-    """Delay, slew and load of every port or bus and edge, and each side's share of the slack.
+    """Delay, slew and load of every port bit and edge, and each side's share of the slack.
 
     A receiving run's input gets the slew of the net in the joined block and
     a sending run's output the pin capacitance of the loads beyond it, so that
@@ -111,10 +111,9 @@ def budgets(figures, clock, merged):
 
     # A bit that the joined block leaves untimed, an output that nothing
     # loads or an input that a constant drives, is no path of the block, so
-    # its run leaves it out. A bus is left out only if every bit is.
+    # its run leaves it out, if it is untimed in every instance
     timed = {}
-    for direction, port, edge, a, r, slew, load, far in figures:
-        name = port
+    for direction, name, edge, a, r, slew, load, far in figures:
         if direction == "output":
             unused = r is None
         else:
@@ -149,7 +148,7 @@ def budgets(figures, clock, merged):
         key = (direction, name, edge)
         keep(key, delay)
         if key not in shares or share < shares[key][0]:
-            shares[key] = (share, port, a, r)
+            shares[key] = (share, name, a, r)
     for (direction, name), used in timed.items():
         if not used:
             settings[("unloaded" if direction == "output" else "undriven", name, "both")] = 0
