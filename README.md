@@ -77,7 +77,7 @@ gives the synthesis and layout runs.
 | `sw/include/` | C register header |
 | `model/` | Murphi models of the store-buffer drain rules (`make model`) |
 | `formal/` | SymbiYosys proofs at the proof size (`make formal`) |
-| `syn/` | OpenROAD flow configuration, constraints, part budgets (`syn/through/`) and the Yosys elaboration check |
+| `syn/` | OpenROAD flow configuration, constraints, boundary budgets of every run (`syn/budget/`, written by `make budget`) and the Yosys elaboration check |
 
 ## Running
 
@@ -105,10 +105,11 @@ run outside CI.
 
 `make synth` synthesizes every unit on its own, up to `SYN_JOBS` at a time,
 joins the netlists and times the whole block as one design, and `make synth
-UNIT=<run>` runs one unit or part alone. `make pnr UNIT=<run>` lays out one
-unit or part, and `make through UNIT=<run>`, after a `make synth`, writes the
-port-to-port budgets of a part cut from a unit (`syn/through/<run>.sdc`). The
-Sign-off document gives the constraints, the verdicts and every run.
+UNIT=<run>` runs one unit or part alone. `make budget`, after a `make synth`,
+writes the boundary budgets of every unit and part from the joined block
+(`syn/budget/<run>.sdc`), and `make pnr UNIT=<run>` lays out one unit or part
+with its budget. The Sign-off document gives the constraints, the verdicts and
+every run.
 
 CI installs Verilator, slang and Yosys from the machine image, and from
 Debian gcc-riscv64-unknown-elf, binutils-riscv64-unknown-elf and
@@ -124,6 +125,7 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Renames per cycle, one thread | 4 | 4.000 | `make test TEST=throughput_smt1` |
 | Commits per cycle, one thread | 4 | 4.000 | `make test TEST=throughput_smt1` |
 | Aggregate commits per cycle, SMT4 | at least 3.6 | 4.000 | `make test TEST=throughput_smt4` |
+| Commits per cycle of one thread in SMT2 while the other waits at its ROB head on a 4,000-cycle divide or a 2,500-cycle load miss with 4 to 20 dependents behind it (ROUND_ROBIN, default caps) | 4 across threads, at least 3.9 in the test | 4.000 at every depth | `make test TEST=smt2_commit_blocked_div`, `smt2_commit_blocked_miss` |
 | Load-to-use on a hit | 4 cycles | 4 | `make test TEST=load_to_use` |
 | Replayed dependent after its load's data | at most 3 cycles | 3 | `make test TEST=load_miss_replay` |
 | Head load re-sent after a retry answer under a retry storm | the specification's head-load bounds, 4 cycles in SMT1 and 5 in SMT4 | 4 in SMT1, 4 in SMT4 | `make test TEST=head_load_wait_smt1`, `head_load_wait_smt4` |
