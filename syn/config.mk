@@ -96,10 +96,9 @@ ifneq ($(filter nh_rename_proof nh_sb nh_rob_proof nh_mdp nh_lq_proof \
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
-# nh_sched_core has 9,968 port bits on 26,545 cells, and the pin placer
-# keeps pins two tracks apart on M4 and M5. At 5% the die is 249 um wide and
-# has 10,292 pin slots, while at 40% it would be 87 um wide, so its
-# utilization is set by the pins.
+# nh_sched_core has 10,106 port bits, and the pin placer keeps pins two
+# tracks apart on M4 and M5. At 5% its die has 9,684 pin slots and at 40% it
+# would have about a third of that, so its utilization is set by the pins.
 ifeq ($(DESIGN_NICKNAME),nh_sched_core)
-export CORE_UTILIZATION = 5
+export CORE_UTILIZATION = 4
 endif
