@@ -98,12 +98,10 @@ room. The runs below are set apart in ``syn/config.mk``.
      - Left 15,186 violations after its first pass and 3,828 after its
        third at 40% and 0.55, and did not finish in the time it had.
    * - nh_sched_core
-     - 5%, 0.55
-     - 9,968 port bits on 26,545 cells. The pin placer keeps pins two
-       tracks apart on M4 and M5, and at 5% the die is 249 um wide with
-       10,292 pin slots, where a die at 40% would be 87 um wide. A floorplan
-       and pin placement run of the part (the flow's steps up to
-       ``3_2_place_iop``, outside ``make pnr``) placed every pin at 5%.
+     - 4%, 0.55
+     - 10,106 port bits. The pin placer keeps pins two tracks apart on M4
+       and M5, and at 5% the die had 9,684 pin positions, so the run stopped
+       in pin placement.
 
 Synthesis
 ---------
@@ -580,318 +578,167 @@ Layout
 final report, and ``make pnr-report`` reads each run into the table below:
 cells and area without fillers, taps and decaps, utilization of the core,
 worst setup and hold slack at the slow and fast corners from the extracted
-parasitics, router DRC count and unrouted nets. A missing report, an
-unparsed line, a negative slack, a DRC or an unrouted net fails it. A run
-named ``<unit>_proof`` lays out that unit at the proof-size configuration
-from the same files, and a part with a budget file is laid out with it.
+parasitics, recovery and removal at both corners, the paths from ``rst_ni``
+to the outputs, router DRC count, unrouted nets, and the earliest and latest
+register clock arrival over both corners. A missing report, an unparsed line,
+a negative slack, a DRC or an unrouted net fails it. A run named
+``<unit>_proof`` lays out that unit at the proof-size configuration from the
+same files.
+
+Runs of this release
+~~~~~~~~~~~~~~~~~~~~
+
+Every run below was made once with the constraints above, on the RTL of this
+release (commit 143c4ae), in one clone and side by side, with one or two
+cores each. The budget files were those in the tree at that commit, which
+``make budget`` wrote from the joined block of a ``make synth`` on the RTL
+before this release's repairs of nh_lq, nh_sq, nh_rob, nh_sb and
+nh_reconfig. For a run whose unit was not repaired only the boundaries with
+those units can differ from the final budgets, and nh_reconfig was laid out
+with the budget of its earlier RTL. Slack is in ps, and the register clock
+columns give the earliest and the latest arrival over both corners.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Cells
-     - Area (um2)
      - Util. (%)
      - WC setup
      - WC hold
      - BC setup
      - BC hold
+     - Recovery WC / BC
+     - Removal WC / BC
      - DRC
-     - Unrouted
-     - Earliest clock
-     - Input latency
-   * - nh_replay
-     - 1925
-     - 206
-     - 66.6
-     - +277.5
-     - +52.3
-     - +515.7
-     - +15.6
-     - 0
-     - 0
-     -
-     -
+     - Register clock
+     - Verdict
    * - nh_regs
-     - 6006
-     - 699
-     - 51.7
-     - +27.7
-     - +17.1
-     - +401.9
-     - +15.8
+     - 6241
+     - 52.9
+     - +32.3
+     - +24.0
+     - +353.1
+     - +5.8
+     - +1252.0 / +1460.9
+     - +24.0 / +57.8
      - 0
-     - 0
-     - 65.3
-     - 65.3
-   * - nh_reconfig
-     - 5164
-     - 564
-     - 54.5
-     - +656.4
-     - +16.2
-     - +1260.9
-     - +13.9
-     - 0
-     - 0
-     - 65.9
-     - 65.9
-   * - nh_recover
-     - 10821
-     - 1151
-     - 56.3
-     - +387.7
-     - +94.2
-     - +1109.8
-     - +14.7
-     - 0
-     - 0
-     -
-     -
-   * - nh_sb
-     - 25619
-     - 3376
-     - 33.4
-     - +386.9
-     - +26.8
-     - +574.6
-     - +16.2
-     - 0
-     - 0
-     - 109.7
-     - 109.7
-   * - nh_sq_proof
-     - 14481
-     - 1712
-     - 45.0
-     - +62.4
-     - +24.2
-     - +422.6
-     - +16.4
-     - 0
-     - 0
-     - 82.6
-     - 82.6
-   * - nh_lq_proof
-     - 21772
-     - 2474
-     - 33.5
-     - +75.6
-     - +23.2
-     - +428.3
-     - +13.0
-     - 0
-     - 0
-     - 98.0
-     - 98.0
-   * - nh_rename_proof
-     - 27056
-     - 2993
-     - 37.6
-     - +31.4
-     - +31.3
-     - +382.6
-     - +10.6
-     - 0
-     - 0
-     - 99.7
-     - 99.7
-   * - nh_freelist_proof
-     - 26036
-     - 3027
-     - 42.4
-     - +51.2
-     - +30.6
-     - +415.8
-     - +15.1
-     - 0
-     - 0
-     - 94.8
-     - 94.8
-   * - nh_rob_proof (fails)
-     - 20519
-     - 2527
-     - 34.5
-     - -11.4
-     - +32.7
-     - +375.4
-     - +17.1
-     - 0
-     - 0
-     - 93.6
-     - 93.6
-   * - nh_sched_exec
-     - 1571
-     - 160
-     - 62.5
-     - +323.8
-     - +51.3
-     - +539.5
-     - +17.8
-     - 0
-     - 0
-     -
-     -
-   * - nh_sched_bind, RTL before the move bit, no budget (fails)
-     - 2299
-     - 230
-     - 55.7
-     - -317.7
-     - +156.1
-     - +243.5
-     - +98.7
-     - 0
-     - 0
-     -
-     -
-   * - nh_sched_bind, with its budget (fails)
-     - 1669
-     - 178
-     - 44.6
-     - -6.0
-     - +144.0
-     - +383.6
-     - +93.2
-     - 0
-     - 0
+     - 63.9 to 146.3
+     - passes, reset to outputs +596.3 setup and +42.6 hold
+   * - nh_sched_bind
+     - 1569
+     - 42.9
+     - +115.3
+     - +80.6
+     - +160.2
+     - +40.4
      - none
-     - 0.0
+     - none
+     - 0
+     - no register
+     - passes
+   * - nh_sq_proof
+     - 14517
+     - 45.1
+     - +609.8
+     - +40.9
+     - +1244.5
+     - +1.7
+     - +1554.9 / +1609.6
+     - +57.5 / +62.3
+     - 0
+     - 82.7 to 171.4
+     - passes, at the default port delays of a proof-size run
+   * - nh_replay
+     - 1672
+     - 60.9
+     - +65.2
+     - -25.7
+     - +25.8
+     - +8.6
+     - +1481.7 / +1555.2
+     - +36.4 / +71.0
+     - 0
+     - 52.2 to 128.4
+     - fails
+   * - nh_sched_exec
+     - 1303
+     - 54.9
+     - +22.2
+     - +19.4
+     - +29.3
+     - -48.4
+     - +1426.4 / +1538.3
+     - +29.4 / +70.4
+     - 0
+     - 49.0 to 123.7
+     - fails
+   * - nh_recover
+     - 8916
+     - 49.5
+     - +23.0
+     - +35.0
+     - +158.9
+     - -25.6
+     - +1259.8 / +1472.5
+     - +44.7 / +63.3
+     - 0
+     - 63.2 to 137.0
+     - fails
+   * - nh_reconfig
+     - 5326
+     - 55.8
+     - -65.2
+     - +27.5
+     - +94.5
+     - -25.9
+     - +1441.9 / +1541.0
+     - +27.5 / +58.0
+     - 0
+     - 65.4 to 152.7
+     - fails
 
-The RAM-macro column of ``make pnr-report`` is 0 in every row. The last two
-columns give the measured earliest register clock arrival and the input clock
-latency used. Rows without them were laid out before the input clock latency
-was modelled, with the minimum input delay against the ideal clock, so every
-registered input then took 100 to 130 ps of hold buffering. On nh_replay, run
-to clock-tree synthesis both ways, the latency (59.4 ps) cut the hold buffers
-from 855 to 615 and the worst hold slack before repair from -134.8 to
--75.4 ps. The rest of the buffering comes from the spread of the unit's own
-tree (59.4 to 132.4 ps), the 50 ps uncertainty and the 20 ps repair margin.
+Each side of a boundary is timed against one clock latency, L = 100 ps, at
+both corners, while the earliest register clock of a run arrives at 49 to
+83 ps (at the fast corner) and the latest at 124 to 171 ps (at the slow
+one). At the fast corner a sending register is therefore asked to hold its
+output until L + H = 150 ps, although its own clock comes about 50 ps
+earlier than L, and at the slow corner a receiving register whose clock comes
+later than L is asked for more hold delay on its inputs. Every failure is of
+this kind:
 
-Runs of this release
-~~~~~~~~~~~~~~~~~~~~
+* nh_sched_exec fails hold at the fast corner by 48.4 ps at ``lat_ok_o[2]``,
+  driven from a register through one output buffer (arrival 101.6 ps
+  against the duty of L + H = 150 ps).
+* nh_recover fails hold at the fast corner by 25.6 ps at ``flush_hit_o[1]``,
+  a register output through one inverter and one buffer.
+* nh_replay fails hold at the slow corner by 25.7 ps from ``ld_select_i[22]``
+  to a register whose clock arrives at 128.1 ps, and the hold repair could
+  not add more delay on that path within the setup margin.
+* nh_reconfig fails setup at the slow corner by 65.2 ps at ``live_o[158]``.
+  Its budget leaves the sender 270 ps after the edge, the register's clock
+  arrives at 148.1 ps, and the hold repair put two buffers (58.7 ps) on the
+  path for the fast corner's duty. It also fails hold at the fast corner by
+  25.9 ps, on the same kind of output.
 
-nh_regs and nh_reconfig were laid out again on this release's RTL, with the
-predictor's and the move-elimination registers, side by side at the default
-utilization with three cores each, in 8 and 6 minutes. Both are clean. nh_regs
-grew from 3,921 to 6,006 cells with the two sets of counters and their commit
-inputs.
+One latency cannot stand for trees whose delay halves between the corners,
+so a fix needs a latency for each corner (a constraint mode of its own per
+corner, which the flow's scripts do not give) or a hold duty and setup
+budgets that leave room for the difference. Neither has been tried, so this
+is one attempt at the layout figures under the new constraints, not two.
 
-nh_rename_proof and nh_freelist_proof were laid out side by side on this
-release's RTL of nh_rename and nh_freelist, with move elimination, with three
-cores each. nh_rename_proof ran at 30% and 0.45 and nh_freelist_proof at the
-default utilization. Both are clean. With the input clock latency, clock-tree
-synthesis repaired hold with 5,322 buffers on 1,929 endpoints of
-nh_rename_proof and 1,629 on 893 of nh_freelist_proof, and global route then
-added 15 and 5. Detailed route needs 7.8 to 8.4 GB for either, and the
-kernel's out-of-memory handler killed it twice in nh_rename_proof and once in
-nh_freelist_proof while simulation builds shared the machine. Each restart
-resumed from the global-route results, and the last, with the simulation
-builds made the handler's first choice, took 44 minutes for both.
+The runs below have no final figures of this release:
 
-nh_sq_proof and nh_lq_proof were laid out on this release's RTL of nh_sq and
-of the split nh_lq, beside one other layout and simulations, with three cores
-each. nh_sq_proof ran at the default utilization in 46 minutes, and
-nh_lq_proof at 30% and 0.45 in 40 minutes. Both are clean.
-
-nh_sb and nh_rob_proof were laid out side by side on the RTL of this
-release's nh_sb and nh_rob, at 30% and 0.45, with three cores each and
-nothing else but simulations on the machine. nh_sb took 1 hour 34 minutes and
-nh_rob_proof 1 hour 13 minutes. Both first detailed-route passes again left
-over 8,000 violations (mostly end-of-line keep-out on M2), and the later
-passes cleared them. nh_sb is clean. nh_rob_proof fails setup by 11.4 ps at
-the slow corner on a path from the input ``lq_redo_i`` straight to the output
-``commit_tag_o``, the unit's port-to-port commit path, which the run charged
-1000 ps at each end, because the run had no budget. Timed by path group on
-the routed netlist at the slow corner (``find_timing_paths`` on the run's
-final database and parasitics, outside ``make pnr``), register to register
-has +886.1 ps, input to register +618.0 ps and register to output +241.5 ps,
-so only the port-to-port group fails. That run was made on the RTL before the
-move bit and has not been repeated with a budget.
-
-nh_recover was laid out from its RTL with the per-thread flush copy, in 35
-minutes and 3.6 GB. nh_recover and nh_sb were laid out with the setup repair
-capped at 300 steps a call. The three units above them in the table were laid
-out before the cap and were not run again.
-
-nh_sched_exec and nh_sched_bind, two parts of the scheduler, were laid out at
-full size. nh_sched_bind fails setup by 317.7 ps at the slow corner on a path
-from ``placed_count_i`` to ``placed_count_o``, on its RTL before the move bit.
-The part is logic between ports, and the run charged 1000 ps of input and
-output delay, which leaves 778 ps for a path that takes about 1100 ps. In the
-block its inputs and outputs are inside the scheduler, so this figure does
-not carry over, but the row fails as the flow measures it. Laid out again on
-this release's RTL, it stopped in clock-tree synthesis, because the part has
-no registers and the input clock latency step found no register arrival to
-measure. That step now leaves the latency at zero in a design with no
-register (see Constraints).
-
-nh_sched_bind was then laid out on this release's RTL with its budget file
-(``make through`` figures, 24 pairs) with two cores, in about 12 minutes on
-a loaded machine. Clock-tree synthesis logged the zero latency, and the part
-routed with no DRC and met hold at both corners (+144.0 ps and +93.2 ps) and
-setup at the fast corner (+383.6 ps). It fails setup at the slow corner by
-6.0 ps on a path from ``port_count_i`` to ``disp_fits_o``. That pair meets
-in the part's own synthesis, so it has no budget and is still charged
-1000 ps at each end, while the wires of the layout make it fail. A budget
-for the pairs that come close to failing in the own run, and not only for
-those that fail, would cover it.
-
-Runs that did not finish
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-Three more runs did not reach the final report. Their figures at the last
-stage each reached are below, from the flow's own metrics (worst setup slack
-at the slow corner and worst hold slack at the fast corner, before
-extraction). The first two were made on the RTL of the last release before
-the input clock latency, and the third on this release's nh_mdp with it.
-nh_rename_proof has since been laid out clean.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Last stage reached
-     - Utilization (%)
-     - Setup
-     - Hold
-     - Detailed-route violations
-     - How it ended
-   * - nh_rename_proof
-     - global route
-     - 43.9 after clock-tree synthesis
-     - +21.7 after clock-tree synthesis
-     - -101.0 after clock-tree synthesis
-     -
-     - failed, routing congestion
-   * - nh_mdp
-     - clock-tree synthesis
-     - 46.8
-     - +24.9
-     - -275.2, not repaired
-     -
-     - stopped in global route
-   * - nh_mdp (this release)
-     - first detailed-route pass
-     - 34.0 after global route
-     - +57.3 after global route
-     - +20.2 after global route
-     - 10,124 at 40% of the first pass
-     - killed for want of memory
-
-nh_rename_proof failed global route twice. At 40% utilization and a placement
-density of 0.55 it overflowed the first global route, and at 30% and 0.45 the
-first global route had no overflow, but the hold repair then added 4,737
-buffers and the incremental route overflowed. nh_mdp (37,403 cells then,
-under the 40,000 that are laid out at full size) could not repair hold on all
-4,789 endpoints that needed it after clock-tree synthesis, and its worst,
--275 ps, is at ``mode_q``, fed straight from ``live_i``. Both hold failures
-came from the minimum input delay against the ideal clock, which the input
-clock latency now relaxes. With it, this release's nh_mdp (39,684 cells, at
-30% and 0.45, four cores) repaired hold after clock-tree synthesis with 5,876
-buffers on 4,703 endpoints, and met setup and hold at global route with an
-input clock latency of 171.8 ps. Its detailed route, 21 minutes in, was
-killed by the kernel's out-of-memory handler at 12.5 GB, while a second
-layout and several simulations shared the 24 GB machine.
+* nh_freelist_proof: its detailed route was killed by the kernel's
+  out-of-memory handler while the joined timing of ``make synth`` and five
+  other layouts shared the 24 GB machine.
+* nh_lq_proof and nh_rob_proof: stopped in detailed route after about 25
+  minutes, at 6.8 GB each, to leave memory for the joined timing and CI.
+* nh_sched_core: pin placement failed at 5% utilization (10,106 port bits
+  against 9,684 positions), and the run at 4% was stopped in global
+  placement for want of memory.
+* nh_sb, nh_rename_proof, nh_mdp, nh_sched_half_a_proof,
+  nh_sched_half_b_proof and nh_sched_ready were not started.
 
 The scheduler by its parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1027,36 +874,12 @@ pass and 3,828 after its third, and was stopped there when the time for it
 ran out, so it is now spread at 30% and 0.45 for its next run. The ready
 table and nh_sched_core have not been laid out.
 
-Proof-size runs
-~~~~~~~~~~~~~~~
-
-After synthesis the proof-size units are 11,070 cells (nh_sq, before the
-predictor state), 18,667 (nh_lq), 16,923 (nh_rob), 18,571 (nh_rename) and
-19,208 (nh_freelist), and their layouts took one to two and a half hours each
-on a shared machine. nh_lq_proof had 27,434 cells without taps and end caps
-after global route in an earlier run, 3,073 of them hold buffers, and its
-worst setup path was port to port (``alloc_i`` to ``alloc_lq_idx_o``, with
-+964 ps register to register). The proof-size whole block was 170,112 cells
-before the scheduler changes above. Detailed route of a proof-size unit needs
-7.8 to 8.4 GB, and three of this release's routes were killed for want of
-memory while simulation builds shared the machine.
-
-Not laid out on this release's RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-nh_rob_proof, nh_mdp, nh_sched_half_a_proof, nh_sched_half_b_proof with its
-budget, the ready table and nh_sched_core have no layout of this release's
-RTL. The commands that lay them out with their budgets are under Budget
-runs.
-
 Gate-level runs
 ---------------
 
-``make netlist-regress`` passed all 24 runs of ``dv/netlist/tests.txt``, the
-predictor tests ``mdp_train_smt1`` and ``mdp_isolation_wait`` among them, and
-``make netlist-reset`` passed from X in Icarus, on the joined netlist of this
-release's whole-block ``make synth``, with every unit behind a Verilator
-library wrapper. Only the runs of that list went on the netlist, not the
-whole test list, no timing is simulated, and ``make netlist-unit-test`` was
-not run on this netlist. The Gate-level simulation section of the
-Verification document gives each run with its time and memory.
+``make netlist-regress`` and ``make netlist-reset`` were not run on the
+netlist of this release. The joined netlist of ``make synth`` exists, but the
+machine's memory went to the layouts, the joined timing and CI, and the reset
+check alone needs about 11 GB. The last gate-level figures are of the netlist
+before this release's repairs and are not given here. ``dv/netlist/tests.txt``
+now also lists the tests of this release's repairs.

@@ -3078,9 +3078,10 @@ commit in both. ``make netlist-regress`` runs the tests of
 ``make netlist-reset``, and writes each verdict with its time and peak memory
 to ``build/netlist/summary.txt``.
 
-This release's netlist is the joined netlist of the whole-block ``make
-synth`` run on commit c5a5805, whose RTL is that of this release (1,008,291
-cells). ``make netlist-regress`` ran on it with every unit behind a library
+The runs below were made on the joined netlist of the whole-block ``make
+synth`` run on commit c5a5805 (1,008,291 cells), before this release's
+repairs of nh_lq, nh_sq, nh_rob, nh_sb and nh_reconfig, and have not been
+repeated on the netlist of this release. ``make netlist-regress`` ran on it with every unit behind a library
 wrapper and the testbench of commit 0c356ae, from an empty build folder, with
 ``-j2`` and ``SIM_JOBS=2``, beside the CI script, in 45 minutes (the first
 start, without ``-j2``, was stopped after four minutes and the second reused
@@ -3347,467 +3348,7 @@ The ``make sim-build`` row was measured while the test build still compiled
 the test bodies at ``-O1``. It now splits them out at ``-O0`` as the coverage
 build does, and we have not timed it since.
 
-Mutants
--------
-
-We plant one-line faults in copies of the RTL and check that the unit
-testbenches notice them. The faults are kept in ``dv/mutants/table``, one row
-each with the file, line, old and new text, operator and catching testbench,
-under a header that says they are deliberate test bugs. The table was
-committed before its first run, and later draws only add rows. A row leaves
-the table only when its mutant no longer builds or its line is gone, and this
-is done by hand.
-
-``dv/mutants/draw.py`` makes the draw. It collects the logic lines of every
-``rtl/`` file other than ``nh_pkg.sv`` and ``nh_smt_proof.sv``, and skips
-comments, blank lines, declarations, instance connections and everything
-between ```ifndef SYNTHESIS`` and ```endif``. A line is control logic when it
-holds a condition (``if``, ``case``, ``?``), sits in a reset branch or drives
-a valid, ready, state, stall, grant or similar signal, and data otherwise. Half
-of the lines are drawn with ``shuf`` from the control lines and half from the
-data lines, with at most an even share per catching testbench, and ``shuf``
-then picks the operator among those that apply to the line. No line of
-``nh_smt.sv`` qualifies, because it holds only instances and plain
-assignments. With ``--test``, the draw keeps to the lines that one testbench
-catches, and with ``--since REV`` to the lines added or changed since a
-revision, as ``git diff -U0`` reports them. ``nh_refcount`` is caught by
-``tb_rename``, which builds it inside the free list.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Operator
-     - Fault
-   * - ``eq_ne``
-     - the first ``==`` becomes ``!=``, or ``!=`` becomes ``==``
-   * - ``and_or``
-     - the first ``&&`` becomes ``||``, or ``||`` becomes ``&&``
-   * - ``drop_not``
-     - the first logical ``!`` is removed
-   * - ``lt_le``
-     - the first ``<`` or ``>`` comparison gains ``=``, or ``>=`` loses it
-   * - ``const_off_by_one``
-     - a decimal constant in a comparison grows by one
-   * - ``invert_cond``
-     - an ``if`` condition is negated
-   * - ``plus_minus``
-     - the first binary ``+`` becomes ``-``, or ``-`` becomes ``+``
-   * - ``const_flip``
-     - a ``1'b0`` becomes ``1'b1``, or the reverse
-   * - ``reset_value``
-     - a literal reset value is inverted
-
-``make mutants`` runs ``dv/mutants/run.py`` on the table, two mutants at a time
-(``MUT_JOBS``), and ``make mutants MUTANT=m07`` runs one. Other work keeps
-changing the RTL, so line numbers move. Before anything is built, the runner
-places every row: at its table line when that line still holds the old text,
-or else at the one line of the same file that matches the old text exactly,
-and it prints the new line number. A row whose old text is gone, or matches
-more than one line, stops the run before any build, and the table is then
-fixed by hand. The old and new text of a row are never edited.
-
-The runner then builds each catching testbench unmutated and requires every
-run to pass. For each row it copies ``rtl/`` into ``build/mutants/<id>``,
-applies the new text, verilates the unit testbench against the copy at full
-size, and runs it on seeds 1 to 3 with the arguments of its ``make unit``
-target (for nh_lsq_tb, every full-size configuration and mode). The verdicts
-are:
-
-* killed, when a run fails, including an RTL assertion or the testbench's own
-  cycle watchdog;
-* survived, when every run passes;
-* build error, which is reported so the table can be fixed by hand, and fails
-  the target;
-* time-out, when a run passes the wall-clock limit of 600 seconds, which is no
-  kill and fails the target.
-
-The builds reuse the unmutated object files, so only the C++ files that the
-mutant changes are compiled again, at ``-O1`` (``-O0`` for the rename
-testbench, whose long test task takes gcc many minutes to optimize). A row may
-also name a top-level test as ``top:<test>:<seed>``, which builds the
-top-level testbench the same way.
-
-A survivor needs a stronger test or a proof of equivalence. At most two may be
-waived in ``dv/mutants/waivers``, each with its reason, and a row proved
-equivalent is listed there as ``equivalent``. ``dv/mutants/equiv.sh <id>``
-runs eqy on the mutated module against the original at full size, places the
-row the same way as the runner, and passes only when eqy reports the designs
-equivalent within ``EQUIV_LIMIT`` seconds (1800 by default). A proof that is
-cut off or undecided is a failure. ``EQUIV_JOBS`` sets the number of eqy jobs
-(2) and ``EQUIV_DEPTH`` the SAT depth (5).
-
-Results
-~~~~~~~
-
-The table was drawn with 30 rows, 15 control and 15 data, from 1002 candidate
-lines. Two killed rows (m06 in ``nh_sched_half`` and m22 in ``nh_rename``) left
-the table when the scheduler and rename timing rework removed their lines, and
-a second draw of two rows from 1019 candidate lines added m31 (control) and m32
-(data), so the table held 30 rows again. m01 (control, in ``nh_lq``) then left
-when the LQ's flush-kill rework removed its line, and a third draw of two rows
-from 1043 candidate lines added m33 (control) and m34 (data), both killed by
-``tb_rob`` on their first run. m21 (data, in ``nh_rename``) left when the
-thread select moved into ``nh_rename_group``. m14 (control, in ``nh_sb``)
-left when the store request became registered and its line was removed. A draw
-restricted to ``nh_sb`` gave one control and one data row from its 105
-candidate lines, and the control row was kept as m36, so that the table holds
-15 control rows. m36 was killed by ``tb_sb`` on its first run. m35 (data, in
-``nh_sched_room``) left when the room rework removed its line. A one-row draw
-from the 25 candidate lines of ``nh_sched_room`` gave a data row that
-``tb_sched`` killed, but its line went in turn when the thread's room came to
-count both halves in one tree, so it never entered the merged table. A second
-one-row draw from that file added m37 (data), also killed by ``tb_sched`` on
-its first run. Its line went as well when the room came to keep its entry
-counts in registers, and a third one-row draw from the 41 candidate lines of
-the new ``nh_sched_room`` replaced it with the present m37 (data, the count of
-entering uops added with the wrong sign), killed by the chain test of
-``tb_sched`` on its first run. nh_mdp and nh_mdp_train are caught by
-``tb_mdp``, and their share was drawn after their RTL was final with
-``draw.py --test tb_mdp --count 4 --seed mdp``, which gave m38 and m39
-(control) and m40 and m41 (data) from 115 candidate lines. Four rows match
-the even share of a 30-row draw over the eight testbenches. The table then
-held 33 rows, 17 control and 16 data.
-
-The move-elimination lines get a share of the table in proportion to their
-number. Of the 1364 logic lines that the draw accepts, 60 were added or
-changed for move elimination since revision a0ab58c, and 60 / 1364 × 33 rows
-rounds up to 2, so the minimum of 3 rows applies.
-``draw.py --since a0ab58c --count 3 --seed move`` gave m42 (control, in
-``nh_sched``), m43 (data, in ``nh_rename_group``) and m44 (data, in
-``nh_regs``). Row m10 (control, in the rebuild mark) then left the table,
-because the mark was rewritten to count distinct registers and its line is
-gone. The table holds 35 rows, 17 control and 18 data.
-
-m37 left when the room came to work out its held counts and bounds for every
-count of writes, and its line is gone. ``draw.py --since 0a1890a --count 1
---seed 45`` drew its replacement from the 23 candidate lines changed since
-then (the scheduler's live copy and the room), and gave m45 (data, the
-thread's clear count with the held entries added instead of taken off).
-The runner that ``make mutants MUTANT=<ids>`` calls, run on m45, m08 and m42
-with the moved lines of the last two, killed all three on seed 1, m45 in the
-room test of ``tb_sched``. The table
-still holds 35 rows, 17 control and 18 data.
-
-The LFST's displaced store moved the LFST into nh_mdp_lfst, and m39 (control)
-left the table because its line went with it. Of the 1396 logic lines that
-the draw accepts, 39 were added or changed in nh_mdp and nh_mdp_lfst since
-revision 23412aa, and 39 / 1396 × 35 rows rounds up to 1, so the minimum of 3
-rows applies, and one more row replaces m39. ``draw.py --since 23412aa
---count 4 --seed displaced`` gave m46 (control, the branch flush taken from a
-thread flush), m47 (control, the displaced field kept over its store's
-issue), m48 (data, every lane of a group with a checkpoint taken as before
-the branch) and m49 (data, the restore and the R2 write merged into the
-youngest position). ``python3 dv/mutants/run.py`` on m38, m40, m41 and the
-four new rows killed all seven on seed 1, each by the model's check of an
-LFST field. The table holds 38 rows, 18 control and 20 data.
-
-The last full run of ``make mutants``, inside ``.ci/run`` on a clean clone of
-this release's RTL and table, killed 34 of the 35 rows, and the one survivor
-(m15) is waived. It took 16.3 minutes of CPU time and 9.3 minutes of
-wall-clock time beside the other CI targets on an 8-core machine. No row has been drawn yet
-from nh_refcount or from the new lines of nh_mdp. Before that the four nh_mdp rows had been run on their own
-with ``make mutants MUTANT=m38,m39,m40,m41``, which also killed all four on
-seed 1.
-
-The three move-elimination rows were run one at a time with
-``make mutants MUTANT=<id>``, and each was killed on its first run.
-``tb_sched`` killed m42 in its chain test on seed 1, because a reader of a
-register written by an older uop of its group was marked ready. ``tb_rename``
-killed m43 on seed 1. It eliminates FP moves under the wrong class setting, so
-the pop and scheduler bits no longer matched the model. m44 counts a thread's
-moves on the other threads' commit slots. The earlier ``tb_reconfig`` passed
-with it, because that testbench tied the register block's commit slots to
-zero. The counter phase now drives them with random slots of
-every thread, some of them moves, and compares each thread's NH_CNT_MOVE_ELIM
-with a sum kept in the testbench. The mutant then trips the register block's
-assertion that moves are among the counted commits. With that assertion
-compiled out, the counter comparison fails on its own.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 15 15
-
-   * - Testbench
-     - Rows
-     - Killed
-     - Survived
-   * - tb_rename
-     - 4
-     - 4
-     - 0
-   * - tb_rob
-     - 6
-     - 5
-     - 1 (m15, waived)
-   * - tb_sched
-     - 6
-     - 6
-     - 0
-   * - nh_lsq_tb
-     - 6
-     - 6
-     - 0
-   * - tb_sb
-     - 5
-     - 5
-     - 0
-   * - tb_reconfig
-     - 5
-     - 5
-     - 0
-   * - tb_mdp
-     - 4
-     - 4
-     - 0
-
-Five rows had survived earlier runs, and a sixth (m32) survived its first run
-after the second draw. Four of them are now killed by checks added to the unit
-testbenches for the purpose, each failing with the message shown on the
-mutant, m15 is waived in ``dv/mutants/waivers``, and m21 left the table with
-its line. m19 left the table because the reference counts changed its line,
-the start of the rebuild walk in nh_freelist.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 30 60
-
-   * - Mutant
-     - Fault
-     - Outcome
-   * - m14
-     - ``nh_sb`` moves its round-robin pointer only when nothing is sent
-     - Killed by tb_sb. A thread with a store that the send rules allow may
-       be passed over by at most one send of each other thread, and the
-       mutant fails with "thread 0 passed over by 4 sends with store 41
-       ready". It left the table when the store request became registered.
-   * - m15
-     - ``nh_rob_entry`` resets every mispredict flag to 1
-     - Waived. The flag is read only together with the done flag, and
-       allocation clears both, so the reset value never reaches an output.
-   * - m20
-     - ``nh_lq_pipe`` counts a store performed by any thread as its own
-     - Killed by nh_lsq_tb. A load that failed to forward may be searched
-       again only after a store of its own thread has performed, and the
-       mutant fails with "LQ entry 24 searched again with no thread 0 perform
-       since its failed forward in cycle 86".
-   * - m21
-     - ``nh_rename`` compares rotated thread numbers with ``<=`` instead of
-       ``<``
-     - Left the table when the thread select moved into ``nh_rename_group``
-       and its line was removed. It had been waived as equivalent but
-       unproved (eqy decided 3325 of 4219 partitions).
-   * - m29
-     - ``nh_sb`` treats no drain policy as a region policy
-     - Killed by tb_sb. The store port may idle only while a done report is
-       held, and with every store entered as sync the mutant fails with
-       "store port idle with store 309 of thread 1 ready, a region store
-       behind unperformed older store 306".
-   * - m32
-     - ``nh_lq`` sets the redo bit of an entry when it is freed
-     - Killed by nh_lsq_tb. An entry that holds no load must carry no redo
-       mark, and the mutant fails with "redo set on LQ entry 0, free since
-       cycle 12".
-
-Gate-level simulation
----------------------
-
-The targets of ``dv/netlist/netlist.mk`` simulate the netlist that ``make
-synth`` writes, as the gate-level notes in that folder describe.
-``make netlist-reset`` starts the netlist from X in Icarus with the PDK's cell
-models, holds reset for eight cycles, and checks in every cycle that each
-valid, take and grant output, ``pready_o``, ``pslverr_o`` and ``prdata_o`` is
-known and idle. ``make netlist-test`` runs one top-level test on the whole
-netlist in Verilator, with every unit built on its own behind a library
-wrapper, and ``make netlist-unit-test UNIT=<unit>`` runs one with a single
-unit's netlist among the RTL of the others. The reference model checks every
-commit in both. ``make netlist-regress`` runs the tests of
-``dv/netlist/tests.txt`` on the whole netlist one at a time and then
-``make netlist-reset``, and writes each verdict with its time and peak memory
-to ``build/netlist/summary.txt``.
-
-This release's netlist is the joined netlist of the whole-block ``make
-synth`` run on commit c5a5805, whose RTL is that of this release (1,008,291
-cells). ``make netlist-regress`` ran on it with every unit behind a library
-wrapper and the testbench of commit 0c356ae, from an empty build folder, with
-``-j2`` and ``SIM_JOBS=2``, beside the CI script, in 45 minutes (the first
-start, without ``-j2``, was stopped after four minutes and the second reused
-its outputs). All 24 runs of
-``dv/netlist/tests.txt`` pass, the predictor tests included.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Run
-     - Result
-   * - smoke 1, random_smt4 26, 126 and 226, mispredict_mem 8, mode_change
-       28, load_miss_replay 7, mem_order 10, snoop_windows 11, fence_atomics
-       15, region_relaxed 17, exceptions 9, reset_midtraffic 23,
-       reconfig_smt4_to_smt2 11, random_smt2 25, store_miss 14, atomic_snoop
-       42, inval_completed_load 55, dual_flush_threads 54,
-       smt4_to_smt1_retained 45, retained_forward_miss 52
-     - every one passes, in 1.9 s (smoke) to 181 s (reconfig_smt4_to_smt2),
-       at most 111 MB
-   * - sb_stall_region 27
-     - passes, 2,627 SB-full stall cycles in REGION against 11,501 in
-       STRICT, the same as on the RTL, 109 s
-   * - mdp_train_smt1 84
-     - passes, 200 order flushes with the predictor off and 0 with it on,
-       0.154 and 1.678 committed uops per cycle, the same as on the RTL, 99 s
-   * - mdp_isolation_wait 88
-     - passes, 13 s
-   * - ``make netlist-reset`` on the same netlist, run by the regress
-     - passes, with NH_STATUS busy clear by cycle 87 (iverilog 68 s and
-       11.0 GB, vvp 129 s and 4.0 GB)
-
-The build steps took at most 95 s and 5.3 GB to flatten a unit (nh_sched),
-at most 720 s and 6.5 GB to build a unit's library (nh_sq), and 175 s and
-5.6 GB for the testbench.
-
-The results below are from earlier releases.
-
-The runs below used the joined netlist of ``make synth`` on the RTL of commit
-0e5c263 (SHA-1 ``0e5c263d685bb49997f4a1dfc7c27ca8adc5e419``) and the
-testbench of the same commit. Times are elapsed on a shared machine under a
-load average of about 20.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Run
-     - Result
-   * - ``make netlist-regress``, the 16 runs then in ``dv/netlist/tests.txt``:
-       smoke 1, random_smt4 26, 126 and 226, mispredict_mem 8, mode_change
-       28, load_miss_replay 7, mem_order 10, snoop_windows 11, fence_atomics
-       15, region_relaxed 17, exceptions 9, reset_midtraffic 23,
-       reconfig_smt4_to_smt2 11, random_smt2 25 and store_miss 14
-     - every one passes, in 4 s (smoke, load_miss_replay) to 324 s
-       (reconfig_smt4_to_smt2), at most 92 MB, 16 minutes in all
-   * - ``make netlist-test`` with atomic_snoop 42, inval_completed_load 55,
-       dual_flush_threads 54, smt4_to_smt1_retained 45,
-       retained_forward_miss 52 and sb_stall_region 27, since added to
-       ``dv/netlist/tests.txt``
-     - every one passes, in 8.6 s to 221 s (sb_stall_region, with 2,627
-       SB-full stall cycles in REGION against 11,501 in STRICT, as on the
-       RTL)
-   * - ``make netlist-reset`` on the same netlist
-     - not run, because the machine had 2.4 GB free and the step asks for
-       12 GiB before it starts Icarus
-   * - ``make netlist-unit-test UNIT=nh_regs`` and ``UNIT=nh_sb``
-     - not run on this netlist. On the netlists of an earlier release every
-       entry of the test list passed with nh_regs, and region_relaxed,
-       sb_stall_region, region_strict, retained_forward_miss,
-       smt4_to_smt1_retained, store_miss and random_smt4 passed with nh_sb.
-
-Every unit was behind a library wrapper in these runs, nh_lq included. nh_lq
-used to be built into the testbench model instead, because with it wrapped
-``random_smt4`` failed on seeds 26, 126 and 226 with stale load data. The
-fault was in the testbench. ``nh_tb_exec`` drove its atomic write report
-combinationally from the slot grant and the reservation, which it updates at
-the same rising edge at which nh_lq samples the report, so whether nh_lq saw
-the report depended on the order in which the simulator ran the processes.
-The exec model now registers the report on the falling edge, and the three
-seeds pass with nh_lq wrapped, so every unit is a library by default.
-
-The units were flattened and built as each one's netlist came out of
-synthesis, and the scheduler's from an earlier synthesis of the same RTL that
-is identical to this run's byte for byte, so the build did not run as one
-command from an empty folder. The gate-level notes give the build steps with
-their times and memory. Only the runs in the table went on the netlist, not
-the whole test list. The last whole-block reset run from X is that of the
-earlier release, which passed with busy clear by cycle 87.
-
-No timing is simulated, and the netlist carries no assertions.
-
-What is not covered
--------------------
-
-The directed cases of the design review are approximated by random runs with
-knobs where the table above says so. The waiver of m15 rests on reasoning,
-not on a proof.
-
-The testbench does not work out from the ports whether a thread has ready
-work, so the commit-gap target is checked only where the watched threads are
-given work that never misses (``commit_gap`` and the cap change of
-``reconfig_smt4_to_smt2``). The SB-full stall count from the ports follows
-straight-line code without retained entries, which is what the store kernel
-is, and stops with an error on a branch flush. Slot-grant denials come from the
-block and are only counted, since the testbench cannot deny a grant.
-
-A thread commits at most one store per cycle, so in ``store_stream`` no more
-than one store is due at a time, and the stream is checked against the commit
-rate rather than with a backlog in the SB. For the same reason the check for due cycles
-without a request cannot see an SB cap that is too small. The cap holds back
-the commit, and every store that commits is still requested in the cycle after
-its report. At a cap of 3 that check passes, so the SMT4 one-thread tests
-judge the cap by the run length, the request span and the SB-full stall
-cycles instead. The head load wakeup of
-``head_load_wait_smt1`` and ``head_load_wait_smt4`` is checked at the issue of
-the dependent, because the ports do not show the completion.
-
-No top-level test makes a speculative write yet, because the block does not
-send speculative stores, so the cache model's speculative side and the
-checker's speculative events are tested only by their self-tests. The other
-core reads, polls and evicts only when a test asks it to. An LR of another
-thread and an SC that fails read the line without a kill, because the
-execution model reads memory itself and the cache sees an atomic only through
-``atomic_wr_i``.
-
-The predictor's unit testbench stands in for rename, the SQ and the LQ with
-its own stimulus, and its reference model was written by the unit's designer,
-not by a second engineer. The scheduler's side of the D-stage merge and its
-wait bit are tested in unit-sched against a model of the wait that the
-scheduler's designer wrote, with the SQ's issued bits modelled by the
-testbench. The whole path, with the D-stage merge, the SQ's issued bits and
-the training from nh_lq, runs only in the top-level predictor tests, which
-check waits through the counters and the ports and do not model which uop
-waits on which store.
-
-Open points
------------
-
-The points below are open in this release. Each has one line in the Known
-issues table of the README.
-
-The waiver of m15 has no proof behind it, because eqy pairs the
-mispredict flag registers one to one and finds that their reset values
-differ. The depth-16 run of ``reg_state`` reaches the first push stage only
-in its last steps, and the SVA simulation of the harness checks the rest.
-
-Move elimination runs in the test list, the ``_move`` variants,
-``move_storm``, ``make rv64-run-move``, the unit testbenches and ``make
-formal``. The class tests run in SMT1, SMT2 and SMT4, the random variants run
-the ROB mirror, the mode-change variants carry FP copies, and the leak probe
-runs for integer registers in every mode. A missing resolve is caught by the
-``move`` unit runs but not by ``move_chain`` or ``move_room_smt4``,
-``move_scene`` has no flushes, and a counter read bounds the count only within
-the span of one APB access. No rebuild walk can start right after a thread's
-last commit at the top level (review row ME-1). nh_rename.sv has 612
-non-comment lines, about 470 without its assertions.
-
-Every thread flush is asked for by the ROB head, which stops the thread's
-commit from that cycle, and reaches ``flush_o`` three cycles later at the
-earliest, so a thread's last commit is at least four cycles before its flush
-(asserted in every top-level test by ``a_thread_flush_clear_of_commit``).
-``cap_change_commit_flush``, the case of review row TM-6, therefore fails and
-stays in the list and in ``dv/tests/known_issues.txt``. A cap change of a
-thread with an empty ROB is not flushed, as the Reconfiguration section of
-the specification states (review row RC-1, test ``cap_change_empty_rob``).
-
-The LFST keeps only the youngest store of each set, which gives about two
-thirds of the order flushes of ``mdp_lap_wrap`` (224 and 17 of 358 over 24
-seeds, the rest being first trainings), and the branch-flush clear does not
-change it. Keeping one more store per set (about 512 flops) or a copy of the
-LFST per checkpoint (about 8,192) would remove it, and either needs a design
-review first. With every thread enabled the 16 RV64 runs match Spike (``make
-rv64-run-mdp``, outside CI, last run before this release), but only 4 of the
-16 sets have any wait. The top-level tests check waits through the counters
-and the ports, and no model says which uop should wait on which store.
-nh_mdp has no layout of its current RTL.
-
-``.ci/run`` on a clean clone of this release's RTL and tests with an empty
+``.ci/run`` on a clean clone of the RTL and tests before this release's repairs, with an empty
 HOME passed in 22.0 minutes of wall time and 110.5 CPU-minutes (6334 s user
 and 295 s system, from ``/usr/bin/time``) on 8 cores, beside a gate-level
 build. Spread evenly over 2 cores that would be about 55 minutes, inside the
