@@ -170,10 +170,11 @@ worst port-to-port path.
 Results of this release
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The table below is one ``make synth`` run on this release's RTL, as it
-printed it. The nh_smt row is the joined netlist of the whole block and the
-other rows are the unit runs it joined. The run took 26.7 minutes with
-``SYN_JOBS=8`` on an 8-core machine that also ran the CI script.
+The nh_smt row below is the joined netlist of one ``make synth`` on this
+release's RTL (commit 143c4ae), judged on its worst slack. The unit rows are
+the unit runs of ``make synth-units`` on the same netlists, each timed with
+the budget file that ``make budget`` then wrote from that joined block (the
+files in the tree). Slack is in ps at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -187,196 +188,175 @@ other rows are the unit runs it joined. The run took 26.7 minutes with
      - In-to-reg
      - Reg-to-out
      - Port-to-port
+     - Recovery
+     - Removal (shown)
+     - Reset-to-out
    * - nh_smt
-     - 1008291
-     - 124644
-     - 85248
-     - +56
-     - +56
+     - 1013496
+     - 125221
+     - 86686
+     - +48
+     - +48
      - +366
-     - +112
+     - +271
      - +119
+     - +1735
+     - -43
+     - +705
    * - nh_rename
      - 145473
      - 18438
      - 15773
-     - +121
-     - +1038
-     - +372
-     - +768
-     - +121
+     - +48
+     - +1032
+     - +89
+     - +48
+     - +119
+     - +1735
+     - -43
+     - none
    * - nh_freelist
      - 161175
      - 18924
      - 9548
-     - +148
+     - +51
      - +1041
-     - +248
-     - +933
-     - +148
+     - +82
+     - +280
+     - +51
+     - +1735
+     - -28
+     - none
    * - nh_rob
-     - 176568
-     - 21740
-     - 19207
-     - -487
-     - +780
-     - +179
-     - +109
-     - -487
+     - 179223
+     - 21993
+     - 19435
+     - +27
+     - +760
+     - +107
+     - +27
+     - +72
+     - +1735
+     - -43
+     - none
    * - nh_recover
      - 6467
      - 826
      - 812
-     - +958
-     - +1858
-     - +958
-     - +1519
+     - +97
+     - +1726
+     - +952
+     - +97
+     - none
+     - +1735
+     - -28
      - none
    * - nh_sched
-     - 238350
-     - 30214
-     - 16304
-     - -398
-     - +632
-     - -228
-     - +562
-     - -398
+     - 237295
+     - 29888
+     - 16982
+     - +30
+     - +704
+     - +86
+     - +265
+     - +30
+     - +1735
+     - -43
+     - none
    * - nh_replay
      - 773
      - 126
      - 191
-     - +464
+     - +74
      - +2290
-     - +1426
-     - +1343
-     - +464
+     - +74
+     - +184
+     - +92
+     - +1735
+     - -28
+     - none
    * - nh_lq
-     - 121067
-     - 14159
+     - 120621
+     - 14167
      - 7693
-     - +97
-     - +1066
-     - +122
-     - +129
-     - +97
+     - +26
+     - +1088
+     - +38
+     - +26
+     - +50
+     - +1735
+     - -43
+     - none
    * - nh_sq
-     - 89707
-     - 10398
+     - 87222
+     - 10204
      - 6733
-     - +24
-     - +1544
-     - +721
-     - +856
-     - +24
+     - +5
+     - +1525
+     - +67
+     - +168
+     - +5
+     - +1735
+     - -43
+     - none
    * - nh_sb
-     - 21778
-     - 3032
-     - 2735
-     - +481
-     - +1545
-     - +912
-     - +1278
-     - +481
+     - 21186
+     - 2962
+     - 2751
+     - +12
+     - +1511
+     - +12
+     - +43
+     - +45
+     - +1735
+     - -43
+     - none
    * - nh_reconfig
-     - 3079
-     - 416
-     - 437
-     - +1021
-     - +1966
-     - +1021
-     - +1524
+     - 3159
+     - 424
+     - 441
+     - +34
+     - +2000
+     - +115
+     - +34
+     - none
+     - +1735
+     - -43
      - none
    * - nh_regs
      - 3833
      - 544
      - 573
-     - +140
+     - +105
      - +1930
-     - +1033
-     - +1204
+     - +105
+     - +380
      - +140
+     - +1735
+     - -43
+     - +705
    * - nh_mdp
-     - 39684
-     - 5706
-     - 4910
-     - +136
-     - +760
-     - +136
-     - +1590
+     - 46732
+     - 6604
+     - 5422
+     - +151
+     - +680
+     - +175
+     - +151
+     - none
+     - +1735
+     - -43
      - none
 
-The whole block closes 360 MHz at the slow corner before layout, with every
-endpoint met and +56 ps at worst, from ``u_rob/u_window/window_valid_q`` to
-``u_lq/u_ring/tail_q``. Every unit run meets its three judged groups except
-nh_sched, whose input-to-register group fails by 227.5 ps, so ``make synth``
-exits with an error. Move elimination's own paths meet. Rename keeps
-+1038 ps register to register with the elimination decision in R1 and the
-extra bypass level in R2, and the free lists, with the increments in the
-count stage and the distinct-register mark, keep +1041 ps. nh_rob (-487 ps,
-``lq_redo_i`` to ``commit_o``) and nh_sched (-398 ps) also fail port to port,
-which the verdict leaves to the joined block, where both meet.
-
-Scheduler inputs
-~~~~~~~~~~~~~~~~
-
-The scheduler reads a registered copy of the live mode, active mask and caps,
-taken one cycle late, so no path starts at ``live_i``. The lag cannot be seen,
-because a field only changes for threads that are stopped (a cap change
-leaves its thread stopped for one more cycle, and a mode change every thread
-for at least five), and assertions in nh_sched check that no such thread has
-a group in R2 or D while the copy differs. The room's held counts and bounds
-are also worked out for every count of writes, so the late write count only
-picks one. The old worst path, from ``live_i`` through the room and the port
-binding into the age matrix (-312.4 ps on the move-elimination RTL and
--241.7 ps before it), now starts at ``live_limit_q`` with +632 ps.
-
-The inputs that still fail are below, each with its worst path from the same
-netlists (``find_timing_paths`` from the input to every register, outside
-``make synth``). The last column is the RTL before move elimination,
-synthesized with ``make synth UNIT=nh_sched`` on the same flow.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Input
-     - Endpoint
-     - Slack
-     - Before move elimination
-   * - ``shadow_poison_i``
-     - ``u_room/dropped_q``
-     - -227.5
-     - -186.1
-   * - ``rob_head_i``
-     - ``u_room/dropped_q``
-     - -187.3
-     - -210.6
-   * - ``disp_uop_i``
-     - ``u_half_b/u_age/pair_q``
-     - -160.9
-     - -107.4
-   * - ``disp_raw_valid_i``
-     - ``u_half_b/u_age/pair_q``
-     - -157.0
-     - -50.1
-   * - ``sb_drained_i``
-     - ``u_room/dropped_q``
-     - -17.5
-     - -27.1
-
-The first three end in the select-to-wakeup loop. The poison, the at-head
-check of serializing uops and the SB-drained wait decide which entries may
-issue, the age matrix picks, and the drop count of four entries is then
-registered. Registering any of these inputs would cost the replay window or
-every serializing uop a cycle, and no restructure of the loop or of the
-binding has been tried. The D group's path runs through the port binding
-into the age matrix of the half it writes. It failed by 107.4 ps before move
-elimination, and the move bit in the binding's entry test adds about 53 ps
-to it. In the joined block, where these inputs come from flops, the same
-endpoints meet (nh_replay's worst through path, into
-``u_sched/u_room/dropped_q``, has +293 ps).
-
-Port-to-port paths in the joined block
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The whole block meets 360 MHz before layout, with +48 ps at worst, and every
+unit meets its judged groups against its budget, nh_sq with the least margin
+(+5 ps port to port) and nh_sb next (+12 ps input to register, from
+``sb_enq_i``). The removal column is the ideal reset network before
+placement and is judged only in layout. The parts cut from the scheduler
+(nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_ready, nh_sched_bind,
+nh_sched_core) were not synthesized on their own on this RTL, so they have no
+row. Each unit's worst path from an input to an output in the joined block is
+below. nh_recover, nh_reconfig and nh_mdp have none.
 
 .. list-table::
    :header-rows: 1
@@ -386,57 +366,42 @@ Port-to-port paths in the joined block
      - Startpoint
      - Endpoint
    * - nh_rename
-     - +112.3
-     - ``u_sched/u_room/dropped_q``
-     - ``fe_take_count_o``
+     - +119.3
+     - ``fe_uop_i[753]``
+     - ``fe_take_count_o[1]``
    * - nh_freelist
-     - +289.2
-     - ``u_rename/fl_pop_thread_o``
-     - ``fe_take_count_o``
+     - +297.8
+     - ``u_rename/fl_pop_thread_o[0]$_DFFE_PN0P_/QN``
+     - ``fe_take_count_o[2]``
    * - nh_rob
-     - +56.4
-     - ``u_rob/u_window/window_valid_q``
-     - ``u_lq/u_ring/tail_q``
+     - +359.0
+     - ``u_lq/redo_o[63]$_DFF_PN0_/QN``
+     - ``u_sb/slot_region_q[8]$_DFFE_PN0P_/D``
    * - nh_sched
-     - +112.3
-     - ``u_sched/u_room/dropped_q``
-     - ``fe_take_count_o``
+     - +363.0
+     - ``u_rename/r2_valid_q$_DFF_PN0_/QN``
+     - ``fe_take_count_o[2]``
    * - nh_replay
-     - +293.3
-     - ``u_lq/gen_pipe[1].u_pipe/outcome_o``
-     - ``u_sched/u_room/dropped_q``
+     - +723.1
+     - ``u_lq/gen_pipe[0].u_pipe/outcome_o[1]$_DFF_PN0_/QN``
+     - ``u_sched/u_half_a/ready1_q[20]$_DFFE_PN0P_/D``
    * - nh_lq
-     - +134.1
-     - ``u_rename/r2_valid_q``
-     - ``fe_take_count_o``
+     - +306.0
+     - ``u_rename/r2_valid_q$_DFF_PN0_/QN``
+     - ``fe_take_count_o[2]``
    * - nh_sq
-     - +72.2
-     - ``u_rob/u_window/window_valid_q``
-     - ``u_sb/block_q``
+     - +48.3
+     - ``u_rob/u_window/window_valid_q[3]$_DFF_PN0_/QN``
+     - ``u_sb/slot_region_q[8]$_DFFE_PN0P_/D``
    * - nh_sb
-     - +411.2
-     - ``u_reconfig/live_o``
-     - ``u_lq/u_ring/tail_q``
-   * - nh_reconfig
-     - +1086.8
-     - ``u_reconfig/active_before``
-     - ``fe_take_count_o``
+     - +493.5
+     - ``u_reconfig/live_o[39]$_DFFE_PN0P_/QN``
+     - ``u_sb/slot_region_q[8]$_DFFE_PN0P_/D``
    * - nh_regs
      - +139.5
-     - ``paddr_i``
-     - ``prdata_o``
+     - ``paddr_i[3]``
+     - ``prdata_o[4]``
 
-nh_recover and nh_mdp have no path from an input to an output.
-
-The table above was measured with the boundary of a unit taken as its cells'
-pins on the nets between units. The joined timing now reads the boundary as
-the pins of the unit's instance, with the hierarchy kept. On the same
-netlist nh_rob's worst port-to-port path is then +321.8 ps, from
-``u_lq/redo_o`` to ``u_lq/u_ring/tail_q``, against +56.4 ps before. The
-+56.4 ps path starts at a flop inside nh_rob, most likely counted because
-the earlier boundary also took a load inside the unit on a net that leaves
-it for an input. The other units' paths have not been measured again with
-the new boundary.
 
 Budgets
 -------

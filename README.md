@@ -15,11 +15,12 @@ registers. Every feature is built and tested at the top level. The predictor
 and move elimination are off after reset, and with every thread disabled the
 block behaves as version 1.0, except that every release reaches its free list
 one cycle later through the reference counts. The whole block closes 360 MHz
-in this release's whole-block synthesis, but one unit run (nh_sched) still
-misses its input-to-register paths, and the release still misses its layout
-sign-off (several units and parts have not been laid out to the end on this
-RTL). The Known issues table lists what is open, and the Sign-off document
-gives the synthesis and layout runs.
+in this release's whole-block synthesis, and every unit meets the boundary
+budgets taken from it, but the release misses its layout sign-off: four of
+the seven units and parts laid out under those budgets fail hold at one
+corner (one also fails setup), and the rest have not been laid out to the end
+on this RTL. The Known issues table lists what is open, and the Sign-off
+document gives the synthesis and layout runs.
 
 ```
                  front end (groups of 4, per thread)
@@ -159,73 +160,61 @@ describe each test and proof and what each leaves out.
 
 One whole-block run on this release's RTL, slow corner, slack in ps against
 the 2,778 ps period. The nh_smt row is the joined block, judged on its worst
-slack. A unit is judged on its reg-to-reg, in-to-reg and reg-to-out groups,
-and its port-to-port path is judged in the joined block.
+slack. The unit rows are timed with the boundary budgets that `make budget`
+wrote from that joined block, on which each unit is judged in every group.
+Removal is judged only in layout. The scheduler's parts were not synthesized
+on their own on this RTL.
 
-| Run | Cells | Flops | WNS | Reg-to-reg | In-to-reg | Reg-to-out | Port-to-port | Measured by |
-|---|---|---|---|---|---|---|---|---|
-| nh_smt | 1014284 | 86438 | +56 | +56 | +366 | +134 | +119 | `make synth` |
-| nh_rename | 145473 | 15773 | +121 | +1038 | +372 | +768 | +121 | `make synth` |
-| nh_freelist | 161175 | 9548 | +148 | +1041 | +248 | +933 | +148 | `make synth` |
-| nh_rob | 176568 | 19207 | -487 | +780 | +179 | +109 | -487 | `make synth` |
-| nh_recover | 6467 | 812 | +958 | +1858 | +958 | +1519 | none | `make synth` |
-| nh_sched | 237295 | 16982 | -98 | +704 | +78 | +625 | -98 | `make synth` |
-| nh_replay | 773 | 191 | +464 | +2290 | +1426 | +1343 | +464 | `make synth` |
-| nh_lq | 121067 | 7693 | +97 | +1066 | +122 | +129 | +97 | `make synth` |
-| nh_sq | 89707 | 6733 | +24 | +1544 | +721 | +856 | +24 | `make synth` |
-| nh_sb | 21778 | 2735 | +481 | +1545 | +912 | +1278 | +481 | `make synth` |
-| nh_reconfig | 3079 | 437 | +1021 | +1966 | +1021 | +1524 | none | `make synth` |
-| nh_regs | 3833 | 573 | +140 | +1930 | +1033 | +1204 | +140 | `make synth` |
-| nh_mdp | 46732 | 5422 | +46 | +681 | +46 | +1591 | none | `make synth` |
-| nh_sched_half_a_proof (part) | 21066 | 1564 | -133 | +1724 | +791 | +786 | -133 | `make synth UNIT=nh_sched_half_a_proof` |
-| nh_sched_half_b_proof (part) | 19907 | 1556 | -140 | +1790 | +836 | +796 | -140 | `make synth UNIT=nh_sched_half_b_proof` |
-| nh_sched_ready (part) | 29584 | 818 | +166 | +2043 | +1144 | +1051 | +166 | `make synth UNIT=nh_sched_ready` |
-| nh_sched_bind (part) | 1435 | 0 | -244 | none | none | none | -244 | `make synth UNIT=nh_sched_bind` |
-| nh_sched_core (part) | 26545 | 1786 | -31 | +1536 | +780 | +581 | -31 | `make synth UNIT=nh_sched_core` |
-
-The part rows are the layout runs cut from the scheduler, each synthesized on
-its own at its layout size on the same RTL. A part's port-to-port paths are
-given budgets from the joined block (`make through`).
+| Run | Cells | Flops | WNS | Reg-to-reg | In-to-reg | Reg-to-out | Port-to-port | Recovery | Reset-to-out | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| nh_smt | 1013496 | 86686 | +48 | +48 | +366 | +271 | +119 | +1735 | +705 | `make synth` |
+| nh_rename | 145473 | 15773 | +48 | +1032 | +89 | +48 | +119 | +1735 | none | `make synth-units` after `make budget` |
+| nh_freelist | 161175 | 9548 | +51 | +1041 | +82 | +280 | +51 | +1735 | none | `make synth-units` after `make budget` |
+| nh_rob | 179223 | 19435 | +27 | +760 | +107 | +27 | +72 | +1735 | none | `make synth-units` after `make budget` |
+| nh_recover | 6467 | 812 | +97 | +1726 | +952 | +97 | none | +1735 | none | `make synth-units` after `make budget` |
+| nh_sched | 237295 | 16982 | +30 | +704 | +86 | +265 | +30 | +1735 | none | `make synth-units` after `make budget` |
+| nh_replay | 773 | 191 | +74 | +2290 | +74 | +184 | +92 | +1735 | none | `make synth-units` after `make budget` |
+| nh_lq | 120621 | 7693 | +26 | +1088 | +38 | +26 | +50 | +1735 | none | `make synth-units` after `make budget` |
+| nh_sq | 87222 | 6733 | +5 | +1525 | +67 | +168 | +5 | +1735 | none | `make synth-units` after `make budget` |
+| nh_sb | 21186 | 2751 | +12 | +1511 | +12 | +43 | +45 | +1735 | none | `make synth-units` after `make budget` |
+| nh_reconfig | 3159 | 441 | +34 | +2000 | +115 | +34 | none | +1735 | none | `make synth-units` after `make budget` |
+| nh_regs | 3833 | 573 | +105 | +1930 | +105 | +380 | +140 | +1735 | +705 | `make synth-units` after `make budget` |
+| nh_mdp | 46732 | 5422 | +151 | +680 | +175 | +151 | none | +1735 | none | `make synth-units` after `make budget` |
 
 ### Layout
 
-Routed figures at 360 MHz, slack in ps from the extracted parasitics, worst
-and best corners. A negative slack, a DRC or an unrouted net fails a row.
+Routed figures at 360 MHz under the boundary budgets, slack in ps from the
+extracted parasitics, worst and best corners. A negative slack, a DRC or an
+unrouted net fails a row. Proof-size runs keep the default 1000 ps port
+delays.
 
-| Run | Cells | Util. (%) | WC setup | WC hold | BC setup | BC hold | DRC | Measured by |
-|---|---|---|---|---|---|---|---|---|
-| nh_replay | 1925 | 66.6 | +277.5 | +52.3 | +515.7 | +15.6 | 0 | `make pnr UNIT=nh_replay` |
-| nh_regs | 6006 | 51.7 | +27.7 | +17.1 | +401.9 | +15.8 | 0 | `make pnr UNIT=nh_regs` |
-| nh_reconfig | 5164 | 54.5 | +656.4 | +16.2 | +1260.9 | +13.9 | 0 | `make pnr UNIT=nh_reconfig` |
-| nh_recover | 10821 | 56.3 | +387.7 | +94.2 | +1109.8 | +14.7 | 0 | `make pnr UNIT=nh_recover` |
-| nh_sb | 25619 | 33.4 | +386.9 | +26.8 | +574.6 | +16.2 | 0 | `make pnr UNIT=nh_sb` |
-| nh_sq_proof | 14481 | 45.0 | +62.4 | +24.2 | +422.6 | +16.4 | 0 | `make pnr UNIT=nh_sq_proof` |
-| nh_lq_proof | 21772 | 33.5 | +75.6 | +23.2 | +428.3 | +13.0 | 0 | `make pnr UNIT=nh_lq_proof` |
-| nh_rename_proof | 27056 | 37.6 | +31.4 | +31.3 | +382.6 | +10.6 | 0 | `make pnr UNIT=nh_rename_proof` |
-| nh_freelist_proof | 26036 | 42.4 | +51.2 | +30.6 | +415.8 | +15.1 | 0 | `make pnr UNIT=nh_freelist_proof` |
-| nh_rob_proof, with its per-pair budget file | 20589 | 34.4 | +40.4 | +30.9 | +409.7 | +15.8 | 0 | `make pnr UNIT=nh_rob_proof` |
-| nh_sched_exec | 1571 | 62.5 | +323.8 | +51.3 | +539.5 | +17.8 | 0 | `make pnr UNIT=nh_sched_exec` |
-| nh_sched_bind, RTL before the move bit, no budget (fails) | 2299 | 55.7 | -317.7 | +156.1 | +243.5 | +98.7 | 0 | `make pnr UNIT=nh_sched_bind` |
-| nh_sched_bind, with its budget file (fails) | 1669 | 44.6 | -6.0 | +144.0 | +383.6 | +93.2 | 0 | `make pnr UNIT=nh_sched_bind` |
-| nh_sched_half_b_proof, no budget (fails) | 24961 | 47.1 | -247.2 | met | +255.7 | met | 0 | `make pnr UNIT=nh_sched_half_b_proof` |
-| nh_sched_ready (detailed route killed for want of memory at 10.8 GB in its fourth pass, 5,250 violations left) | 29584 | | | | | | | `make pnr UNIT=nh_sched_ready` |
-| nh_mdp, nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_bind and nh_sched_core on the current scheduler RTL | not laid out | | | | | | | `make pnr UNIT=<run>` |
+| Run | Cells | WC setup | WC hold | BC setup | BC hold | Recovery WC / BC | Removal WC / BC | DRC | Verdict | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| nh_regs | 6241 | +32.3 | +24.0 | +353.1 | +5.8 | +1252.0 / +1460.9 | +24.0 / +57.8 | 0 | passes | `make pnr UNIT=nh_regs` |
+| nh_sched_bind | 1569 | +115.3 | +80.6 | +160.2 | +40.4 | none | none | 0 | passes | `make pnr UNIT=nh_sched_bind` |
+| nh_sq_proof | 14517 | +609.8 | +40.9 | +1244.5 | +1.7 | +1554.9 / +1609.6 | +57.5 / +62.3 | 0 | passes | `make pnr UNIT=nh_sq_proof` |
+| nh_replay | 1672 | +65.2 | -25.7 | +25.8 | +8.6 | +1481.7 / +1555.2 | +36.4 / +71.0 | 0 | fails | `make pnr UNIT=nh_replay` |
+| nh_sched_exec | 1303 | +22.2 | +19.4 | +29.3 | -48.4 | +1426.4 / +1538.3 | +29.4 / +70.4 | 0 | fails | `make pnr UNIT=nh_sched_exec` |
+| nh_recover | 8916 | +23.0 | +35.0 | +158.9 | -25.6 | +1259.8 / +1472.5 | +44.7 / +63.3 | 0 | fails | `make pnr UNIT=nh_recover` |
+| nh_reconfig | 5326 | -65.2 | +27.5 | +94.5 | -25.9 | +1441.9 / +1541.0 | +27.5 / +58.0 | 0 | fails | `make pnr UNIT=nh_reconfig` |
+| nh_freelist_proof, nh_lq_proof, nh_rob_proof, nh_sched_core | stopped (memory, or pin placement at 5%) | | | | | | | | | `make pnr UNIT=<run>` |
+| nh_sb, nh_rename_proof, nh_mdp, nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_ready | not laid out on this RTL | | | | | | | | | `make pnr UNIT=<run>` |
+
+These runs used the budget files written from the joined block of the RTL
+before this release's repairs (Sign-off document, Runs of this release).
 
 ### Gate level
 
-| Figure | Measured | Measured by |
-|---|---|---|
-| Runs of `dv/netlist/tests.txt` on the joined netlist of `make synth`, every unit behind a library wrapper | 24 of 24 pass | `make netlist-regress` |
-| Reset from X in Icarus | passes, NH_STATUS busy clear by cycle 87 | `make netlist-reset` |
-| One test with one unit's netlist among the RTL | not run on this netlist | `make netlist-unit-test UNIT=<unit>` |
+`make netlist-regress` and `make netlist-reset` were not run on this
+release's netlist (Sign-off document, Gate-level runs).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Layout sign-off not reached | nh_mdp, both scheduler halves, nh_sched_bind and nh_sched_core are not laid out on the current RTL, and the ready table's route was killed for want of memory (Sign-off document, Layout). |
-| nh_sched_bind fails by 6.0 ps with its budget | The failing path (`port_count_i` to `disp_fits_o`) meets in the part's own synthesis, so it has no budget of its own and keeps the 1000 ps port delays (Sign-off document, Runs of this release). |
-| Gate-level runs not repeated | `make netlist-regress`, `make netlist-reset` and `make netlist-unit-test` were not run on the netlist of the current RTL; the figures above are from the previous netlist (Sign-off document, Gate-level runs). |
+| Layout sign-off not reached | Under the new boundary budgets nh_replay, nh_sched_exec, nh_recover and nh_reconfig fail hold by 25.6 to 48.4 ps at one corner and nh_reconfig setup by 65.2 ps, because one clock latency (100 ps) stands for trees of about 50 ps at the fast corner and 125 to 150 ps at the slow one. One attempt was made; a latency per corner has not been tried. nh_freelist_proof, nh_lq_proof, nh_rob_proof and nh_sched_core stopped before their final report, and nh_sb, nh_rename_proof, nh_mdp, both scheduler halves and the ready table were not laid out (Sign-off document, Layout). |
+| Proof-size runs keep default port delays | A proof-size unit's ports differ from the full-size joined block, and budgets mapped bus by bus failed five of seven in synthesis, so proof-size layouts keep 1000 ps at every port and their boundaries are judged only in the full-size unit runs of `make synth` (Sign-off document, Budgets). |
+| Gate-level runs not repeated | `make netlist-regress`, `make netlist-reset` and `make netlist-unit-test` were not run on the netlist of this release's RTL (Sign-off document, Gate-level runs). |
 | Coverage exclusions | The coverage figures leave out the lines and branches of `dv/coverage/exclusions.txt`, each with its reason (Verification document, Coverage). |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived without a proof (Verification document, Mutants). |
 | Register-state proof bounded | `reg_state` holds to depth 16 only, `make formal-deep` times out and `make formal-induct` gives no answer (Verification document, Register states). |
