@@ -1598,6 +1598,20 @@ sensitivity was only tried on a behavioural model of the counting rules
 outside the repository, with faults in the sum width, the walk clear, the
 single push, ``idle_o`` and the rank.
 
+Four unit cases cover the repairs of this release, and each failed on the RTL
+before its repair. ``unit-lsq`` has two more modes in every configuration:
+``fe_exc`` fills the LQ and SQ partitions behind a slow head and then takes an
+excepting load and store, and ``flush_addr`` returns load and store addresses
+in the cycle of the flush that kills them. ``unit-sb`` adds AMO, LR and SC
+sequences (an SC may fail) and checks that no search in or after the
+thread's atomic write cycle forwards a store older than the write and that
+the thread's entries are gone two cycles after it. The reconfiguration bench
+of ``unit-sb`` models the SB's drained flag a cycle late and adds a store
+committing in the first drained cycle and an AMO committing while the flush
+waits. ``unit-rob`` adds an SMT2 phase in which thread 0 waits on a
+1,500-cycle divide while thread 1 streams, and checks thread 1's commit rate
+against 3.9 at full size (3.999 measured).
+
 Formal
 ------
 
