@@ -842,9 +842,11 @@ table and nh_sched_core have not been laid out.
 Gate-level runs
 ---------------
 
-``make netlist-regress`` and ``make netlist-reset`` were not run on the
-netlist of this release. The joined netlist of ``make synth`` exists, but the
-machine's memory went to the layouts, the joined timing and CI, and the reset
-check alone needs about 11 GB. The last gate-level figures are of the netlist
-before this release's repairs and are not given here. ``dv/netlist/tests.txt``
-now also lists the tests of this release's repairs.
+``make netlist-reset`` passed on the joined netlist of this release's ``make
+synth`` (commit 143c4ae's RTL): started from X in Icarus, every control
+output was known and idle through reset, and the build after reset ended by
+cycle 87. Icarus took 76 s and 11.0 GB to compile the netlist and 141 s to
+run it. ``make netlist-regress``, and with it the runs of
+``dv/netlist/tests.txt``, was not run on this netlist for want of time and
+memory beside the layouts. ``dv/netlist/tests.txt`` now also lists the tests
+of this release's repairs.

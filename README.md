@@ -205,8 +205,10 @@ before this release's repairs (Sign-off document, Runs of this release).
 
 ### Gate level
 
-`make netlist-regress` and `make netlist-reset` were not run on this
-release's netlist (Sign-off document, Gate-level runs).
+| Figure | Measured | Measured by |
+|---|---|---|
+| Reset from X in Icarus, joined netlist of this release | passes, NH_STATUS busy clear by cycle 87 | `make netlist-reset` |
+| Runs of `dv/netlist/tests.txt` on the joined netlist | not run on this release's netlist | `make netlist-regress` |
 
 ## Known issues
 
@@ -214,7 +216,7 @@ release's netlist (Sign-off document, Gate-level runs).
 |---|---|
 | Layout sign-off not reached | Under the new boundary budgets nh_replay, nh_sched_exec, nh_recover and nh_reconfig fail hold by 25.6 to 48.4 ps at one corner and nh_reconfig setup by 65.2 ps, because one clock latency (100 ps) stands for trees of about 50 ps at the fast corner and 125 to 150 ps at the slow one. One attempt was made; a latency per corner has not been tried. nh_freelist_proof, nh_lq_proof, nh_rob_proof and nh_sched_core stopped before their final report, and nh_sb, nh_rename_proof, nh_mdp, both scheduler halves and the ready table were not laid out (Sign-off document, Layout). |
 | Proof-size runs keep default port delays | A proof-size unit's ports differ from the full-size joined block, and budgets mapped bus by bus failed five of seven in synthesis, so proof-size layouts keep 1000 ps at every port and their boundaries are judged only in the full-size unit runs of `make synth` (Sign-off document, Budgets). |
-| Gate-level runs not repeated | `make netlist-regress`, `make netlist-reset` and `make netlist-unit-test` were not run on the netlist of this release's RTL (Sign-off document, Gate-level runs). |
+| Gate-level test runs not repeated | `make netlist-regress` and `make netlist-unit-test` were not run on the netlist of this release's RTL, so no top-level test has run on it; `make netlist-reset` passes (Sign-off document, Gate-level runs). |
 | Coverage exclusions | The coverage figures leave out the lines and branches of `dv/coverage/exclusions.txt`, each with its reason (Verification document, Coverage). |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived without a proof (Verification document, Mutants). |
 | Register-state proof bounded | `reg_state` holds to depth 16 only, `make formal-deep` times out and `make formal-induct` gives no answer (Verification document, Register states). |
