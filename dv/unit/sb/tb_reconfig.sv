@@ -405,10 +405,14 @@ module tb_reconfig;
   // atomic set, an AMO at the head commits while the flush waits for it. The
   // commit must start the quiet cycles again, so no flush comes within 16
   // cycles of it.
+  // Bound of each wait of the directed cases, far above their normal length
+  localparam int WaitLimit = 2000;
+
   task automatic store_at_decision(bit atomic, int cap);
     longint took;
     longint commit_cycle;
     int flushes;
+    int waited;
     @(negedge clk);
     #1;
     directed[1] = 1'b1;
@@ -419,7 +423,12 @@ module tb_reconfig;
     head_atomic[1] = atomic;
     if (!atomic) sb_pending[1].push_back(HeldDue);
     // An AMO commits only with the SB drained
-    while (atomic && sb_pending[1].size() != 0) @(negedge clk);
+    waited = 0;
+    while (atomic && sb_pending[1].size() != 0 && waited < WaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (atomic && sb_pending[1].size() != 0) fail("SB never drained for the AMO");
     flushes = quiesce_flushes[1];
 
     write_ok(thread_reg(1, NH_CAP_ROB_OFS), cap);
@@ -427,13 +436,23 @@ module tb_reconfig;
 
     if (!atomic) begin
       repeat (40) @(negedge clk);
-      while (sb_pending[1].size() != 1) @(negedge clk);
+      waited = 0;
+      while (sb_pending[1].size() != 1 && waited < WaitLimit) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (sb_pending[1].size() != 1) fail("held store never left alone in the SB");
       if (quiesce_flush[1]) fail("flush with an SB entry unperformed");
       #1;
       release_held[1] = 1'b1;
       store_now[1] = 1'b1;
     end else begin
-      while (!quiesce_flush[1]) @(negedge clk);
+      waited = 0;
+      while (!quiesce_flush[1] && waited < WaitLimit) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!quiesce_flush[1]) fail("no quiesce flush for the AMO at the head");
       repeat (3) @(negedge clk);
       #1;
       atomic_now[1] = 1'b1;
