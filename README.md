@@ -144,9 +144,9 @@ package `spike`, which carries a Spike binary, into a virtual environment.
 | Aggregate commits per cycle of that stream, SMT4, elimination on | at least 3.6 | 4.000 | `make test TEST=move_throughput_smt4` |
 | Issue gap of the second `add` in `add; mv; add` (latency-1 adds), elimination on | 1 cycle | 1 in 100 of 100 links (2 with elimination off, `move_chain_off`) | `make test TEST=move_chain` |
 | Renames and commits per cycle with the predictor enabled | 4 and 4 on one thread, at least 3.6 in SMT4 | 4.000 and 4.000, 4.000 in SMT4 | `make test TEST=mdp_throughput_smt1`, `mdp_throughput_smt4` |
-| RTL line and branch coverage | at least 90% each | 100.0% of lines (2738 of 2738), 100.0% of branches (994 of 994), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
-| Cover points | every point hit | 109 of 109 | `make coverage` |
-| Planted faults killed | every one, at most two waived | 34 of 35 killed, m15 waived | `make mutants` |
+| RTL line and branch coverage | at least 90% each | 100.0% of lines (2763 of 2763), 100.0% of branches (1002 of 1002), after the exclusions in `dv/coverage/exclusions.txt` | `make coverage` |
+| Cover points | every point hit | 117 of 117 | `make coverage` |
+| Planted faults killed | every one, at most two waived | 37 of 38 killed, m15 waived | `make mutants` |
 | Order flushes of the hammock with a trained store on each side of a mispredicted branch, 24 seeds | no target | 162 (4 to 9 per run) with the displaced store, against 382 (12 to 25) without it; 134 first trainings both times, wrong-path displacements 231 before and 0 after, 28 left from two wrong-path stores of a set | `make test TEST=mdp_lap_wrap` |
 | Waits when only thread 0 aliases | no target | thread 0 150 load and 149 store waits, thread 1 none | `make test TEST=mdp_isolation_wait` |
 | Load waits per running thread in the `_mdp` random and mode-change tests | no target | 5 to 322 per thread and seed, the fewest in threads 2 and 3 of `mode_change_down_mdp` | `make test` |
