@@ -2737,10 +2737,11 @@ data, and a point with no data or no hit fails the target.
      - the walk starts while a kept register has a count, or while a
        register that is not kept has one
 
-``make coverage`` inside ``.ci/run`` on a clean clone of this release's RTL
-hit all 109 cover points, ``c_move_chain_cut``, ``c_move_from_zero``,
-``c_move_int_only``, ``c_move_fp_only`` and ``c_move_class_refused`` among
-them, with 2738 of 2738 lines and 994 of 994 branches after the exclusions.
+``make coverage`` in ``make ci`` on a clone of this release's RTL (the CI
+script's steps without its package installs) hit all 117 cover points,
+``c_move_chain_cut``, ``c_move_from_zero``, ``c_move_int_only``,
+``c_move_fp_only`` and ``c_move_class_refused`` among them, with 2763 of
+2763 lines and 1002 of 1002 branches after the exclusions.
 An earlier run of the move-elimination RTL missed one branch, the
 disabled arm of the one-hot helper in nh_lq_resend, whose callers all enable
 it, and that enable was removed.
@@ -3286,10 +3287,8 @@ oldest ready entry is poisoned selects nothing in that cycle, and a
 serializing uop is selected one cycle later, from registered head and drained
 bits.
 
-``.ci/run`` on a clean clone of this release's RTL
-hit all 109 cover points, ``c_move_chain_cut``, ``c_move_from_zero``,
-``c_move_int_only``, ``c_move_fp_only`` and ``c_move_class_refused`` among
-them, with 2738 of 2738 lines and 994 of 994 branches after the exclusions.
+The same run of ``make coverage`` hit all 117 cover points with 2763 of 2763
+lines and 1002 of 1002 branches after the exclusions.
 An earlier run of the move-elimination RTL missed one branch, the
 disabled arm of the one-hot helper in nh_lq_resend, whose callers all enable
 it, and that enable was removed.
