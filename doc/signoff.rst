@@ -171,7 +171,7 @@ Results of this release
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The nh_smt row below is the joined netlist of one ``make synth`` on this
-release's RTL (commit 143c4ae), judged on its worst slack. The unit rows are
+release's RTL (commit 5b71eaf), judged on its worst slack. The unit rows are
 the unit runs of ``make synth-units`` on the same netlists, each timed with
 the budget file that ``make budget`` then wrote from that joined block (the
 files in the tree). Slack is in ps at the slow corner.
@@ -554,7 +554,7 @@ Runs of this release
 ~~~~~~~~~~~~~~~~~~~~
 
 Every run below was made once with the constraints above, on the RTL of this
-release (commit 143c4ae), in one clone and side by side, with one or two
+release (commit 5b71eaf), in one clone and side by side, with one or two
 cores each. The budget files were those in the tree at that commit, which
 ``make budget`` wrote from the joined block of a ``make synth`` on the RTL
 before this release's repairs of nh_lq, nh_sq, nh_rob, nh_sb and
@@ -843,7 +843,7 @@ Gate-level runs
 ---------------
 
 ``make netlist-reset`` passed on the joined netlist of this release's ``make
-synth`` (commit 143c4ae's RTL): started from X in Icarus, every control
+synth`` (commit 5b71eaf's RTL): started from X in Icarus, every control
 output was known and idle through reset, and the build after reset ended by
 cycle 87. Icarus took 76 s and 11.0 GB to compile the netlist and 141 s to
 run it. ``make netlist-regress``, and with it the runs of
