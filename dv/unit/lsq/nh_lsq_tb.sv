@@ -1212,7 +1212,7 @@ module nh_lsq_tb
         int position;
         event_now = load_addr_q[p].pop_front();
         position  = find_uop(event_now.thread, event_now.rob_idx);
-        if (event_now.killed) begin
+        if (event_now.killed || position >= 0) begin
           addr[p].valid = 1'b1;
           addr[p].thread = thread_t'(event_now.thread);
           addr[p].rob_idx = event_now.rob_idx;
@@ -1222,17 +1222,10 @@ module nh_lsq_tb
           addr[p].size = event_now.size;
           addr[p].exc = event_now.exc;
           outcome_due[p].push_back(cycle + 3);
+        end
+        if (event_now.killed) begin
           n_late_load_addr++;
         end else if (position >= 0) begin
-          addr[p].valid = 1'b1;
-          addr[p].thread = thread_t'(event_now.thread);
-          addr[p].rob_idx = event_now.rob_idx;
-          addr[p].lq_idx = event_now.lq_idx;
-          addr[p].sq_idx = event_now.sq_idx;
-          addr[p].paddr = event_now.paddr;
-          addr[p].size = event_now.size;
-          addr[p].exc = event_now.exc;
-          outcome_due[p].push_back(cycle + 3);
           if (rob_q[event_now.thread][position].search_cycle < 0) begin
             rob_q[event_now.thread][position].search_cycle = cycle + 1;
           end
