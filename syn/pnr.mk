@@ -1,14 +1,14 @@
 # Place and route through the OpenROAD flow
 FLOW_HOME ?= /opt/orfs/flow
 BUILD ?= build
-PNR_UNITS ?= nh_replay nh_regs nh_reconfig nh_recover nh_sb nh_sq_proof nh_lq_proof \
+PNR_UNITS ?= nh_replay nh_regs nh_reconfig nh_recover nh_sb nh_mdp nh_sq_proof nh_lq_proof \
 	nh_rob_proof nh_rename_proof nh_freelist_proof nh_sched_half_a_proof nh_sched_half_b_proof \
 	nh_sched_ready nh_sched_exec nh_sched_bind nh_sched_core
 PNR_WORK := $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
-	NH_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
+	NH_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) PLATFORM_TCL=$(abspath syn/pnr_modes.tcl) \
 	DESIGN_NAME=$(2) DESIGN_NICKNAME=$(1)
 
 # UNIT=name lays out one unit, otherwise every unit in the list runs in turn.

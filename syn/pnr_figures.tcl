@@ -8,14 +8,30 @@ set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 # Clock latency
-# The port delays are on clk_io, whose source latency must be the figure of
-# syn/constraint.sdc in every run. The earliest and latest clock arrival at
-# any register over both corners show how near the tree came to it.
-set sdc_text [read [set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc]]]
-close $sdc_file
-if {![regexp {set_clock_latency -source (\S+) \[get_clocks \{clk_io\}\]} $sdc_text -> io_latency]} {
-  error "6_final.sdc sets no source latency on clk_io"
+# The port delays are on clk_io, whose source latency at each corner is that
+# corner's figure of syn/constraint.sdc, set in the corner's own mode by
+# syn/pnr_modes.tcl. The earliest and latest clock arrival at any register
+# over both corners show how near the tree came to them.
+if {![info exists ::nh_io_latency]} {
+  error "the design was loaded without the corner modes of syn/pnr_modes.tcl"
 }
+set io_latency_figures {}
+foreach corner $::env(CORNERS) {
+  sta::set_cmd_scene $corner
+  # The mode's constraints as OpenSTA holds them
+  set sdc_name $::env(OBJECTS_DIR)/nh_pnr_[string tolower $corner].sdc
+  write_sdc -no_timestamp $sdc_name
+  set sdc_text [read [set sdc_file [open $sdc_name]]]
+  close $sdc_file
+  if {![regexp {set_clock_latency -source (\S+) \[get_clocks \{clk_io\}\]} $sdc_text -> latency]} {
+    error "the mode of $corner sets no source latency on clk_io"
+  }
+  if {abs($latency - [dict get $::nh_io_latency $corner]) > 0.01} {
+    error "clk_io has source latency $latency at $corner, not [dict get $::nh_io_latency $corner]"
+  }
+  lappend io_latency_figures [string tolower $corner] $latency
+}
+sta::set_cmd_scene [lindex $::env(CORNERS) 0]
 
 # The registers take the rising edge, and the falling edge reads half a
 # period later
@@ -144,7 +160,9 @@ foreach delay {max min} field {rst2out_setup rst2out_hold} {
 puts "nh_figure unrouted $unrouted"
 puts "nh_figure earliest_clock [nh_register_clock min]"
 puts "nh_figure latest_clock [nh_register_clock max]"
-puts "nh_figure io_latency [format %.1f $io_latency]"
+foreach {name latency} $io_latency_figures {
+  puts "nh_figure io_latency_$name [format %.1f $latency]"
+}
 
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -digits 1

@@ -9,7 +9,7 @@ from report import read_figures
 FIELDS = ["cells", "macros", "area", "utilization", "async_pins", "setup_wc", "hold_wc",
           "setup_bc", "hold_bc", "recovery_wc", "removal_wc", "recovery_bc", "removal_bc",
           "rst2out_setup", "rst2out_hold", "unrouted", "earliest_clock", "latest_clock",
-          "io_latency"]
+          "io_latency_wc", "io_latency_bc"]
 SLACKS = ["setup_wc", "hold_wc", "setup_bc", "hold_bc", "recovery_wc", "removal_wc",
           "recovery_bc", "removal_bc", "rst2out_setup", "rst2out_hold"]
 RESET = ["recovery_wc", "removal_wc", "recovery_bc", "removal_bc"]
@@ -21,7 +21,7 @@ HEAD = ("| Run | Cells | RAM macros | Area (um2) | Utilization (%) | WC setup (p
         "| WC hold (ps) | BC setup (ps) | BC hold (ps) | WC recovery (ps) | WC removal (ps) "
         "| BC recovery (ps) | BC removal (ps) | Reset-to-out setup (ps) "
         "| Reset-to-out hold (ps) | DRC | Unrouted nets | Earliest register clock (ps) "
-        "| Latest register clock (ps) | Port clock latency (ps) |")
+        "| Latest register clock (ps) | Port clock latency WC (ps) | Port clock latency BC (ps) |")
 DRC_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.?$")
 
 
@@ -83,7 +83,8 @@ def main():
               f"| {fig['utilization']:.1f} | "
               + " | ".join(show(fig[field]) for field in SLACKS)
               + f" | {fig['drc']} | {fig['unrouted']:.0f} | {show(fig['earliest_clock'])} "
-              f"| {show(fig['latest_clock'])} | {fig['io_latency']:.1f} |")
+              f"| {show(fig['latest_clock'])} | {fig['io_latency_wc']:.1f} "
+              f"| {fig['io_latency_bc']:.1f} |")
         failing += [f"{name}: {reason}" for reason in failures(fig)]
     for line in failing:
         print(f"pnr failed, {line}")
