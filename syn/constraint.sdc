@@ -7,15 +7,15 @@ set clk_uncertainty 50
 set input_max 1000
 set output_max 1000
 
-# Clock insertion delay of the whole block at each corner, taken for every
-# register of every run, and the time after the edge until which a signal
-# between units must hold (see the Constraints section of the sign-off
-# document). The layout flow times each corner with its own figure
-# (syn/pnr_modes.tcl), and a timing of one corner, as in synthesis, takes
-# the WC figure.
+# Clock insertion delay taken for every register of every run, and the time
+# after the edge until which a signal between units must hold (see the
+# Constraints section of the sign-off document). Synthesis, whose clock is
+# ideal, and the budget split take io_latency. Layout times each corner with
+# the whole block's insertion delay at that corner, io_latency_wc and
+# io_latency_bc, each in a mode of its own (syn/pnr_modes.tcl).
+set io_latency 100
 set io_latency_wc 140
 set io_latency_bc 60
-set io_latency $io_latency_wc
 set hold_duty 50
 
 create_clock -name $clk_name -period $clk_period [get_ports clk_i]
