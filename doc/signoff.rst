@@ -15,15 +15,30 @@ Constraints
 
 Every run uses one clock, ``clk_i``, with a period of 2,778 ps and 50 ps of
 uncertainty for setup and hold. Every port delay, maximum and minimum, is
-given on a virtual clock ``clk_io`` with a source latency of L = 100 ps, and
-before the clock tree exists ``clk_i`` has the same ideal latency. A signal
-that leaves one unit and enters another is therefore timed in the two runs
-from the same reference, and the sender's check plus the receiver's check is
-the joined block's check whatever insertion delay the two trees reach. L only
-moves slack from one side to the other, so we put it near the insertion delay
-of the unit layouts: their earliest register clock arrivals were 65 to 110 ps
-over both corners, and nh_replay's tree ran from 59 to 132 ps. ``make pnr``
-prints each run's earliest and latest register clock arrival to check it.
+given on a virtual clock ``clk_io`` whose source latency L stands for the
+insertion delay of the whole block's clock tree, and before the clock tree
+exists ``clk_i`` has the same ideal latency. A signal that leaves one unit
+and enters another is therefore timed in the two runs from the same
+reference, and the sender's check plus the receiver's check is the joined
+block's check when both trees reach L.
+
+The tree is about twice as slow at the slow corner as at the fast one, so a
+layout takes one L per corner, L\ :sub:`WC` = 140 ps and
+L\ :sub:`BC` = 60 ps. The flow reads the libraries of both corners into a
+single set of constraints, so ``syn/pnr_modes.tcl``, which the flow sources
+at every step's design load, reads the step's SDC into one mode per corner,
+sets each mode's latency, and joins each corner's libraries to its mode in a
+scene named after the corner. Every repair and report of the flow, and the
+final figures, then time each corner with its own latency. The two figures
+are the mean register clock arrival of the six runs with registers in this
+release's first layout attempt, averaged over the runs (139 ps at WC and
+65 ps at BC, from per-run means of 121 to 165 ps and 50 to 87 ps), rounded to
+the nearest 20 ps. ``make pnr`` prints each run's earliest and latest
+register clock arrival to check them.
+
+Synthesis and the budget split take L = 100 ps. Before layout every clock is
+ideal, so L moves every register and port together and changes no slack, and
+in the split it only decides each side's share (see Budgets).
 
 .. list-table::
    :header-rows: 1
@@ -34,9 +49,10 @@ prints each run's earliest and latest register clock arrival to check it.
    * - Period and uncertainty
      - 2,778 ps and 50 ps (U), the same in every run.
    * - Clock latency
-     - L = 100 ps, the source latency of ``clk_io`` in every run and the
-       ideal latency of ``clk_i`` until clock-tree synthesis, after which the
-       flow propagates ``clk_i``.
+     - In layout, 140 ps in the WC mode and 60 ps in the BC mode, the source
+       latency of ``clk_io`` and the ideal latency of ``clk_i`` until
+       clock-tree synthesis, after which the flow propagates ``clk_i``. In
+       synthesis and the budget split, L = 100 ps.
    * - Maximum port delays
      - From the run's budget file where it has one (see Budgets), and
        otherwise 1000 ps at every input and output. The block's own ports
