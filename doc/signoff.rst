@@ -569,15 +569,12 @@ same files.
 Runs of this release
 ~~~~~~~~~~~~~~~~~~~~
 
-Every run below was made once with the constraints above, on the RTL of this
-release (commit 5b71eaf), in one clone and side by side, with one or two
-cores each. The budget files were those in the tree at that commit, which
-``make budget`` wrote from the joined block of a ``make synth`` on the RTL
-before this release's repairs of nh_lq, nh_sq, nh_rob, nh_sb and
-nh_reconfig. For a run whose unit was not repaired only the boundaries with
-those units can differ from the final budgets, and nh_reconfig was laid out
-with the budget of its earlier RTL. Slack is in ps, and the register clock
-columns give the earliest and the latest arrival over both corners.
+Every run below was made with the constraints above, a clock latency for
+each corner, on the RTL of this release (commit 5b71eaf) and with the budget
+files of the tree, which ``make budget`` wrote from the joined block of the
+``make synth`` of that RTL. The runs went side by side in one clone, with two
+cores each. Slack is in ps, and the register clock columns give the earliest
+and the latest arrival over both corners.
 
 .. list-table::
    :header-rows: 1
@@ -595,131 +592,108 @@ columns give the earliest and the latest arrival over both corners.
      - Register clock
      - Verdict
    * - nh_regs
-     - 6241
-     - 52.9
-     - +32.3
-     - +24.0
-     - +353.1
-     - +5.8
-     - +1252.0 / +1460.9
-     - +24.0 / +57.8
+     - 6023
+     - 51.8
+     - +31.8
+     - +56.6
+     - +387.7
+     - +13.3
+     - +1171.3 / +1469.5
+     - +97.2 / +31.7
      - 0
-     - 63.9 to 146.3
-     - passes, reset to outputs +596.3 setup and +42.6 hold
+     - 65.0 to 145.3
+     - passes, reset to outputs +572.5 setup and +52.1 hold
    * - nh_sched_bind
-     - 1569
+     - 1570
      - 42.9
-     - +115.3
-     - +80.6
-     - +160.2
-     - +40.4
+     - +120.1
+     - +75.8
+     - +162.5
+     - +38.1
      - none
      - none
      - 0
      - no register
      - passes
-   * - nh_sq_proof
-     - 14517
-     - 45.1
-     - +609.8
-     - +40.9
-     - +1244.5
-     - +1.7
-     - +1554.9 / +1609.6
-     - +57.5 / +62.3
-     - 0
-     - 82.7 to 171.4
-     - passes, at the default port delays of a proof-size run
    * - nh_replay
-     - 1672
-     - 60.9
-     - +65.2
-     - -25.7
-     - +25.8
-     - +8.6
-     - +1481.7 / +1555.2
-     - +36.4 / +71.0
+     - 1580
+     - 58.6
+     - +15.7
+     - +15.0
+     - +60.1
+     - +1.6
+     - +1453.5 / +1601.8
+     - +77.1 / +32.1
      - 0
-     - 52.2 to 128.4
-     - fails
+     - 52.2 to 129.7
+     - passes
    * - nh_sched_exec
-     - 1303
-     - 54.9
-     - +22.2
-     - +19.4
-     - +29.3
-     - -48.4
-     - +1426.4 / +1538.3
-     - +29.4 / +70.4
+     - 1208
+     - 52.2
+     - +17.2
+     - +44.0
+     - +80.2
+     - +1.0
+     - +1380.2 / +1569.1
+     - +68.4 / +29.3
      - 0
-     - 49.0 to 123.7
-     - fails
+     - 49.0 to 122.7
+     - passes
    * - nh_recover
-     - 8916
-     - 49.5
-     - +23.0
-     - +35.0
-     - +158.9
-     - -25.6
-     - +1259.8 / +1472.5
-     - +44.7 / +63.3
+     - 8620
+     - 48.4
+     - +67.9
+     - +45.8
+     - +124.0
+     - +10.7
+     - +1132.7 / +1450.6
+     - +113.0 / +38.4
      - 0
-     - 63.2 to 137.0
-     - fails
+     - 64.8 to 138.2
+     - passes
    * - nh_reconfig
-     - 5326
-     - 55.8
-     - -65.2
-     - +27.5
-     - +94.5
-     - -25.9
-     - +1441.9 / +1541.0
-     - +27.5 / +58.0
+     - 5354
+     - 55.3
+     - -5.9
+     - +59.8
+     - +61.4
+     - +13.0
+     - +1266.6 / +1527.6
+     - +83.6 / +31.0
      - 0
-     - 65.4 to 152.7
+     - 65.4 to 152.2
      - fails
 
-Each side of a boundary is timed against one clock latency, L = 100 ps, at
-both corners, while the earliest register clock of a run arrives at 49 to
-83 ps (at the fast corner) and the latest at 124 to 171 ps (at the slow
-one). At the fast corner a sending register is therefore asked to hold its
-output until L + H = 150 ps, although its own clock comes about 50 ps
-earlier than L, and at the slow corner a receiving register whose clock comes
-later than L is asked for more hold delay on its inputs. Every failure is of
-this kind:
+nh_reconfig fails setup at the slow corner by 5.9 ps at ``live_o[143]``. The
+path starts at a register (``DFFASRHQNx1``, clock to output 94.5 ps) whose
+clock arrives at 149.9 ps, 9.9 ps later than L\ :sub:`WC`, and goes through
+one inverter and one output buffer, while its budget leaves the sender 144 ps
+after the edge. This is the second attempt at its figures, and the best: the
+first, below, failed by 65.2 ps.
 
-* nh_sched_exec fails hold at the fast corner by 48.4 ps at ``lat_ok_o[2]``,
-  driven from a register through one output buffer (arrival 101.6 ps
-  against the duty of L + H = 150 ps).
-* nh_recover fails hold at the fast corner by 25.6 ps at ``flush_hit_o[1]``,
-  a register output through one inverter and one buffer.
-* nh_replay fails hold at the slow corner by 25.7 ps from ``ld_select_i[22]``
-  to a register whose clock arrives at 128.1 ps, and the hold repair could
-  not add more delay on that path within the setup margin.
-* nh_reconfig fails setup at the slow corner by 65.2 ps at ``live_o[158]``.
-  Its budget leaves the sender 270 ps after the edge, the register's clock
-  arrives at 148.1 ps, and the hold repair put two buffers (58.7 ps) on the
-  path for the fast corner's duty. It also fails hold at the fast corner by
-  25.9 ps, on the same kind of output.
-
-One latency cannot stand for trees whose delay halves between the corners,
-so a fix needs a latency for each corner (a constraint mode of its own per
-corner, which the flow's scripts do not give) or a hold duty and setup
-budgets that leave room for the difference. Neither has been tried, so this
-is one attempt at the layout figures under the new constraints, not two.
+The first attempt took one latency, L = 100 ps, at both corners, with the
+budgets written from the joined block of the RTL before this release's
+repairs. nh_regs, nh_sched_bind and nh_sq_proof passed. nh_replay failed
+hold at the slow corner by 25.7 ps, nh_sched_exec hold at the fast corner by
+48.4 ps, nh_recover hold at the fast corner by 25.6 ps, and nh_reconfig
+setup at the slow corner by 65.2 ps and hold at the fast corner by 25.9 ps.
+Each failure came from a register clock far from L: the earliest arrivals
+were 49 to 83 ps at the fast corner and the latest 124 to 171 ps at the slow
+one, so at the fast corner a sending register was asked to hold its output
+until L + H = 150 ps although its clock came about 50 ps before L, and at the
+slow corner a receiving register whose clock came after L was asked for more
+hold delay on its inputs, which the hold repair then put on paths short of
+setup margin. The latency of each corner above is the fix.
 
 The runs below have no final figures of this release:
 
-* nh_freelist_proof: its detailed route was killed by the kernel's
-  out-of-memory handler while the joined timing of ``make synth`` and five
-  other layouts shared the 24 GB machine.
-* nh_lq_proof and nh_rob_proof: stopped in detailed route after about 25
-  minutes, at 6.8 GB each, to leave memory for the joined timing and CI.
-* nh_sched_core: pin placement failed at 5% utilization (10,106 port bits
-  against 9,684 positions), and the run at 4% was stopped in global
-  placement for want of memory.
-* nh_sb, nh_rename_proof, nh_mdp, nh_sched_half_a_proof,
-  nh_sched_half_b_proof and nh_sched_ready were not started.
+* nh_sq_proof, nh_sched_half_a_proof and nh_mdp were still in detailed
+  route, and nh_sched_half_b_proof and nh_sched_core waited for it.
+* nh_sched_ready: its detailed route was killed by the kernel's
+  out-of-memory handler after 37 minutes, at 8.7 GB, while the joined timing
+  of ``make synth`` shared the machine.
+* nh_rob_proof, nh_lq_proof, nh_sb, nh_rename_proof and nh_freelist_proof
+  were not started.
 
 The scheduler by its parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

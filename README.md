@@ -16,10 +16,9 @@ and move elimination are off after reset, and with every thread disabled the
 block behaves as version 1.0, except that every release reaches its free list
 one cycle later through the reference counts. The whole block closes 360 MHz
 in this release's whole-block synthesis, and every unit meets the boundary
-budgets taken from it, but the release misses its layout sign-off: four of
-the seven units and parts laid out under those budgets fail hold at one
-corner (one also fails setup), and the rest have not been laid out to the end
-on this RTL. The Known issues table lists what is open, and the Sign-off
+budgets taken from it, but the release misses its layout sign-off: nh_reconfig
+fails setup at the slow corner by 5.9 ps after two attempts, and several
+units and parts have no final layout figures on this RTL. The Known issues table lists what is open, and the Sign-off
 document gives the synthesis and layout runs.
 
 ```
@@ -190,18 +189,16 @@ delays.
 
 | Run | Cells | WC setup | WC hold | BC setup | BC hold | Recovery WC / BC | Removal WC / BC | DRC | Verdict | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| nh_regs | 6241 | +32.3 | +24.0 | +353.1 | +5.8 | +1252.0 / +1460.9 | +24.0 / +57.8 | 0 | passes | `make pnr UNIT=nh_regs` |
-| nh_sched_bind | 1569 | +115.3 | +80.6 | +160.2 | +40.4 | none | none | 0 | passes | `make pnr UNIT=nh_sched_bind` |
-| nh_sq_proof | 14517 | +609.8 | +40.9 | +1244.5 | +1.7 | +1554.9 / +1609.6 | +57.5 / +62.3 | 0 | passes | `make pnr UNIT=nh_sq_proof` |
-| nh_replay | 1672 | +65.2 | -25.7 | +25.8 | +8.6 | +1481.7 / +1555.2 | +36.4 / +71.0 | 0 | fails | `make pnr UNIT=nh_replay` |
-| nh_sched_exec | 1303 | +22.2 | +19.4 | +29.3 | -48.4 | +1426.4 / +1538.3 | +29.4 / +70.4 | 0 | fails | `make pnr UNIT=nh_sched_exec` |
-| nh_recover | 8916 | +23.0 | +35.0 | +158.9 | -25.6 | +1259.8 / +1472.5 | +44.7 / +63.3 | 0 | fails | `make pnr UNIT=nh_recover` |
-| nh_reconfig | 5326 | -65.2 | +27.5 | +94.5 | -25.9 | +1441.9 / +1541.0 | +27.5 / +58.0 | 0 | fails | `make pnr UNIT=nh_reconfig` |
-| nh_freelist_proof, nh_lq_proof, nh_rob_proof, nh_sched_core | stopped (memory, or pin placement at 5%) | | | | | | | | | `make pnr UNIT=<run>` |
-| nh_sb, nh_rename_proof, nh_mdp, nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_ready | not laid out on this RTL | | | | | | | | | `make pnr UNIT=<run>` |
+| nh_regs | 6023 | +31.8 | +56.6 | +387.7 | +13.3 | +1171.3 / +1469.5 | +97.2 / +31.7 | 0 | passes | `make pnr UNIT=nh_regs` |
+| nh_sched_bind | 1570 | +120.1 | +75.8 | +162.5 | +38.1 | none | none | 0 | passes | `make pnr UNIT=nh_sched_bind` |
+| nh_replay | 1580 | +15.7 | +15.0 | +60.1 | +1.6 | +1453.5 / +1601.8 | +77.1 / +32.1 | 0 | passes | `make pnr UNIT=nh_replay` |
+| nh_sched_exec | 1208 | +17.2 | +44.0 | +80.2 | +1.0 | +1380.2 / +1569.1 | +68.4 / +29.3 | 0 | passes | `make pnr UNIT=nh_sched_exec` |
+| nh_recover | 8620 | +67.9 | +45.8 | +124.0 | +10.7 | +1132.7 / +1450.6 | +113.0 / +38.4 | 0 | passes | `make pnr UNIT=nh_recover` |
+| nh_reconfig | 5354 | -5.9 | +59.8 | +61.4 | +13.0 | +1266.6 / +1527.6 | +83.6 / +31.0 | 0 | fails | `make pnr UNIT=nh_reconfig` |
+| nh_sq_proof, nh_mdp, nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_core, nh_sched_ready, nh_rob_proof, nh_lq_proof, nh_sb, nh_rename_proof, nh_freelist_proof | no final figures on this RTL (Sign-off document, Runs of this release) | | | | | | | | | `make pnr UNIT=<run>` |
 
-These runs used the budget files written from the joined block of the RTL
-before this release's repairs (Sign-off document, Runs of this release).
+Each layout times the slow corner with a clock latency of 140 ps and the fast
+corner with 60 ps (Sign-off document, Constraints).
 
 ### Gate level
 
@@ -214,7 +211,7 @@ before this release's repairs (Sign-off document, Runs of this release).
 
 | Issue | Reason |
 |---|---|
-| Layout sign-off not reached | Under the new boundary budgets nh_replay, nh_sched_exec, nh_recover and nh_reconfig fail hold by 25.6 to 48.4 ps at one corner and nh_reconfig setup by 65.2 ps, because one clock latency (100 ps) stands for trees of about 50 ps at the fast corner and 125 to 150 ps at the slow one. One attempt was made; a latency per corner has not been tried. nh_freelist_proof, nh_lq_proof, nh_rob_proof and nh_sched_core stopped before their final report, and nh_sb, nh_rename_proof, nh_mdp, both scheduler halves and the ready table were not laid out (Sign-off document, Layout). |
+| Layout sign-off not reached | nh_reconfig fails setup at the slow corner by 5.9 ps at `live_o[143]`, the best of two attempts (the first, with one clock latency for both corners, failed by 65.2 ps). nh_sq_proof, nh_mdp, both scheduler halves, nh_sched_core, nh_sched_ready, nh_rob_proof, nh_lq_proof, nh_sb, nh_rename_proof and nh_freelist_proof have no final figures on this RTL (Sign-off document, Runs of this release). |
 | Proof-size runs keep default port delays | A proof-size unit's ports differ from the full-size joined block, and budgets mapped bus by bus failed five of seven in synthesis, so proof-size layouts keep 1000 ps at every port and their boundaries are judged only in the full-size unit runs of `make synth` (Sign-off document, Budgets). |
 | Gate-level test runs not repeated | `make netlist-regress` and `make netlist-unit-test` were not run on the netlist of this release's RTL, so no top-level test has run on it; `make netlist-reset` passes (Sign-off document, Gate-level runs). |
 | Coverage exclusions | The coverage figures leave out the lines and branches of `dv/coverage/exclusions.txt`, each with its reason (Verification document, Coverage). |
