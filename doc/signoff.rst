@@ -615,6 +615,30 @@ and the latest arrival over both corners.
      - 0
      - no register
      - passes
+   * - nh_sq_proof
+     - 15093
+     - 46.2
+     - +646.7
+     - +83.9
+     - +1194.4
+     - +18.3
+     - +1439.1 / +1608.8
+     - +164.4 / +55.3
+     - 0
+     - 82.1 to 173.1
+     - passes, at the default port delays of a proof-size run
+   * - nh_lq_proof
+     - 24805
+     - 36.6
+     - +238.8
+     - +90.3
+     - +1068.9
+     - +17.6
+     - +1075.5 / +1450.1
+     - +196.8 / +61.8
+     - 0
+     - 94.1 to 194.9
+     - passes
    * - nh_replay
      - 1580
      - 58.6
@@ -687,13 +711,21 @@ setup margin. The latency of each corner above is the fix.
 
 The runs below have no final figures of this release:
 
-* nh_sq_proof, nh_sched_half_a_proof and nh_mdp were still in detailed
-  route, and nh_sched_half_b_proof and nh_sched_core waited for it.
+* nh_sched_half_a_proof: stopped in detailed route after 50 minutes, at
+  9.4 GB, during its second pass, with 13,525 violations left by its first,
+  to leave memory to the unit runs. Its first attempt, at 40% and 0.55, left
+  15,186 violations after its first pass and 3,828 after its third.
+* nh_mdp: stopped in detailed route after 20 minutes at 20% of its first
+  pass, when it had grown to 13.5 GB and the machine had 1 GB left. It has
+  about 47,000 cells after synthesis, above the 30,000 that this machine
+  routes in an hour.
 * nh_sched_ready: its detailed route was killed by the kernel's
-  out-of-memory handler after 37 minutes, at 8.7 GB, while the joined timing
-  of ``make synth`` shared the machine.
-* nh_rob_proof, nh_lq_proof, nh_sb, nh_rename_proof and nh_freelist_proof
-  were not started.
+  out-of-memory handler after 37 minutes, at 8.7 GB, at 70% of its first
+  pass with 12,107 violations, while the joined timing of ``make synth``
+  shared the machine.
+* nh_rob_proof and nh_sb were in detailed route, and nh_rename_proof,
+  nh_freelist_proof, nh_sched_half_b_proof and nh_sched_core waited for
+  it.
 
 The scheduler by its parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -832,11 +864,29 @@ table and nh_sched_core have not been laid out.
 Gate-level runs
 ---------------
 
-``make netlist-reset`` passed on the joined netlist of this release's ``make
-synth`` (commit 5b71eaf's RTL): started from X in Icarus, every control
-output was known and idle through reset, and the build after reset ended by
-cycle 87. Icarus took 76 s and 11.0 GB to compile the netlist and 141 s to
-run it. ``make netlist-regress``, and with it the runs of
-``dv/netlist/tests.txt``, was not run on this netlist for want of time and
-memory beside the layouts. ``dv/netlist/tests.txt`` now also lists the tests
-of this release's repairs.
+Both runs below used the joined netlist of the ``make synth`` of this
+release's RTL (commit 5b71eaf, 1,013,496 cells), whose figures are those of
+Results of this release above, and the testbench of the tree.
+
+``make netlist-regress`` built the netlist from an empty folder with
+``SIM_JOBS=2``, every unit behind a library wrapper, and ran the 30 tests of
+``dv/netlist/tests.txt`` one at a time, the tests of this release's repairs
+among them: all 30 pass, in 2.2 s (smoke) to 202 s (reconfig_smt4_to_smt2),
+at most 108 MB each, and the whole target took 72 minutes beside the layouts.
+retain_after_amo 801 met its AMO write at 9 of its 35 sweep points, with no
+wrong load value. The target's own last step, the reset check, stopped
+before Icarus because 8.5 GB were free against the 12 GiB it asks for, so the
+target failed on that step alone.
+
+``make netlist-reset UNIT=nh_smt``, run on its own afterwards, passes: started
+from X in Icarus, every control output was known and idle through reset, and
+the build after reset ended by cycle 87. Icarus took 75 s and 11.0 GB to
+compile the netlist and 150 s and 4.0 GB to run it.
+
+``make netlist-unit-test``, one unit's netlist with the PDK's cell models
+among the RTL of the others, was not run on this netlist.
+
+An earlier run of the same list on a netlist of the same RTL, whose build
+folder and logs were lost with its machine, was seen to fail retain_after_amo
+801 at the sweep points of the AMO's write cycle. The run above does not
+repeat it, and its cause was not found.

@@ -3093,45 +3093,12 @@ commit in both. ``make netlist-regress`` runs the tests of
 ``make netlist-reset``, and writes each verdict with its time and peak memory
 to ``build/netlist/summary.txt``.
 
-The runs below were made on the joined netlist of the whole-block ``make
-synth`` run on commit c5a5805 (1,008,291 cells), before this release's
-repairs of nh_lq, nh_sq, nh_rob, nh_sb and nh_reconfig, and have not been
-repeated on the netlist of this release. ``make netlist-regress`` ran on it with every unit behind a library
-wrapper and the testbench of commit 0c356ae, from an empty build folder, with
-``-j2`` and ``SIM_JOBS=2``, beside the CI script, in 45 minutes (the first
-start, without ``-j2``, was stopped after four minutes and the second reused
-its outputs). All 24 runs of
-``dv/netlist/tests.txt`` pass, the predictor tests included.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Run
-     - Result
-   * - smoke 1, random_smt4 26, 126 and 226, mispredict_mem 8, mode_change
-       28, load_miss_replay 7, mem_order 10, snoop_windows 11, fence_atomics
-       15, region_relaxed 17, exceptions 9, reset_midtraffic 23,
-       reconfig_smt4_to_smt2 11, random_smt2 25, store_miss 14, atomic_snoop
-       42, inval_completed_load 55, dual_flush_threads 54,
-       smt4_to_smt1_retained 45, retained_forward_miss 52
-     - every one passes, in 1.9 s (smoke) to 181 s (reconfig_smt4_to_smt2),
-       at most 111 MB
-   * - sb_stall_region 27
-     - passes, 2,627 SB-full stall cycles in REGION against 11,501 in
-       STRICT, the same as on the RTL, 109 s
-   * - mdp_train_smt1 84
-     - passes, 200 order flushes with the predictor off and 0 with it on,
-       0.154 and 1.678 committed uops per cycle, the same as on the RTL, 99 s
-   * - mdp_isolation_wait 88
-     - passes, 13 s
-   * - ``make netlist-reset`` on the same netlist, run by the regress
-     - passes, with NH_STATUS busy clear by cycle 87 (iverilog 68 s and
-       11.0 GB, vvp 129 s and 4.0 GB)
-
-The build steps took at most 95 s and 5.3 GB to flatten a unit (nh_sched),
-at most 720 s and 6.5 GB to build a unit's library (nh_sq), and 175 s and
-5.6 GB for the testbench.
+This release's runs, ``make netlist-regress`` with all 30 tests of
+``dv/netlist/tests.txt`` passing and ``make netlist-reset`` passing, are
+given in the Sign-off document, Gate-level runs. In that regress the build
+steps took at most 135 s and 5.3 GB to flatten a unit (nh_sched), at most
+498 s and 6.5 GB to build a unit's library (nh_sq), and 379 s and 7.1 GB for
+the testbench.
 
 The results below are from earlier releases.
 

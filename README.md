@@ -191,11 +191,13 @@ delays.
 |---|---|---|---|---|---|---|---|---|---|---|
 | nh_regs | 6023 | +31.8 | +56.6 | +387.7 | +13.3 | +1171.3 / +1469.5 | +97.2 / +31.7 | 0 | passes | `make pnr UNIT=nh_regs` |
 | nh_sched_bind | 1570 | +120.1 | +75.8 | +162.5 | +38.1 | none | none | 0 | passes | `make pnr UNIT=nh_sched_bind` |
+| nh_sq_proof | 15093 | +646.7 | +83.9 | +1194.4 | +18.3 | +1439.1 / +1608.8 | +164.4 / +55.3 | 0 | passes | `make pnr UNIT=nh_sq_proof` |
+| nh_lq_proof | 24805 | +238.8 | +90.3 | +1068.9 | +17.6 | +1075.5 / +1450.1 | +196.8 / +61.8 | 0 | passes | `make pnr UNIT=nh_lq_proof` |
 | nh_replay | 1580 | +15.7 | +15.0 | +60.1 | +1.6 | +1453.5 / +1601.8 | +77.1 / +32.1 | 0 | passes | `make pnr UNIT=nh_replay` |
 | nh_sched_exec | 1208 | +17.2 | +44.0 | +80.2 | +1.0 | +1380.2 / +1569.1 | +68.4 / +29.3 | 0 | passes | `make pnr UNIT=nh_sched_exec` |
 | nh_recover | 8620 | +67.9 | +45.8 | +124.0 | +10.7 | +1132.7 / +1450.6 | +113.0 / +38.4 | 0 | passes | `make pnr UNIT=nh_recover` |
 | nh_reconfig | 5354 | -5.9 | +59.8 | +61.4 | +13.0 | +1266.6 / +1527.6 | +83.6 / +31.0 | 0 | fails | `make pnr UNIT=nh_reconfig` |
-| nh_sq_proof, nh_mdp, nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_core, nh_sched_ready, nh_rob_proof, nh_lq_proof, nh_sb, nh_rename_proof, nh_freelist_proof | no final figures on this RTL (Sign-off document, Runs of this release) | | | | | | | | | `make pnr UNIT=<run>` |
+| nh_rob_proof, nh_sb, nh_rename_proof, nh_freelist_proof, nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_core, nh_sched_ready, nh_mdp | no final figures on this RTL (Sign-off document, Runs of this release) | | | | | | | | | `make pnr UNIT=<run>` |
 
 Each layout times the slow corner with a clock latency of 140 ps and the fast
 corner with 60 ps (Sign-off document, Constraints).
@@ -204,16 +206,16 @@ corner with 60 ps (Sign-off document, Constraints).
 
 | Figure | Measured | Measured by |
 |---|---|---|
-| Reset from X in Icarus, joined netlist of this release | passes, NH_STATUS busy clear by cycle 87 | `make netlist-reset` |
-| Runs of `dv/netlist/tests.txt` on the joined netlist | not run on this release's netlist | `make netlist-regress` |
+| Reset from X in Icarus, joined netlist of this release | passes, NH_STATUS busy clear by cycle 87 | `make netlist-reset UNIT=nh_smt` |
+| Runs of `dv/netlist/tests.txt` on the joined netlist of this release | all 30 pass; the target's own reset step stopped for memory (8.5 GB free) and was run on its own, row above | `make netlist-regress SIM_JOBS=2` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Layout sign-off not reached | nh_reconfig fails setup at the slow corner by 5.9 ps at `live_o[143]`, the best of two attempts (the first, with one clock latency for both corners, failed by 65.2 ps). nh_sq_proof, nh_mdp, both scheduler halves, nh_sched_core, nh_sched_ready, nh_rob_proof, nh_lq_proof, nh_sb, nh_rename_proof and nh_freelist_proof have no final figures on this RTL (Sign-off document, Runs of this release). |
+| Layout sign-off not reached | nh_reconfig fails setup at the slow corner by 5.9 ps at `live_o[143]`, the best of two attempts (the first, with one clock latency for both corners, failed by 65.2 ps). nh_rob_proof, nh_sb, nh_rename_proof, nh_freelist_proof, both scheduler halves, nh_sched_core, nh_sched_ready and nh_mdp have no final figures on this RTL: half A and nh_mdp were stopped in detailed route for memory, and nh_sched_ready was killed by it (Sign-off document, Runs of this release). |
 | Proof-size runs keep default port delays | A proof-size unit's ports differ from the full-size joined block, and budgets mapped bus by bus failed five of seven in synthesis, so proof-size layouts keep 1000 ps at every port and their boundaries are judged only in the full-size unit runs of `make synth` (Sign-off document, Budgets). |
-| Gate-level test runs not repeated | `make netlist-regress` and `make netlist-unit-test` were not run on the netlist of this release's RTL, so no top-level test has run on it; `make netlist-reset` passes (Sign-off document, Gate-level runs). |
+| Gate-level unit runs not repeated | `make netlist-unit-test`, a unit's netlist with the PDK's cell models among the RTL of the others, was not run on this release's netlist. An earlier run of `dv/netlist/tests.txt` on a netlist of the same RTL, whose logs were lost, was seen to fail `retain_after_amo` 801; the run of this release passes it, and the cause of the earlier failure was not found (Sign-off document, Gate-level runs). |
 | Coverage exclusions | The coverage figures leave out the lines and branches of `dv/coverage/exclusions.txt`, each with its reason (Verification document, Coverage). |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived without a proof (Verification document, Mutants). |
 | Register-state proof bounded | `reg_state` holds to depth 16 only, `make formal-deep` times out and `make formal-induct` gives no answer (Verification document, Register states). |
