@@ -1,7 +1,7 @@
 Sign-off
 ========
 
-The block is closed at 360 MHz (a 2,778 ps period) at the slow corner of
+The block is timed for 360 MHz (a 2,778 ps period) at the slow corner of
 ASAP7 through the OpenROAD flow. ``make synth`` synthesizes every unit on its
 own, joins the netlists and times the whole block as one design. The whole
 block is too large to lay out on the machines we have, so ``make pnr`` lays
@@ -105,14 +105,14 @@ room. The runs below are set apart in ``syn/config.mk``.
        at 40% and 0.55 and could not finish routing.
    * - nh_mdp
      - 30%, 0.45
-     - Half again as many cells as nh_sb.
+     - Over twice as many cells as nh_sb.
    * - nh_lq_proof
      - 30%, 0.45
      - Left 6,590 violations after its first detailed-route pass at 40%.
    * - nh_sched_half_a_proof
      - 30%, 0.45
      - Left 15,186 violations after its first pass and 3,828 after its
-       third at 40% and 0.55, and did not finish in the time it had.
+       third at 40% and 0.55.
    * - nh_sched_core
      - 4%, 0.55
      - 10,106 port bits. The pin placer keeps pins two tracks apart on M4
@@ -176,7 +176,7 @@ the port's 1000 ps and the flop's arc alone. Removal is a hold check, and
 like every hold check it is judged only after the clock tree, in ``make pnr``,
 where the flow has buffered the reset net (in its ``repair_design`` step) and
 the routed figures include the buffered tree. The joined block is judged on
-its worst slack, which covers every group. A run with asynchronous reset pins
+its worst setup slack, which covers every group but removal. A run with asynchronous reset pins
 and no recovery or removal path, a budget file that names a port the run
 lacks, and a missing or unparsed report line all fail the verdict. The joined
 block is timed with its hierarchy kept (``OPENROAD_HIERARCHICAL``), so that
@@ -190,7 +190,9 @@ The nh_smt row below is the joined netlist of one ``make synth`` on this
 release's RTL (commit 5b71eaf), judged on its worst slack. The unit rows are
 the unit runs of ``make synth-units`` on the same netlists, each timed with
 the budget file that ``make budget`` then wrote from that joined block (the
-files in the tree). Slack is in ps at the slow corner.
+files in the tree). A second ``make synth`` on the same RTL, from an empty
+build folder, gave the same nh_smt row and the same unit figures. Slack is
+in ps at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -572,7 +574,8 @@ Runs of this release
 Every run below was made with the constraints above, a clock latency for
 each corner, on the RTL of this release (commit 5b71eaf) and with the budget
 files of the tree, which ``make budget`` wrote from the joined block of the
-``make synth`` of that RTL. The runs went side by side in one clone, with two
+``make synth`` of that RTL. The proof-size runs keep the default port delays
+(see Budgets). The runs went side by side in one clone, with two
 cores each. Slack is in ps, and the register clock columns give the earliest
 and the latest arrival over both corners.
 
@@ -692,8 +695,8 @@ nh_reconfig fails setup at the slow corner by 5.9 ps at ``live_o[143]``. The
 path starts at a register (``DFFASRHQNx1``, clock to output 94.5 ps) whose
 clock arrives at 149.9 ps, 9.9 ps later than L\ :sub:`WC`, and goes through
 one inverter and one output buffer, while its budget leaves the sender 144 ps
-after the edge. This is the second attempt at its figures, and the best: the
-first, below, failed by 65.2 ps.
+after the edge. This is the second attempt at its figures and the better of
+the two, because the first, below, failed by 65.2 ps.
 
 The first attempt took one latency, L = 100 ps, at both corners, with the
 budgets written from the joined block of the RTL before this release's
@@ -797,7 +800,7 @@ registered counts, gave 232,040 cells and 15,567 flops against 248,604 and
 register-to-register slack of +709 ps (before +757), on a path from the
 room's placed counts through the port binding and the dispatch write enables
 into the age matrix of half A. The final RTL, with the registered counts as
-well, is 238,350 cells in the synthesis table above, where the drop counts
+well, is 237,295 cells in the synthesis table above, where the drop counts
 set the scheduler's worst paths.
 
 Only the halves grow with the entry count, about 2,500 cells an entry, and
@@ -806,7 +809,7 @@ the whole scheduler under the 30,000 cells that this machine routes in an
 hour. We therefore lay out the scheduler by its parts, from the same files.
 Together the runs below hold every cell of the scheduler once, with the
 booking laid out once for its four identical instances. The cells are those
-after the flow's synthesis step of each run.
+after the flow's synthesis step of each run of this release.
 
 .. list-table::
    :header-rows: 1
@@ -817,10 +820,10 @@ after the flow's synthesis step of each run.
      - Cells after synthesis
    * - ``make pnr UNIT=nh_sched_half_a_proof``
      - half A (int0, int1, ld0, st), 8 entries, two threads
-     - 20,369
+     - 22,583
    * - ``make pnr UNIT=nh_sched_half_b_proof``
      - half B (int2, fp, ld1), 8 entries, two threads
-     - 19,428
+     - 21,907
    * - ``make pnr UNIT=nh_sched_ready``
      - ready table, both classes, full size
      - 29,584
@@ -829,10 +832,10 @@ after the flow's synthesis step of each run.
      - 780
    * - ``make pnr UNIT=nh_sched_bind``
      - port binding, full size
-     - 1,509
+     - 1,412
    * - ``make pnr UNIT=nh_sched_core``
      - nh_sched's own logic and nh_sched_room, full size
-     - 26,545 (``make synth UNIT=nh_sched_core``)
+     - 23,476
 
 The halves are laid out at the proof size, because at full size a half is
 about 92,000 cells, beyond this machine. Laying out the rest of nh_sched
@@ -845,21 +848,12 @@ four booking instances cut out in the flow's synthesis step
 and its pins become ports of the part named ``<instance>__<pin>``, so the
 part holds nh_sched's own logic and nh_sched_room and nothing that another
 run holds. It is laid out at full size, because it fits the 30,000 cells, but
-the cut leaves it 9,968 port bits, so its die is sized for the pins (see
-Constraints). On its own the part fails port to port only from each half's
-``valid_o`` to its ``write_slot_i`` (the free-slot search, -30.6 ps for half A
-and -27.0 ps for half B), and meets every other group (register to register
-+1536.4 ps, input to register +780.3 ps, register to output +580.7 ps).
+the cut leaves it 10,106 port bits, so its die is sized for the pins (see
+Constraints).
 
-The two halves were laid out side by side on this release's RTL at 40% and
-0.55 with four cores each. Half B routed clean (24,961 cells, 47.1%, 0 DRC,
-hold met at both corners, BC setup +255.7 ps) but fails setup at the slow
-corner by 247.2 ps on a path from ``rob_head_i`` straight to
-``grant_payload_o``, which the run charged 1000 ps at each end, because it had
-no budget yet. Half A left 15,186 violations after its first detailed-route
-pass and 3,828 after its third, and was stopped there when the time for it
-ran out, so it is now spread at 30% and 0.45 for its next run. The ready
-table and nh_sched_core have not been laid out.
+Of the scheduler's parts, nh_sched_bind and nh_sched_exec have passing
+layouts in this release (Runs of this release). The halves, the ready table
+and nh_sched_core have none, for the reasons given there.
 
 Gate-level runs
 ---------------
@@ -871,8 +865,8 @@ Results of this release above, and the testbench of the tree.
 ``make netlist-regress`` built the netlist from an empty folder with
 ``SIM_JOBS=2``, every unit behind a library wrapper, and ran the 30 tests of
 ``dv/netlist/tests.txt`` one at a time, the tests of this release's repairs
-among them: all 30 pass, in 2.2 s (smoke) to 202 s (reconfig_smt4_to_smt2),
-at most 108 MB each, and the whole target took 72 minutes beside the layouts.
+among them. All 30 pass, in 2.2 s (smoke) to 202 s (reconfig_smt4_to_smt2),
+at most 108 MB each, and the whole target took 72 minutes.
 retain_after_amo 801 met its AMO write at 9 of its 35 sweep points, with no
 wrong load value. The target's own last step, the reset check, stopped
 before Icarus because 8.5 GB were free against the 12 GiB it asks for, so the

@@ -3100,59 +3100,12 @@ steps took at most 135 s and 5.3 GB to flatten a unit (nh_sched), at most
 498 s and 6.5 GB to build a unit's library (nh_sq), and 379 s and 7.1 GB for
 the testbench.
 
-The results below are from earlier releases.
-
-The runs below used the joined netlist of ``make synth`` on the RTL of commit
-0e5c263 (SHA-1 ``0e5c263d685bb49997f4a1dfc7c27ca8adc5e419``) and the
-testbench of the same commit. Times are elapsed on a shared machine under a
-load average of about 20.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Run
-     - Result
-   * - ``make netlist-regress``, the 16 runs then in ``dv/netlist/tests.txt``:
-       smoke 1, random_smt4 26, 126 and 226, mispredict_mem 8, mode_change
-       28, load_miss_replay 7, mem_order 10, snoop_windows 11, fence_atomics
-       15, region_relaxed 17, exceptions 9, reset_midtraffic 23,
-       reconfig_smt4_to_smt2 11, random_smt2 25 and store_miss 14
-     - every one passes, in 4 s (smoke, load_miss_replay) to 324 s
-       (reconfig_smt4_to_smt2), at most 92 MB, 16 minutes in all
-   * - ``make netlist-test`` with atomic_snoop 42, inval_completed_load 55,
-       dual_flush_threads 54, smt4_to_smt1_retained 45,
-       retained_forward_miss 52 and sb_stall_region 27, since added to
-       ``dv/netlist/tests.txt``
-     - every one passes, in 8.6 s to 221 s (sb_stall_region, with 2,627
-       SB-full stall cycles in REGION against 11,501 in STRICT, as on the
-       RTL)
-   * - ``make netlist-reset`` on the same netlist
-     - not run, because the machine had 2.4 GB free and the step asks for
-       12 GiB before it starts Icarus
-   * - ``make netlist-unit-test UNIT=nh_regs`` and ``UNIT=nh_sb``
-     - not run on this netlist. On the netlists of an earlier release every
-       entry of the test list passed with nh_regs, and region_relaxed,
-       sb_stall_region, region_strict, retained_forward_miss,
-       smt4_to_smt1_retained, store_miss and random_smt4 passed with nh_sb.
-
-Every unit was behind a library wrapper in these runs, nh_lq included. nh_lq
-used to be built into the testbench model instead, because with it wrapped
-``random_smt4`` failed on seeds 26, 126 and 226 with stale load data. The
-fault was in the testbench. ``nh_tb_exec`` drove its atomic write report
-combinationally from the slot grant and the reservation, which it updates at
-the same rising edge at which nh_lq samples the report, so whether nh_lq saw
-the report depended on the order in which the simulator ran the processes.
-The exec model now registers the report on the falling edge, and the three
-seeds pass with nh_lq wrapped, so every unit is a library by default.
-
-The units were flattened and built as each one's netlist came out of
-synthesis, and the scheduler's from an earlier synthesis of the same RTL that
-is identical to this run's byte for byte, so the build did not run as one
-command from an empty folder. The gate-level notes give the build steps with
-their times and memory. Only the runs in the table went on the netlist, not
-the whole test list. The last whole-block reset run from X is that of the
-earlier release, which passed with busy clear by cycle 87.
+Every unit is behind a library wrapper by default. The exec model of the
+testbench holds its atomic write report from the falling edge, because a
+report driven straight from the slot grant raced the rising edge that
+retires the granted entry and clears the reservation, and whether a wrapped
+unit saw it then depended on the order in which the simulator ran the
+processes.
 
 No timing is simulated, and the netlist carries no assertions.
 

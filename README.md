@@ -15,11 +15,12 @@ registers. Every feature is built and tested at the top level. The predictor
 and move elimination are off after reset, and with every thread disabled the
 block behaves as version 1.0, except that every release reaches its free list
 one cycle later through the reference counts. The whole block closes 360 MHz
-in this release's whole-block synthesis, and every unit meets the boundary
-budgets taken from it, but the release misses its layout sign-off: nh_reconfig
-fails setup at the slow corner by 5.9 ps after two attempts, and several
-units and parts have no final layout figures on this RTL. The Known issues table lists what is open, and the Sign-off
-document gives the synthesis and layout runs.
+in this release's whole-block synthesis (`make synth`), and every unit meets
+the boundary budgets taken from it. The release still misses its layout
+sign-off. nh_reconfig fails setup at the slow corner by 5.9 ps after two
+attempts (`make pnr UNIT=nh_reconfig`), and several units and parts have no
+final layout figures on this RTL. The Sign-off document gives the synthesis
+and layout runs.
 
 ```
                  front end (groups of 4, per thread)
@@ -157,12 +158,13 @@ describe each test and proof and what each leaves out.
 
 ### Synthesis
 
-One whole-block run on this release's RTL, slow corner, slack in ps against
-the 2,778 ps period. The nh_smt row is the joined block, judged on its worst
+A whole-block run on this release's RTL, slow corner, slack in ps against
+the 2,778 ps period. A second run from an empty build folder gave the same
+figures. The nh_smt row is the joined block, judged on its worst
 slack. The unit rows are timed with the boundary budgets that `make budget`
 wrote from that joined block, on which each unit is judged in every group.
-Removal is judged only in layout. The scheduler's parts were not synthesized
-on their own on this RTL.
+Removal is judged only in layout. The scheduler's parts were synthesized
+only as the first step of their layouts.
 
 | Run | Cells | Flops | WNS | Reg-to-reg | In-to-reg | Reg-to-out | Port-to-port | Recovery | Reset-to-out | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -207,15 +209,15 @@ corner with 60 ps (Sign-off document, Constraints).
 | Figure | Measured | Measured by |
 |---|---|---|
 | Reset from X in Icarus, joined netlist of this release | passes, NH_STATUS busy clear by cycle 87 | `make netlist-reset UNIT=nh_smt` |
-| Runs of `dv/netlist/tests.txt` on the joined netlist of this release | all 30 pass; the target's own reset step stopped for memory (8.5 GB free) and was run on its own, row above | `make netlist-regress SIM_JOBS=2` |
+| Runs of `dv/netlist/tests.txt` on the joined netlist of this release | all 30 pass, while the target's own reset step stopped for memory (8.5 GB free) and was run on its own (row above) | `make netlist-regress SIM_JOBS=2` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Layout sign-off not reached | nh_reconfig fails setup at the slow corner by 5.9 ps at `live_o[143]`, the best of two attempts (the first, with one clock latency for both corners, failed by 65.2 ps). nh_rob_proof, nh_sb, nh_rename_proof, nh_freelist_proof, both scheduler halves, nh_sched_core, nh_sched_ready and nh_mdp have no final figures on this RTL: half A and nh_mdp were stopped in detailed route for memory, and nh_sched_ready was killed by it (Sign-off document, Runs of this release). |
+| Layout sign-off not reached | nh_reconfig fails setup at the slow corner by 5.9 ps at `live_o[143]`, the best of two attempts (the first, with one clock latency for both corners, failed by 65.2 ps). nh_rob_proof, nh_sb, nh_rename_proof, nh_freelist_proof, both scheduler halves, nh_sched_core, nh_sched_ready and nh_mdp have no final figures on this RTL, because their detailed routes were stopped or killed for memory or not started (Sign-off document, Runs of this release). |
 | Proof-size runs keep default port delays | A proof-size unit's ports differ from the full-size joined block, and budgets mapped bus by bus failed five of seven in synthesis, so proof-size layouts keep 1000 ps at every port and their boundaries are judged only in the full-size unit runs of `make synth` (Sign-off document, Budgets). |
-| Gate-level unit runs not repeated | `make netlist-unit-test`, a unit's netlist with the PDK's cell models among the RTL of the others, was not run on this release's netlist. An earlier run of `dv/netlist/tests.txt` on a netlist of the same RTL, whose logs were lost, was seen to fail `retain_after_amo` 801; the run of this release passes it, and the cause of the earlier failure was not found (Sign-off document, Gate-level runs). |
+| Gate-level unit runs not repeated | `make netlist-unit-test`, a unit's netlist with the PDK's cell models among the RTL of the others, was not run on this release's netlist. An earlier run of `dv/netlist/tests.txt` on a netlist of the same RTL, whose logs were lost, was seen to fail `retain_after_amo` 801. The run of this release passes it, and the cause of the earlier failure was not found (Sign-off document, Gate-level runs). |
 | Coverage exclusions | The coverage figures leave out the lines and branches of `dv/coverage/exclusions.txt`, each with its reason (Verification document, Coverage). |
 | One mutant waived by reasoning | m15 (ROB mispredict reset value) is waived without a proof (Verification document, Mutants). |
 | Register-state proof bounded | `reg_state` holds to depth 16 only, `make formal-deep` times out and `make formal-induct` gives no answer (Verification document, Register states). |
