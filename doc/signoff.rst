@@ -372,8 +372,8 @@ unit meets its judged groups against its budget, nh_sq with the least margin
 ``sb_enq_i``). The removal column is the ideal reset network before
 placement and is judged only in layout. The parts cut from the scheduler
 (nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_ready, nh_sched_bind,
-nh_sched_core) were not synthesized on their own on this RTL, so they have no
-row. Each unit's worst path from an input to an output in the joined block is
+nh_sched_core) have no row, because on this RTL they were synthesized only
+as the first step of their layouts (see The scheduler by its parts). Each unit's worst path from an input to an output in the joined block is
 below. nh_recover, nh_reconfig and nh_mdp have none.
 
 .. list-table::
