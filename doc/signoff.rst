@@ -642,6 +642,42 @@ and the latest arrival over both corners.
      - 0
      - 94.1 to 194.9
      - passes
+   * - nh_rob_proof
+     - 23468
+     - 36.9
+     - +300.6
+     - +91.5
+     - +1014.9
+     - +15.8
+     - +1145.0 / +1463.2
+     - +238.8 / +88.3
+     - 0
+     - 97.1 to 200.0
+     - passes
+   * - nh_rename_proof
+     - 33601
+     - 43.6
+     - +173.5
+     - +95.1
+     - +946.3
+     - +14.4
+     - +1023.3 / +1423.8
+     - +219.8 / +69.9
+     - 0
+     - 100.0 to 198.6
+     - passes
+   * - nh_freelist_proof
+     - 26765
+     - 43.1
+     - +355.5
+     - +84.1
+     - +1117.0
+     - +15.5
+     - +1085.7 / +1434.5
+     - +170.4 / +56.8
+     - 0
+     - 94.3 to 194.6
+     - passes
    * - nh_replay
      - 1580
      - 58.6
@@ -714,6 +750,11 @@ setup margin. The latency of each corner above is the fix.
 
 The runs below have no final figures of this release:
 
+* nh_sb: its detailed route was killed by the kernel's out-of-memory
+  handler after 18 minutes, at 9.1 GB, while two other layouts routed beside
+  it. Its first pass left 9,475 violations and its second was ending with
+  8,403. Its runs at 40% and 0.55 had left more than 9,000 after the first
+  pass as well.
 * nh_sched_half_a_proof: stopped in detailed route after 50 minutes, at
   9.4 GB, during its second pass, with 13,525 violations left by its first,
   to leave memory to the unit runs. Its first attempt, at 40% and 0.55, left
@@ -726,9 +767,7 @@ The runs below have no final figures of this release:
   out-of-memory handler after 37 minutes, at 8.7 GB, at 70% of its first
   pass with 12,107 violations, while the joined timing of ``make synth``
   shared the machine.
-* nh_rob_proof and nh_sb were in detailed route, and nh_rename_proof,
-  nh_freelist_proof, nh_sched_half_b_proof and nh_sched_core waited for
-  it.
+* nh_sched_half_b_proof and nh_sched_core were in detailed route.
 
 The scheduler by its parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
