@@ -170,18 +170,18 @@ slack, and the worst slack of each group below.
 Without a budget file a unit run puts the block's 1000 ps on both ends of a
 port-to-port path, which leaves it far less than the joined block does, so
 that group is judged only when the run has its budget. Before placement the
-reset net has no buffers and no wire, and its port has an ideal driver, so
-the reset is in effect an ideal network there: recovery is checked against
-the port's 1000 ps and the flop's arc alone. Removal is a hold check, and
-like every hold check it is judged only after the clock tree, in ``make pnr``,
+reset net has no buffers and no wire, and its port has an ideal driver, so the
+reset is in effect an ideal network there: recovery is checked against the
+port's 1000 ps and the flop's arc alone. Removal is a hold check, and like
+every hold check it is judged only after the clock tree, in ``make pnr``,
 where the flow has buffered the reset net (in its ``repair_design`` step) and
 the routed figures include the buffered tree. The joined block is judged on
-its worst setup slack, which covers every group but removal. A run with asynchronous reset pins
-and no recovery or removal path, a budget file that names a port the run
-lacks, and a missing or unparsed report line all fail the verdict. The joined
-block is timed with its hierarchy kept (``OPENROAD_HIERARCHICAL``), so that
-the pins of each unit and part can be named, and it also prints each unit's
-worst port-to-port path.
+its worst setup slack, which covers every group but removal. A run with
+asynchronous reset pins and no recovery or removal path, a budget file that
+names a port the run lacks, and a missing or unparsed report line all fail the
+verdict. The joined block is timed with its hierarchy kept
+(``OPENROAD_HIERARCHICAL``), so that the pins of each unit and part can be
+named, and it also prints each unit's worst port-to-port path.
 
 Results of this release
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -369,12 +369,13 @@ in ps at the slow corner.
 The whole block meets 360 MHz before layout, with +48 ps at worst, and every
 unit meets its judged groups against its budget, nh_sq with the least margin
 (+5 ps port to port) and nh_sb next (+12 ps input to register, from
-``sb_enq_i``). The removal column is the ideal reset network before
-placement and is judged only in layout. The parts cut from the scheduler
+``sb_enq_i``). The removal column is the ideal reset network before placement
+and is judged only in layout. The parts cut from the scheduler
 (nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_ready, nh_sched_bind,
-nh_sched_core) have no row, because on this RTL they were synthesized only
-as the first step of their layouts (see The scheduler by its parts). Each unit's worst path from an input to an output in the joined block is
-below. nh_recover, nh_reconfig and nh_mdp have none.
+nh_sched_core) have no row, because on this RTL they were synthesized only as
+the first step of their layouts (see The scheduler by its parts). Each unit's
+worst path from an input to an output in the joined block is below.
+nh_recover, nh_reconfig and nh_mdp have none.
 
 .. list-table::
    :header-rows: 1
