@@ -679,6 +679,18 @@ and the latest arrival over both corners.
      - 0
      - 94.3 to 194.6
      - passes
+   * - nh_sched_half_b_proof
+     - 29585
+     - 48.8
+     - +316.7
+     - +91.1
+     - +1062.5
+     - +13.7
+     - +1050.1 / +1432.8
+     - +161.9 / +49.9
+     - 0
+     - 89.1 to 188.2
+     - passes
    * - nh_replay
      - 1580
      - 58.6
@@ -764,11 +776,14 @@ The runs below have no final figures of this release:
   pass, when it had grown to 13.5 GB and the machine had 1 GB left. It has
   about 47,000 cells after synthesis, above the 30,000 that this machine
   routes in an hour.
-* nh_sched_ready: its detailed route was killed by the kernel's
-  out-of-memory handler after 37 minutes, at 8.7 GB, at 70% of its first
-  pass with 12,107 violations, while the joined timing of ``make synth``
-  shared the machine.
-* nh_sched_half_b_proof and nh_sched_core were in detailed route.
+* nh_sched_core: its detailed route was killed by the kernel's
+  out-of-memory handler at 20.8 GB, early in its first pass. Its die is
+  sized for 10,106 pins at 4% utilization.
+* nh_sched_ready: its first detailed route was killed by the kernel's
+  out-of-memory handler after 37 minutes, at 8.7 GB, while the joined timing
+  of ``make synth`` shared the machine. The second left 27,406 violations
+  after its first pass and 10,405 after its second, and was still routing
+  (9.7 GB) when these figures were taken.
 
 The scheduler by its parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -891,9 +906,9 @@ run holds. It is laid out at full size, because it fits the 30,000 cells, but
 the cut leaves it 10,106 port bits, so its die is sized for the pins (see
 Constraints).
 
-Of the scheduler's parts, nh_sched_bind and nh_sched_exec have passing
-layouts in this release (Runs of this release). The halves, the ready table
-and nh_sched_core have none, for the reasons given there.
+Of the scheduler's parts, half B, nh_sched_bind and nh_sched_exec have
+passing layouts in this release (Runs of this release). Half A, the ready
+table and nh_sched_core have none, for the reasons given there.
 
 Gate-level runs
 ---------------

@@ -3281,11 +3281,10 @@ The ``make sim-build`` row was measured while the test build still compiled
 the test bodies at ``-O1``. It now splits them out at ``-O0`` as the coverage
 build does, and we have not timed it since.
 
-``.ci/run`` on a clean clone of the RTL and tests before this release's repairs, with an empty
-HOME passed in 22.0 minutes of wall time and 110.5 CPU-minutes (6334 s user
-and 295 s system, from ``/usr/bin/time``) on 8 cores, beside a gate-level
-build. Spread evenly over 2 cores that would be about 55 minutes, inside the
-120-minute limit, but that is an estimate and was not run on 2 cores. The
-heaviest parts are the mutants (16.3 CPU-minutes) and the test list and unit
-runs, which run once in ``make test`` and ``make unit`` and again in the
-coverage build.
+``.ci/run`` on a clean clone of this release, with an empty HOME and held to
+two cores (``taskset``, so that it ran ``make -j2 ci``), passed in 80 minutes
+of wall time and 158 CPU-minutes (9059 s user and 416 s system, from
+``/usr/bin/time``), inside the 120-minute limit. Layouts ran on the other
+cores of the machine at the same time. The heaviest parts are the mutants and
+the test list and unit runs, which run once in ``make test`` and ``make unit``
+and again in the coverage build.

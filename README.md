@@ -198,11 +198,12 @@ delays.
 | nh_rob_proof | 23468 | +300.6 | +91.5 | +1014.9 | +15.8 | +1145.0 / +1463.2 | +238.8 / +88.3 | 0 | passes | `make pnr UNIT=nh_rob_proof` |
 | nh_rename_proof | 33601 | +173.5 | +95.1 | +946.3 | +14.4 | +1023.3 / +1423.8 | +219.8 / +69.9 | 0 | passes | `make pnr UNIT=nh_rename_proof` |
 | nh_freelist_proof | 26765 | +355.5 | +84.1 | +1117.0 | +15.5 | +1085.7 / +1434.5 | +170.4 / +56.8 | 0 | passes | `make pnr UNIT=nh_freelist_proof` |
+| nh_sched_half_b_proof | 29585 | +316.7 | +91.1 | +1062.5 | +13.7 | +1050.1 / +1432.8 | +161.9 / +49.9 | 0 | passes | `make pnr UNIT=nh_sched_half_b_proof` |
 | nh_replay | 1580 | +15.7 | +15.0 | +60.1 | +1.6 | +1453.5 / +1601.8 | +77.1 / +32.1 | 0 | passes | `make pnr UNIT=nh_replay` |
 | nh_sched_exec | 1208 | +17.2 | +44.0 | +80.2 | +1.0 | +1380.2 / +1569.1 | +68.4 / +29.3 | 0 | passes | `make pnr UNIT=nh_sched_exec` |
 | nh_recover | 8620 | +67.9 | +45.8 | +124.0 | +10.7 | +1132.7 / +1450.6 | +113.0 / +38.4 | 0 | passes | `make pnr UNIT=nh_recover` |
 | nh_reconfig | 5354 | -5.9 | +59.8 | +61.4 | +13.0 | +1266.6 / +1527.6 | +83.6 / +31.0 | 0 | fails | `make pnr UNIT=nh_reconfig` |
-| nh_sb, nh_mdp, nh_sched_half_a_proof, nh_sched_half_b_proof, nh_sched_core, nh_sched_ready | no final figures on this RTL (Sign-off document, Runs of this release) | | | | | | | | | `make pnr UNIT=<run>` |
+| nh_sb, nh_mdp, nh_sched_half_a_proof, nh_sched_core, nh_sched_ready | no final figures on this RTL (Sign-off document, Runs of this release) | | | | | | | | | `make pnr UNIT=<run>` |
 
 Each layout times the slow corner with a clock latency of 140 ps and the fast
 corner with 60 ps (Sign-off document, Constraints).
@@ -218,7 +219,7 @@ corner with 60 ps (Sign-off document, Constraints).
 
 | Issue | Reason |
 |---|---|
-| Layout sign-off not reached | nh_reconfig fails setup at the slow corner by 5.9 ps at `live_o[143]`, the better of two attempts (the first, with one clock latency for both corners, failed by 65.2 ps). nh_sb, nh_mdp, both scheduler halves, nh_sched_core and nh_sched_ready have no final figures on this RTL, because their detailed routes were stopped or killed for memory or had not finished (Sign-off document, Runs of this release). |
+| Layout sign-off not reached | nh_reconfig fails setup at the slow corner by 5.9 ps at `live_o[143]`, the better of two attempts (the first, with one clock latency for both corners, failed by 65.2 ps). nh_sb, nh_mdp, scheduler half A, nh_sched_core and nh_sched_ready have no final figures on this RTL, because their detailed routes outgrew the machine's memory, failed to converge or had not finished (Sign-off document, Runs of this release). |
 | Proof-size runs keep default port delays | A proof-size unit's ports differ from the full-size joined block, and budgets mapped bus by bus failed five of seven in synthesis, so proof-size layouts keep 1000 ps at every port and their boundaries are judged only in the full-size unit runs of `make synth` (Sign-off document, Budgets). |
 | Gate-level unit runs not repeated | `make netlist-unit-test`, a unit's netlist with the PDK's cell models among the RTL of the others, was not run on this release's netlist. An earlier run of `dv/netlist/tests.txt` on a netlist of the same RTL, whose logs were lost, was seen to fail `retain_after_amo` 801. The run of this release passes it, and the cause of the earlier failure was not found (Sign-off document, Gate-level runs). |
 | Coverage exclusions | The coverage figures leave out the lines and branches of `dv/coverage/exclusions.txt`, each with its reason (Verification document, Coverage). |
@@ -230,4 +231,3 @@ corner with 60 ps (Sign-off document, Constraints).
 | Speculative sync-store reordering not built | Its specification, drain model and testbench models are in, its RTL is not, so the header's NH_SPEC_CTRL and counters are refused by the block (Verification document, Open points). |
 | `store_stream_smt4_one` fails | It fails on seed 77 since the scheduler's input-path change and stays in the list and in `dv/tests/known_issues.txt`; its cause is not traced, so its row above is from the previous RTL. |
 | Scheduler timing costs | A dropped entry counts against the room for one cycle, a poisoned pick idles its port for a cycle, and a serializing uop issues one cycle later (Specification, Scheduling). |
-| CI time on two cores not measured | `.ci/run` was timed on 8 cores only, and the 2-core figure is an estimate (Verification document, Open points). |
