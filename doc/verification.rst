@@ -3093,9 +3093,8 @@ commit in both. ``make netlist-regress`` runs the tests of
 ``make netlist-reset``, and writes each verdict with its time and peak memory
 to ``build/netlist/summary.txt``.
 
-This release's runs, ``make netlist-regress`` with all 30 tests of
-``dv/netlist/tests.txt`` passing and ``make netlist-reset`` passing, are
-given in the Sign-off document, Gate-level runs. In that regress the build
+This release's runs and their verdicts are in the Sign-off document,
+Gate-level runs. In its ``make netlist-regress`` the build
 steps took at most 135 s and 5.3 GB to flatten a unit (nh_sched), at most
 498 s and 6.5 GB to build a unit's library (nh_sq), and 379 s and 7.1 GB for
 the testbench.
